@@ -1,0 +1,474 @@
+==============================
+Omey-QPE Microarchitecture
+==============================
+
+1. Design
+=========
+
+Omey-QPE runs one job at a time on one clock. A job reads up to eight columns
+over the AXI4 master, filters the rows with a predicate tree and hands the
+selected rows to one sink: projection, hash join, hash group-by, radix
+partitioning or sort. Results leave through the write DMA. The command unit
+fetches descriptors, sends each unit its configuration and steps the job
+through its phases.
+
+The data path is a chain of valid/ready streams. The read DMA turns column
+memory into batches of eight rows, the filter marks the rows that pass, and
+the sink consumes the marked rows.
+
+::
+
+  AXI4-Lite --> omq_cmd --cfg, phase--> every unit          irq <-- omq_cmd
+                  | ^  descriptor, job block, completion record
+                  v |
+  AR/R <----> omq_rd --batch--> omq_flt --sel--> omq_wr <----> AW/W/B
+                  |               ^
+                  +--string--> omq_like (leaf results)
+  Q-channel <--> omq_qch (deny only until omq_pwr is present)
+
+2. Units
+========
+
+The units of this release are listed below. Units of later releases (omq_like,
+omq_hsh, omq_tbl, omq_join, omq_agg, omq_srt, omq_part, omq_pwr) attach to the
+same configuration and phase interfaces.
+
+========= ================================================================
+Unit      Function
+========= ================================================================
+omq_cmd   Register slave, four rings, arbiter, descriptor and job-block
+          fetch and validation, configuration bus, phase sequencer, abort,
+          completion records, interrupt
+omq_rd    64-tag AXI4 read engine, 25 read contexts, 8 KiB reorder buffer,
+          unpacking into batches, validity bitmaps, string stream
+omq_flt   16 leaf comparators on eight lanes, three-valued tree, batch
+          buffer
+omq_wr    Output packing, write combining, AW/W issue, B tracking,
+          capacity, completion record write
+omq_qch   Q-channel device state machine
+========= ================================================================
+
+3. Configuration and phases
+===========================
+
+3.1 Configuration bus
+---------------------
+
+omq_cmd sends each 32-byte section of the job block, followed by the two
+halves of the descriptor, on the configuration bus. Every unit latches the
+sections it uses. The bus has no ready and is driven only while no phase
+runs.
+
+================ ===== ======================================================
+Signal           Width Description
+================ ===== ======================================================
+cmd_cfg_valid    1     One section this cycle
+cmd_cfg_index    7     0 to 63 job-block section, 64 descriptor bytes 0 to
+                       31, 65 descriptor bytes 32 to 63
+cmd_cfg_data     256   Section contents, byte 0 in bits 7:0
+================ ===== ======================================================
+
+Sections past the job-block length are sent as zero. Every section 0 to 31
+and both descriptor halves are sent for every job, in index order, so a unit
+can take the descriptor half 65 as the end of configuration. Configuration is
+sent only after validation, so units never see a malformed job.
+
+3.2 Phase interface
+-------------------
+
+The phase interface is listed below. Signals from the units are vectors with
+one bit per unit (omq_stream.vh gives the unit numbers). Units that are not
+present are tied to acknowledge at once at the top level.
+
+=================== ===== =================================================
+Signal              Width Description
+=================== ===== =================================================
+cmd_phase_start     1     Pulse: start a phase
+cmd_phase_mode      4     Phase mode, valid with the start pulse
+cmd_phase_drain     1     Pulse to omq_wr: every producer is done
+cmd_phase_flush     1     Pulse to every unit except omq_wr: drop state
+cmd_wr_flush        1     Pulse to omq_wr, after every other unit acked
+unit_done           9     Pulse per unit: the unit finished the phase
+unit_ack            9     Pulse per unit: the unit finished a flush
+unit_err            9     Pulse per unit: the unit hit an error
+unit_err_code       72    Eight bits per unit, valid with unit_err
+=================== ===== =================================================
+
+Each unit pulses done exactly once per phase start, unless a flush arrives
+first, and pulses ack exactly once per flush. A unit with no work in a mode
+pulses done in the cycle after the start. omq_wr pulses done after the
+drain pulse once every write of the phase has its B response.
+
+A unit that hits an error pulses err with its status code and stops
+producing output. omq_cmd then flushes. It sends cmd_phase_flush, waits for
+the acks of every unit except omq_wr, sends cmd_wr_flush and waits for the
+ack of omq_wr. On flush, omq_rd stops issuing reads, drains every issued read
+and discards its data. omq_wr stops issuing new data bursts, sends the W beats
+of every issued AW, waits for every B response and drops combining data that
+has no AW. Abort uses the same flush. Every unit is back in its idle state
+after its ack, so the next job's configuration always finds idle units.
+
+A FILTER job has one phase (mode SCAN): omq_rd, omq_flt and omq_wr take part.
+
+3.3 Completion record port
+--------------------------
+
+The completion record goes from omq_cmd to omq_wr on its own port.
+
+================ ===== ======================================================
+Signal           Width Description
+================ ===== ======================================================
+cmd_cmpl_valid   1
+cmd_cmpl_ready   1     High in the cycle omq_wr issues the record's AW
+cmd_cmpl_addr    48    Record address (32-byte aligned)
+cmd_cmpl_data    256   Record contents
+wr_cmpl_done     1     Pulse: the record's B response arrived
+wr_cmpl_resp     2     The record's BRESP, valid with wr_cmpl_done
+wr_rows_out      48    Records written to the primary output in this job
+================ ===== ======================================================
+
+The record handshake is the commit point of the job. Unlike other streams,
+cmd_cmpl_data may change while cmd_cmpl_valid is high and ready is low,
+because an abort before the commit point turns the record into an ABORTED
+record. omq_wr takes the data in the handshake cycle.
+
+4. Read engine
+==============
+
+4.1 Control port
+----------------
+
+omq_cmd reads the descriptor and the job block through the control context
+of omq_rd. Control reads are issued only while no phase runs.
+
+=================== ===== =================================================
+Signal              Width Description
+=================== ===== =================================================
+cmd_ctl_req_valid   1
+cmd_ctl_req_ready   1
+cmd_ctl_req_addr    48    32-byte aligned
+cmd_ctl_req_bytes   12    Multiple of 32, 32 to 2048
+rd_ctl_valid        1     One 32-byte beat, in address order
+rd_ctl_ready        1
+rd_ctl_data         256
+rd_ctl_last         1     Last beat of the request
+rd_ctl_resp         2     RRESP of the beat
+=================== ===== =================================================
+
+Every request returns exactly bytes / 32 beats, including beats whose read
+failed.
+
+4.2 Read contexts
+-----------------
+
+omq_rd has 25 contexts, each walking one address range in order. Column c
+uses context c for its values (the offsets of a string column), context 8 +
+c for its validity bitmap and context 16 + c for its string bytes. Context 24
+is the control context.
+
+Each read is a 128-byte burst aligned to 128 bytes, except control reads,
+which end at the request's end. ARID is the tag and names a 128-byte slot of
+the reorder buffer, so a tag is held from AR issue until the consumer has
+drained its slot. Every active context holds a reserve of two tags, and the
+rest form a shared pool. The pool goes to the context whose next unrequested
+byte belongs to the lowest row, so tags are shared in proportion to bytes per
+row. A string-bytes context ranks with the row of its offsets context.
+
+The reorder buffer is 256 x 256 bits in 1R1W register files. Returns are
+written at tag x 4 + beat, so writes and reads never contend.
+
+4.3 Engine and unpacker
+-----------------------
+
+omq_rd is split into the engine (address walk, tags, AR, R, reorder buffer,
+control context) and the unpacker (batches and the string stream). The
+engine exposes, for every data context c (0 to 23), whether its oldest
+outstanding tag has all four beats in the buffer, and that tag.
+
+=================== ===== =================================================
+Signal              Width Description
+=================== ===== =================================================
+eng_ctx_avail       24    Oldest tag of context c has all beats
+eng_ctx_tag         144   Six bits per context: that tag
+unp_rob_rd_en       1     Read one buffer beat
+unp_rob_rd_addr     8     Tag x 4 + beat
+eng_rob_rd_data     256   Data, two cycles after unp_rob_rd_en
+unp_ctx_pop         24    Pulse: context c's oldest tag is drained
+unp_str_valid       1     The string-bytes range below is known
+unp_str_col         3     Column of the string stream
+unp_str_first       32    offset[0] of that column
+unp_str_limit       32    Bytes of the column known to be needed so far
+unp_done            1     Pulse: last batch beat and last string slot sent
+unp_flush_ack       1     Pulse: unpacker state cleared after a flush
+=================== ===== =================================================
+
+Between phases the engine owns the buffer read port for the control context,
+and during a phase the unpacker owns it.
+
+4.4 Batch stream
+----------------
+
+A batch is eight consecutive rows, starting at a row that is a multiple of
+eight. It is sent as one to eight beats. Each beat has eight 64-bit lanes,
+lane l holding row first + l. The beat plan decides which columns a beat
+carries: every 8-byte column (INT64, DECIMAL64, DOUBLE) has a beat of its
+own, 4-byte columns (INT32, DATE, and the start offset of a STRING row) go
+two to a beat, 2-byte columns four to a beat and 1-byte columns eight to a
+beat, in column order within each width. Beats are sent in that order:
+8-byte beats, then 4, 2 and 1-byte beats. Slot j of a beat holds its field in
+bits j x w x 8 + w x 8 - 1 : j x w x 8 of every lane, where w is the width in
+bytes. omq_plan computes the beat and slot of every column.
+
+=================== ===== =================================================
+Signal              Width Description
+=================== ===== =================================================
+rd_bat_valid        1
+rd_bat_ready        1
+rd_bat_data         512   Eight lanes of 64 bits
+rd_bat_null         64    Bit l x 8 + j: the field of slot j in lane l is
+                          null
+rd_bat_lanes        8     Lanes that hold a row (the last batch can be
+                          partial)
+rd_bat_row          32    Row id of lane 0
+rd_bat_beat         3     Beat index within the batch
+rd_bat_last_beat    1     Last beat of the batch
+rd_bat_last_batch   1     Last batch of the phase
+=================== ===== =================================================
+
+Fields of unused slots and lanes are zero. A job with zero rows sends no
+batch.
+
+4.5 String stream
+-----------------
+
+The string stream carries the bytes of one string column in row order, with
+16 slots a transfer. A slot holds one byte, or marks the end of an empty or
+null row.
+
+=================== ===== =================================================
+Signal              Width Description
+=================== ===== =================================================
+rd_str_valid        1
+rd_str_ready        1
+rd_str_data         128   Byte of slot s in bits 8 x s + 7 : 8 x s
+rd_str_byte         16    Slot s holds a byte
+rd_str_end          16    Slot s ends a row (its byte, if any, is the row's
+                          last)
+rd_str_null         16    The row ending at slot s is null
+=================== ===== =================================================
+
+Used slots are contiguous from slot 0. A null row is one end slot with no
+byte, whatever its offsets say.
+
+5. Filter
+=========
+
+5.1 Leaf stream
+---------------
+
+omq_like returns one three-valued result per row, eight rows (one batch) a
+transfer, in batch order.
+
+=================== ===== =================================================
+Signal              Width Description
+=================== ===== =================================================
+lk_valid            1
+lk_ready            1
+lk_true             8     Row l matched
+lk_null             8     Row l is null (unknown)
+=================== ===== =================================================
+
+5.2 Selected batch stream
+-------------------------
+
+omq_flt passes every beat of every batch to the sink with the batch's
+selection mask. The fields follow the batch stream, with the prefix flt_sel
+and one more field.
+
+=================== ===== =================================================
+Signal              Width Description
+=================== ===== =================================================
+flt_sel_mask        8     Lanes selected (subset of lanes)
+=================== ===== =================================================
+
+6. Write engine
+===============
+
+6.1 Write streams
+-----------------
+
+omq_wr has 81 write streams: 64 partition streams, the primary output
+(stream 64), projected values of columns 0 to 7 (65 to 72) and projected
+validity bitmaps of columns 0 to 7 (73 to 80). A stream has a base address,
+a write pointer and a capacity. Each output column and the selection vector
+first fills a 32-byte packing register, so the combining buffer is written
+only with whole beats or a final partial beat. The combining buffer holds one
+128-byte slot per stream and a slot is issued as a full aligned burst when it
+fills. The drain at the end of a phase issues the partial slots with WSTRB.
+The completion record is written directly as a one-beat burst.
+
+6.2 Compaction
+--------------
+
+For FILTER, omq_wr compacts each selected batch into the selection vector
+(four bytes per selected row) and into each projected column (its width per
+selected row, and one validity bit per selected row).
+
+7. Reset and Q-channel
+======================
+
+omq_rst_sync releases reset two cycles after rst_n rises. omq_qch holds the
+Q-channel, and the register slave accepts transfers only in its run state.
+omq_cmd reports busy (a job runs, an enabled ring holds work, or a register
+response is pending) as qactive.
+
+8. Later operators
+==================
+
+The units below are specified here so that the interfaces of this release
+fit them. They are not present in this release.
+
+8.1 Phases
+----------
+
+A job is a fixed sequence of phases, listed below per opcode.
+
+========= ==================================================================
+Opcode    Phases
+========= ==================================================================
+FILTER    SCAN
+JOIN      BUILD_A, BUILD_B, PROBE. Partitioned: HISTOGRAM and SCATTER of the
+          build side, then of the probe side, then BUILD_A, BUILD_B and
+          PROBE for each of the 64 partition pairs.
+GROUPBY   AGGREGATE, GROUP_OUT. On table overflow: CLEAR, HISTOGRAM,
+          SCATTER, then AGGREGATE and GROUP_OUT for each partition.
+SORT      RUN_GEN per run, then MERGE passes of up to 16 runs. Top-N stops
+          the last pass after N rows.
+========= ==================================================================
+
+A join is partitioned when the descriptor forces it or when ROWS_A exceeds
+the 16,384 table entries. A group-by finds overflow when the allocator has
+no free slot. No group record has been written at that point, so the job
+restarts partitioned.
+
+8.2 Keys and hash
+-----------------
+
+omq_hsh concatenates up to four key columns at their widths into a 16-byte
+key, with one null bit per column and the value of a null column set to zero.
+The hash must depend on every key bit in every bit range that is used. The
+key is split into its low and high 64-bit halves, each half is multiplied by
+its own odd constant to a full 128-bit product, and the two products are
+folded (upper half XOR lower half) and XORed into the 64-bit hash.
+
+==================== ======================
+Constant             Value
+==================== ======================
+Low half multiplier  0x9E3779B97F4A7C15
+High half multiplier 0xC2B2AE3D27D4EB4F
+==================== ======================
+
+Bits 63 to 58 of the hash select the partition, bits 13 to 0 the home slot
+(bits 2 to 0 the bank) and bits 21 to 14 the fingerprint. Each multiply is
+split into 16 x 16 partial products over several stages.
+
+In a join a key with any null column never matches. Build rows with a null
+key are dropped before the table and before the partition histogram. Probe
+rows with a null key skip the lookup and go straight to the output stage.
+Group-by compares the null bits as part of the key.
+
+8.3 Hash table
+--------------
+
+omq_tbl has eight single-port banks of 2,048 x 256 bits, 16,384 entries of
+32 bytes. An entry holds a record (key, build row id, duplicate-chain
+pointer, next-displaced pointer with fingerprint) and, independently, the
+directory of its home slot (two pointers with fingerprints). Every entry
+carries a four-bit epoch, and an entry is valid only when its epoch equals
+the current job's epoch.
+
+Epoch 0 is never used by a job. After every reset, and when the epoch counter
+wraps from 15 to 1, a sweep of 2,048 cycles writes epoch 0 into every entry
+and clears the occupancy and parked bitmaps. No job starts before the sweep
+ends, so entries left by a job that was cut off by reset never become valid
+again.
+
+The build has two phases. BUILD_A gives each row its home slot when the slot
+is empty or holds a parked row, and parks every other row in a free slot.
+BUILD_B links the parked rows: a duplicate key joins its key's chain, a new
+key enters its home directory, and a third or later displaced key of one home
+is chained from the second. An in-flight table holds the slot and key of
+every row between its read and its write-back, and a later row of the same
+slot takes the forwarded contents or waits.
+
+A probe reads its home slot and, on a mismatch, only the directory entries
+whose fingerprint matches. Two probes are issued a cycle and 32 probe
+contexts are held. Each probe row yields its matches and then exactly one end
+marker.
+
+8.4 Group-by slot
+-----------------
+
+A group slot is two entries at one row of banks b and b + 4, 512 bits. The
+slot budget is given below.
+
+=========================== =====
+Field                       Bits
+=========================== =====
+Key and key null bits       132
+Two entry epochs            8
+Directory with fingerprints 42
+Next-displaced pointer      21
+Three aggregates of 96 bits 288
+Aggregate value-seen bits   3
+Total                       494
+=========================== =====
+
+Each aggregate has 96 bits so that a SUM keeps 32 guard bits, and 2^32 rows
+of any int64 values cannot wrap it. The overflow flag is therefore exact.
+Four aggregates would need 587 bits, so a job has at most three.
+
+8.5 Sort
+--------
+
+omq_srt builds a 32-byte record per row: the normalized key (up to 192 bits
+of values), one null bit per key column and the row id. Each value is put in
+order-preserving form and inverted for descending order. The value of a null
+column is then forced to zero, so that two nulls tie and the next key column
+or the row id decides. The null bit sits above its value. With nulls first it is
+clear for a null and set otherwise, and with nulls last the reverse. Records
+compare as one unsigned number.
+
+9. Memories
+===========
+
+The memories are listed below. Every one is behind omq_ram_1p or
+omq_ram_1r1w, which map arrays over 4,096 bits to ASAP7 macros.
+
+================== ======================= ============================
+Memory             Organization            Macros
+================== ======================= ============================
+Read ROB           256 x 256, 1R1W         8 x fakeregfile_128x64
+Write combining    324 x 256               fakeram7_256x256
+Job-block staging  32 x 256, single port   fakeram7_256x256
+Hash table         8 banks of 2,048 x 256  64 x fakeram7_256x256
+Occupancy, parked  2 x 16,384 bits, 1R1W   4 x fakeregfile_128x64
+Sort buffer        8 banks of 512 x 256    16 x fakeram7_256x256
+================== ======================= ============================
+
+The hash table, bitmaps and sort buffer belong to later releases.
+
+10. Budgets
+===========
+
+The figures below size the design.
+
+==================== ============================================== ==========
+Figure               Budget                                         Check
+==================== ============================================== ==========
+Read bandwidth       32 B a cycle, at least 90 percent on the       make test
+                     filter scan at 25 percent selectivity
+Reads in flight      64 x 128 B, covering 256 cycles                make test
+Batch path           One beat a cycle, narrow columns packed        make test
+Clock                2.5 ns at the ASAP7 slow corner                make synth
+==================== ============================================== ==========

@@ -1,0 +1,71 @@
+// ============================================================================
+// omq_cfg.vh : block-wide widths and limits
+// ============================================================================
+
+// Bus widths
+localparam integer OMQ_ADDR_W        = 48;
+localparam integer OMQ_DATA_W        = 256;
+localparam integer OMQ_STRB_W        = 32;
+localparam integer OMQ_ID_W          = 6;
+localparam integer OMQ_LEN_W         = 8;
+localparam integer OMQ_RESP_W        = 2;
+localparam integer OMQ_LITE_ADDR_W   = 12;
+localparam integer OMQ_LITE_DATA_W   = 32;
+localparam integer OMQ_LITE_STRB_W   = 4;
+
+// AXI4 encodings
+localparam [1:0] OMQ_RESP_OKAY       = 2'b00;
+localparam [1:0] OMQ_RESP_EXOKAY     = 2'b01;
+localparam [1:0] OMQ_RESP_SLVERR     = 2'b10;
+localparam [1:0] OMQ_RESP_DECERR     = 2'b11;
+localparam [1:0] OMQ_BURST_INCR      = 2'b01;
+localparam [2:0] OMQ_SIZE_32B        = 3'd5;
+localparam [3:0] OMQ_AXCACHE         = 4'b0011;
+localparam [2:0] OMQ_AXPROT          = 3'b000;
+
+// Memory port geometry
+localparam integer OMQ_BEAT_BYTES    = 32;
+localparam integer OMQ_BURST_BYTES   = 128;
+localparam integer OMQ_BURST_BEATS   = 4;
+localparam integer OMQ_RD_TAGS       = 64;
+localparam integer OMQ_RD_TAG_W      = 6;
+localparam integer OMQ_RD_CTX        = 25;
+localparam integer OMQ_RD_CTX_W      = 5;
+localparam integer OMQ_RD_CTL_CTX    = 24;
+localparam integer OMQ_RD_RESERVE    = 2;
+localparam integer OMQ_ROB_BEATS     = 256;
+localparam integer OMQ_ROB_ADDR_W    = 8;
+localparam integer OMQ_WR_BURSTS     = 32;
+localparam integer OMQ_WR_STREAMS    = 81;
+localparam integer OMQ_WR_STREAM_W   = 7;
+
+// Job limits
+localparam integer OMQ_RINGS         = 4;
+localparam integer OMQ_RING_W        = 2;
+localparam integer OMQ_RING_IDX_W    = 16;
+localparam integer OMQ_MAX_COLS      = 8;
+localparam integer OMQ_COL_W         = 3;
+localparam integer OMQ_MAX_LEAVES    = 16;
+localparam integer OMQ_LEAF_W        = 4;
+localparam integer OMQ_MAX_NODES     = 15;
+localparam integer OMQ_REF_W         = 5;
+localparam integer OMQ_MAX_PATTERN   = 64;
+localparam integer OMQ_MAX_KEY_BYTES = 16;
+localparam integer OMQ_MAX_KEY_COLS  = 4;
+localparam integer OMQ_MAX_SORT_KEY  = 24;
+localparam integer OMQ_MAX_AGGS      = 3;
+localparam integer OMQ_TBL_ENTRIES   = 16384;
+localparam integer OMQ_MAX_GROUPS    = 8192;
+localparam integer OMQ_PARTS         = 64;
+localparam integer OMQ_ROW_W         = 32;
+localparam integer OMQ_COUNT_W       = 48;
+localparam integer OMQ_JOB_MAX_BYTES = 2048;
+
+// Batches
+localparam integer OMQ_LANES         = 8;
+localparam integer OMQ_LANE_W        = 64;
+localparam integer OMQ_BATCH_W       = 512;
+localparam integer OMQ_SLOTS         = 8;
+localparam integer OMQ_NULL_W        = 64;
+localparam integer OMQ_BEAT_IDX_W    = 3;
+localparam integer OMQ_STR_BYTES     = 16;
