@@ -1,0 +1,7 @@
++incdir+rtl/include
+rtl/common/omq_fifo.v
+dv/checkers/omq_stream_chk.sv
+dv/checkers/omq_fifo_chk.sv
+dv/checkers/omq_axil_slave_chk.sv
+dv/checkers/omq_axi4_master_chk.sv
+dv/checkers/selftest/tb_checkers.sv

@@ -1,0 +1,812 @@
+// ============================================================================
+// tb_checkers.sv : legal and violating traffic for the bound checkers
+// ============================================================================
+
+module tb_checkers;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int   errors = 0;
+
+  always #5 clk = ~clk;
+
+  // ==========================================================================
+  // Stream checker
+  // ==========================================================================
+
+  logic       st_valid = 1'b0;
+  logic       st_ready = 1'b0;
+  logic [7:0] st_data = '0;
+
+  omq_stream_chk #(
+    .WIDTH   (8),
+    .SELFTEST(1'b1)
+  ) u_stream_chk (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid_i(st_valid),
+    .ready_i(st_ready),
+    .data_i (st_data)
+  );
+
+  // ==========================================================================
+  // FIFO checker: real FIFOs for legal traffic, a driven one for faults
+  // ==========================================================================
+
+  localparam int FIFO_CASES = 4;
+  localparam int FIFO_DEPTHS[FIFO_CASES] = '{2, 3, 4, 7};
+
+  logic [FIFO_CASES-1:0] ff_in_valid = '0;
+  logic [FIFO_CASES-1:0] ff_out_ready = '0;
+  logic [          15:0] ff_in_data = '0;
+  logic [FIFO_CASES-1:0] ff_in_ready;
+  logic [FIFO_CASES-1:0] ff_out_valid;
+  int                    ff_legal_fails;
+  int                    ff_popped;
+
+  for (genvar idx = 0; idx < FIFO_CASES; idx++) begin : g_fifo
+    localparam int DEPTH = FIFO_DEPTHS[idx];
+    localparam int LEVEL_W = $clog2(DEPTH + 1);
+
+    logic [       15:0] out_data;
+    logic [LEVEL_W-1:0] level;
+
+    omq_fifo #(
+      .WIDTH  (16),
+      .DEPTH  (DEPTH),
+      .LEVEL_W(LEVEL_W)
+    ) u_fifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid_i (ff_in_valid[idx]),
+      .in_ready_o (ff_in_ready[idx]),
+      .in_data_i  (ff_in_data),
+      .out_valid_o(ff_out_valid[idx]),
+      .out_ready_i(ff_out_ready[idx]),
+      .out_data_o (out_data),
+      .level_o    (level)
+    );
+
+    omq_fifo_chk #(
+      .WIDTH   (16),
+      .DEPTH   (DEPTH),
+      .LEVEL_W (LEVEL_W),
+      .SELFTEST(1'b1)
+    ) u_fifo_chk (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid_i (ff_in_valid[idx]),
+      .in_ready_o (ff_in_ready[idx]),
+      .in_data_i  (ff_in_data),
+      .out_valid_o(ff_out_valid[idx]),
+      .out_ready_i(ff_out_ready[idx]),
+      .out_data_o (out_data),
+      .level_o    (level)
+    );
+  end
+
+  logic       fd_in_valid = 1'b0;
+  logic       fd_in_ready = 1'b0;
+  logic [7:0] fd_in_data = '0;
+  logic       fd_out_valid = 1'b0;
+  logic       fd_out_ready = 1'b0;
+  logic [7:0] fd_out_data = '0;
+  logic [2:0] fd_level = '0;
+
+  omq_fifo_chk #(
+    .WIDTH   (8),
+    .DEPTH   (4),
+    .LEVEL_W (3),
+    .SELFTEST(1'b1)
+  ) u_fifo_fault_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .in_valid_i (fd_in_valid),
+    .in_ready_o (fd_in_ready),
+    .in_data_i  (fd_in_data),
+    .out_valid_o(fd_out_valid),
+    .out_ready_i(fd_out_ready),
+    .out_data_o (fd_out_data),
+    .level_o    (fd_level)
+  );
+
+  // ==========================================================================
+  // AXI4-Lite slave checker
+  // ==========================================================================
+
+  logic        sl_awvalid = 1'b0;
+  logic        sl_awready = 1'b0;
+  logic        sl_wvalid = 1'b0;
+  logic        sl_wready = 1'b0;
+  logic        sl_bvalid = 1'b0;
+  logic        sl_bready = 1'b0;
+  logic [ 1:0] sl_bresp = '0;
+  logic        sl_arvalid = 1'b0;
+  logic        sl_arready = 1'b0;
+  logic        sl_rvalid = 1'b0;
+  logic        sl_rready = 1'b0;
+  logic [31:0] sl_rdata = '0;
+  logic [ 1:0] sl_rresp = '0;
+
+  omq_axil_slave_chk #(
+    .SELFTEST(1'b1)
+  ) u_axil_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s_axil_awaddr (12'h010),
+    .s_axil_awvalid(sl_awvalid),
+    .s_axil_awready(sl_awready),
+    .s_axil_wdata  (32'h0),
+    .s_axil_wstrb  (4'hF),
+    .s_axil_wvalid (sl_wvalid),
+    .s_axil_wready (sl_wready),
+    .s_axil_bresp  (sl_bresp),
+    .s_axil_bvalid (sl_bvalid),
+    .s_axil_bready (sl_bready),
+    .s_axil_araddr (12'h000),
+    .s_axil_arvalid(sl_arvalid),
+    .s_axil_arready(sl_arready),
+    .s_axil_rdata  (sl_rdata),
+    .s_axil_rresp  (sl_rresp),
+    .s_axil_rvalid (sl_rvalid),
+    .s_axil_rready (sl_rready)
+  );
+
+  // ==========================================================================
+  // AXI4 master checker
+  // ==========================================================================
+
+  logic [  5:0] mx_awid = '0;
+  logic [ 47:0] mx_awaddr = '0;
+  logic [  7:0] mx_awlen = '0;
+  logic [  2:0] mx_awsize = 3'd5;
+  logic [  1:0] mx_awburst = 2'b01;
+  logic         mx_awvalid = 1'b0;
+  logic         mx_awready = 1'b0;
+  logic [255:0] mx_wdata = '0;
+  logic         mx_wlast = 1'b0;
+  logic         mx_wvalid = 1'b0;
+  logic         mx_wready = 1'b0;
+  logic         mx_bvalid = 1'b0;
+  logic         mx_bready = 1'b1;
+  logic [  5:0] mx_arid = '0;
+  logic [ 47:0] mx_araddr = '0;
+  logic [  7:0] mx_arlen = '0;
+  logic [  2:0] mx_arsize = 3'd5;
+  logic         mx_arvalid = 1'b0;
+  logic         mx_arready = 1'b0;
+  logic [  5:0] mx_rid = '0;
+  logic         mx_rlast = 1'b0;
+  logic         mx_rvalid = 1'b0;
+  logic         mx_rready = 1'b1;
+
+  omq_axi4_master_chk #(
+    .SELFTEST(1'b1)
+  ) u_axi4_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .m_axi_awid   (mx_awid),
+    .m_axi_awaddr (mx_awaddr),
+    .m_axi_awlen  (mx_awlen),
+    .m_axi_awsize (mx_awsize),
+    .m_axi_awburst(mx_awburst),
+    .m_axi_awcache(4'b0011),
+    .m_axi_awprot (3'b000),
+    .m_axi_awvalid(mx_awvalid),
+    .m_axi_awready(mx_awready),
+    .m_axi_wdata  (mx_wdata),
+    .m_axi_wstrb  ('1),
+    .m_axi_wlast  (mx_wlast),
+    .m_axi_wvalid (mx_wvalid),
+    .m_axi_wready (mx_wready),
+    .m_axi_bid    (6'd0),
+    .m_axi_bresp  (2'b00),
+    .m_axi_bvalid (mx_bvalid),
+    .m_axi_bready (mx_bready),
+    .m_axi_arid   (mx_arid),
+    .m_axi_araddr (mx_araddr),
+    .m_axi_arlen  (mx_arlen),
+    .m_axi_arsize (mx_arsize),
+    .m_axi_arburst(2'b01),
+    .m_axi_arcache(4'b0011),
+    .m_axi_arprot (3'b000),
+    .m_axi_arvalid(mx_arvalid),
+    .m_axi_arready(mx_arready),
+    .m_axi_rid    (mx_rid),
+    .m_axi_rdata  ('0),
+    .m_axi_rresp  (2'b00),
+    .m_axi_rlast  (mx_rlast),
+    .m_axi_rvalid (mx_rvalid),
+    .m_axi_rready (mx_rready)
+  );
+
+  // ==========================================================================
+  // Common steps
+  // ==========================================================================
+
+  task automatic step(input int cycles = 1);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  task automatic reset_all();
+    rst_n                                                                = 1'b0;
+    st_valid                                                             = 1'b0;
+    st_ready                                                             = 1'b0;
+    ff_in_valid                                                          = '0;
+    ff_out_ready                                                         = '0;
+    {fd_in_valid, fd_in_ready, fd_out_valid, fd_out_ready, fd_level}     = '0;
+    {sl_awvalid, sl_awready, sl_wvalid, sl_wready, sl_bvalid, sl_bready} = '0;
+    {sl_arvalid, sl_arready, sl_rvalid, sl_rready}                       = '0;
+    {mx_awvalid, mx_awready, mx_wvalid, mx_wready, mx_wlast, mx_bvalid}  = '0;
+    {mx_arvalid, mx_arready, mx_rvalid, mx_rlast}                        = '0;
+    mx_awsize                                                            = 3'd5;
+    mx_arsize                                                            = 3'd5;
+    mx_awburst                                                           = 2'b01;
+    mx_bready                                                            = 1'b1;
+    mx_rready                                                            = 1'b1;
+    step(3);
+    rst_n = 1'b1;
+    step(3);
+  endtask
+
+  // Checks that the named rule fired since the counts were cleared
+  task automatic expect_caught(input string rule, input int caught[string]);
+    if (caught.exists(rule)) begin
+      $display("violation %-16s caught", rule);
+    end else begin
+      $display("ERROR: violation %s not caught", rule);
+      errors++;
+    end
+  endtask
+
+  task automatic expect_quiet(input string phase, input int fails);
+    if (fails != 0) begin
+      $display("ERROR: %0d rule failures on legal %s traffic", fails, phase);
+      errors++;
+    end else begin
+      $display("legal %s traffic: no failures", phase);
+    end
+  endtask
+
+  // ==========================================================================
+  // Stream scenario
+  // ==========================================================================
+
+  task automatic run_stream();
+    reset_all();
+    for (int cycle = 0; cycle < 500; cycle++) begin
+      if (!st_valid || st_ready) begin
+        st_valid = ($urandom_range(3) != 0);
+        st_data  = 8'($urandom);
+      end
+      st_ready = 1'($urandom_range(1));
+      step();
+    end
+    st_ready = 1'b1;
+    step();
+    st_valid = 1'b0;
+    step(2);
+    expect_quiet("stream", u_stream_chk.fail_count);
+
+    u_stream_chk.caught.delete();
+    st_valid = 1'b1;
+    st_ready = 1'b0;
+    step();
+    st_valid = 1'b0;
+    step(2);
+    expect_caught("valid_held", u_stream_chk.caught);
+
+    reset_all();
+    u_stream_chk.caught.delete();
+    st_valid = 1'b1;
+    st_data  = 8'h11;
+    step();
+    st_data = 8'h22;
+    step();
+    st_ready = 1'b1;
+    step();
+    st_valid = 1'b0;
+    step(2);
+    expect_caught("data_stable", u_stream_chk.caught);
+  endtask
+
+  // ==========================================================================
+  // FIFO scenario
+  // ==========================================================================
+
+  task automatic fifo_drive(input bit in_valid, input bit in_ready, input logic [7:0] in_data,
+                            input bit out_valid, input bit out_ready, input logic [7:0] out_data,
+                            input int level);
+    fd_in_valid  = in_valid;
+    fd_in_ready  = in_ready;
+    fd_in_data   = in_data;
+    fd_out_valid = out_valid;
+    fd_out_ready = out_ready;
+    fd_out_data  = out_data;
+    fd_level     = 3'(level);
+    step();
+  endtask
+
+  task automatic run_fifo();
+    reset_all();
+    ff_popped = 0;
+    for (int cycle = 0; cycle < 4000; cycle++) begin
+      // Bursty phases fill and drain every FIFO
+      for (int idx = 0; idx < FIFO_CASES; idx++) begin
+        ff_in_valid[idx] = ((cycle / 200) % 2 == 0) ?
+            ($urandom_range(3) != 0) : ($urandom_range(3) == 0);
+        ff_out_ready[idx] = ((cycle / 200) % 2 == 0) ?
+            ($urandom_range(3) == 0) : ($urandom_range(3) != 0);
+      end
+      ff_in_data = 16'($urandom);
+      step();
+      ff_popped += $countones(ff_out_valid & ff_out_ready);
+    end
+    ff_in_valid  = '0;
+    ff_out_ready = '1;
+    step(10);
+    ff_legal_fails = g_fifo[0].u_fifo_chk.fail_count + g_fifo[1].u_fifo_chk.fail_count +
+                     g_fifo[2].u_fifo_chk.fail_count + g_fifo[3].u_fifo_chk.fail_count;
+    $display("legal fifo traffic: %0d words popped", ff_popped);
+    expect_quiet("fifo", ff_legal_fails);
+
+    // Push while full
+    u_fifo_fault_chk.caught.delete();
+    for (int level = 0; level < 4; level++) fifo_drive(1, 1, 8'(level), level > 0, 0, 0, level);
+    fifo_drive(1, 1, 8'h55, 1, 0, 0, 4);
+    fifo_drive(0, 0, 0, 1, 0, 0, 4);
+    expect_caught("no_push_full", u_fifo_fault_chk.caught);
+
+    // Valid while empty
+    reset_all();
+    u_fifo_fault_chk.caught.delete();
+    fifo_drive(0, 1, 0, 1, 0, 0, 0);
+    expect_caught("no_pop_empty", u_fifo_fault_chk.caught);
+
+    // Entry held but no valid
+    reset_all();
+    u_fifo_fault_chk.caught.delete();
+    fifo_drive(1, 1, 8'h31, 0, 0, 0, 0);
+    fifo_drive(0, 1, 0, 0, 0, 0, 1);
+    expect_caught("head_shown", u_fifo_fault_chk.caught);
+
+    // Level not counting a push
+    reset_all();
+    u_fifo_fault_chk.caught.delete();
+    fifo_drive(1, 1, 8'h31, 0, 0, 0, 0);
+    fifo_drive(0, 1, 0, 1, 0, 8'h31, 0);
+    expect_caught("level_tracks", u_fifo_fault_chk.caught);
+
+    // Output dropped before ready
+    reset_all();
+    u_fifo_fault_chk.caught.delete();
+    fifo_drive(1, 1, 8'h31, 0, 0, 0, 0);
+    fifo_drive(0, 1, 0, 1, 0, 8'h31, 1);
+    fifo_drive(0, 1, 0, 0, 0, 8'h31, 1);
+    expect_caught("out_held", u_fifo_fault_chk.caught);
+
+    // Output data changed before ready
+    reset_all();
+    u_fifo_fault_chk.caught.delete();
+    fifo_drive(1, 1, 8'h31, 0, 0, 0, 0);
+    fifo_drive(1, 1, 8'h32, 1, 0, 8'h31, 1);
+    fifo_drive(0, 1, 0, 1, 0, 8'h32, 2);
+    expect_caught("out_stable", u_fifo_fault_chk.caught);
+
+    // Words out of order
+    reset_all();
+    u_fifo_fault_chk.caught.delete();
+    fifo_drive(1, 1, 8'h31, 0, 0, 0, 0);
+    fifo_drive(1, 1, 8'h32, 1, 0, 8'h31, 1);
+    fifo_drive(0, 1, 0, 1, 1, 8'h32, 2);
+    fifo_drive(0, 1, 0, 1, 1, 8'h31, 1);
+    fifo_drive(0, 1, 0, 0, 0, 0, 0);
+    expect_caught("out_order", u_fifo_fault_chk.caught);
+  endtask
+
+  // ==========================================================================
+  // AXI4-Lite scenario
+  // ==========================================================================
+
+  // Legal slave: takes AW and W in either order, answers after a delay
+  task automatic axil_write(input int aw_first, input int b_stall);
+    if (aw_first == 1) begin
+      {sl_awvalid, sl_awready} = 2'b11;
+      step();
+      {sl_awvalid, sl_awready} = 2'b00;
+      {sl_wvalid, sl_wready}   = 2'b11;
+      step();
+    end else if (aw_first == 0) begin
+      {sl_wvalid, sl_wready} = 2'b11;
+      step();
+      {sl_wvalid, sl_wready}   = 2'b00;
+      {sl_awvalid, sl_awready} = 2'b11;
+      step();
+    end else begin
+      {sl_awvalid, sl_awready, sl_wvalid, sl_wready} = 4'b1111;
+      step();
+    end
+    {sl_awvalid, sl_awready, sl_wvalid, sl_wready} = '0;
+    sl_bvalid                                      = 1'b1;
+    sl_bready                                      = 1'b0;
+    step(b_stall);
+    sl_bready = 1'b1;
+    step();
+    {sl_bvalid, sl_bready} = '0;
+  endtask
+
+  task automatic axil_read(input int r_stall, input logic [31:0] data);
+    {sl_arvalid, sl_arready} = 2'b11;
+    step();
+    {sl_arvalid, sl_arready} = 2'b00;
+    sl_rvalid                = 1'b1;
+    sl_rdata                 = data;
+    sl_rready                = 1'b0;
+    step(r_stall);
+    sl_rready = 1'b1;
+    step();
+    {sl_rvalid, sl_rready} = '0;
+  endtask
+
+  task automatic run_axil();
+    reset_all();
+    for (int count = 0; count < 60; count++) begin
+      axil_write(count % 3, count % 4);
+      axil_read(count % 5, 32'($urandom));
+    end
+    // Back-to-back write, the next AW taken with the B
+    {sl_awvalid, sl_awready, sl_wvalid, sl_wready} = 4'b1111;
+    step();
+    {sl_awvalid, sl_awready, sl_wvalid, sl_wready} = '0;
+    {sl_bvalid, sl_bready}                         = 2'b11;
+    {sl_awvalid, sl_awready, sl_wvalid, sl_wready} = 4'b1111;
+    step();
+    {sl_awvalid, sl_awready, sl_wvalid, sl_wready} = '0;
+    step();
+    {sl_bvalid, sl_bready} = '0;
+    step(2);
+    expect_quiet("AXI4-Lite", u_axil_chk.fail_count);
+
+    reset_all();
+    u_axil_chk.caught.delete();
+    {sl_awvalid, sl_awready, sl_wvalid, sl_wready} = 4'b1111;
+    step();
+    {sl_awvalid, sl_awready, sl_wvalid, sl_wready} = '0;
+    sl_bvalid                                      = 1'b1;
+    step();
+    sl_bvalid = 1'b0;
+    step(2);
+    expect_caught("b_held", u_axil_chk.caught);
+
+    reset_all();
+    u_axil_chk.caught.delete();
+    {sl_arvalid, sl_arready} = 2'b11;
+    step();
+    {sl_arvalid, sl_arready} = 2'b00;
+    sl_rvalid                = 1'b1;
+    sl_rdata                 = 32'h1234;
+    step();
+    sl_rdata = 32'h4321;
+    step();
+    sl_rready = 1'b1;
+    step();
+    {sl_rvalid, sl_rready} = '0;
+    step(2);
+    expect_caught("r_held", u_axil_chk.caught);
+
+    reset_all();
+    u_axil_chk.caught.delete();
+    {sl_awvalid, sl_awready} = 2'b11;
+    step(2);
+    {sl_awvalid, sl_awready} = 2'b00;
+    step();
+    expect_caught("one_aw", u_axil_chk.caught);
+
+    reset_all();
+    u_axil_chk.caught.delete();
+    {sl_wvalid, sl_wready} = 2'b11;
+    step(2);
+    {sl_wvalid, sl_wready} = 2'b00;
+    step();
+    expect_caught("one_w", u_axil_chk.caught);
+
+    reset_all();
+    u_axil_chk.caught.delete();
+    {sl_arvalid, sl_arready} = 2'b11;
+    step(2);
+    {sl_arvalid, sl_arready} = 2'b00;
+    step();
+    expect_caught("one_ar", u_axil_chk.caught);
+
+    reset_all();
+    u_axil_chk.caught.delete();
+    {sl_awvalid, sl_awready} = 2'b11;
+    step();
+    {sl_awvalid, sl_awready} = 2'b00;
+    {sl_bvalid, sl_bready}   = 2'b11;
+    step();
+    {sl_bvalid, sl_bready} = 2'b00;
+    step();
+    expect_caught("b_after_aw_w", u_axil_chk.caught);
+
+    reset_all();
+    u_axil_chk.caught.delete();
+    {sl_rvalid, sl_rready} = 2'b11;
+    step();
+    {sl_rvalid, sl_rready} = 2'b00;
+    step();
+    expect_caught("r_after_ar", u_axil_chk.caught);
+
+    u_axil_chk.caught.delete();
+    rst_n      = 1'b0;
+    sl_arready = 1'b1;
+    step(2);
+    sl_arready = 1'b0;
+    step();
+    rst_n = 1'b1;
+    step(4);
+    expect_caught("reset_quiet", u_axil_chk.caught);
+
+    u_axil_chk.caught.delete();
+    rst_n = 1'b0;
+    step(2);
+    rst_n = 1'b1;
+    step(2);
+    sl_wready = 1'b1;
+    step();
+    sl_wready = 1'b0;
+    step(2);
+    expect_caught("release_quiet", u_axil_chk.caught);
+  endtask
+
+  // ==========================================================================
+  // AXI4 scenario
+  // ==========================================================================
+
+  task automatic axi_aw(input logic [5:0] id, input logic [47:0] addr, input int len,
+                        input int stall);
+    mx_awid    = id;
+    mx_awaddr  = addr;
+    mx_awlen   = 8'(len);
+    mx_awvalid = 1'b1;
+    mx_awready = 1'b0;
+    step(stall);
+    mx_awready = 1'b1;
+    step();
+    {mx_awvalid, mx_awready} = '0;
+  endtask
+
+  task automatic axi_w(input int len, input int stall);
+    for (int beat = 0; beat <= len; beat++) begin
+      mx_wvalid = 1'b1;
+      mx_wdata  = {8{32'($urandom)}};
+      mx_wlast  = (beat == len);
+      mx_wready = 1'b0;
+      step(stall);
+      mx_wready = 1'b1;
+      step();
+    end
+    {mx_wvalid, mx_wready, mx_wlast} = '0;
+  endtask
+
+  task automatic axi_ar(input logic [5:0] id, input logic [47:0] addr, input int len,
+                        input int stall);
+    mx_arid    = id;
+    mx_araddr  = addr;
+    mx_arlen   = 8'(len);
+    mx_arvalid = 1'b1;
+    mx_arready = 1'b0;
+    step(stall);
+    mx_arready = 1'b1;
+    step();
+    {mx_arvalid, mx_arready} = '0;
+  endtask
+
+  task automatic axi_r(input logic [5:0] id, input int len);
+    for (int beat = 0; beat <= len; beat++) begin
+      mx_rvalid = 1'b1;
+      mx_rid    = id;
+      mx_rlast  = (beat == len);
+      step();
+    end
+    {mx_rvalid, mx_rlast} = '0;
+  endtask
+
+  task automatic axi_b(input int count);
+    repeat (count) begin
+      mx_bvalid = 1'b1;
+      step();
+    end
+    mx_bvalid = 1'b0;
+  endtask
+
+  task automatic run_axi4();
+    logic [47:0] address;
+    reset_all();
+    // Writes: W after AW, W with AW, several open, block-end bursts
+    for (int count = 0; count < 40; count++) begin
+      address = 48'h1000 + 48'(128 * count) + 48'(32 * (count % 4));
+      axi_aw(6'(count), address, 3 - count % 4, count % 3);
+      axi_w(3 - count % 4, count % 2);
+      if (count >= 31) axi_b(1);
+    end
+    mx_awvalid = 1'b1;
+    mx_awready = 1'b1;
+    mx_awlen   = 8'd1;
+    mx_awaddr  = 48'h2040;
+    mx_wvalid  = 1'b1;
+    mx_wready  = 1'b1;
+    step();
+    {mx_awvalid, mx_awready} = '0;
+    mx_wlast                 = 1'b1;
+    step();
+    {mx_wvalid, mx_wready, mx_wlast} = '0;
+    axi_b(32);
+    // Reads: all 64 tags open, then returned out of order and reused
+    for (int id = 0; id < 64; id++) axi_ar(6'(id), 48'h8000 + 48'(128 * id), 3, id % 2);
+    for (int id = 63; id >= 0; id--) axi_r(6'(id), 3);
+    axi_ar(6'd7, 48'h20, 2, 1);
+    axi_r(6'd7, 2);
+    step(2);
+    expect_quiet("AXI4", u_axi4_chk.fail_count);
+
+    reset_all();
+    u_axi4_chk.caught.delete();
+    mx_awvalid = 1'b1;
+    step();
+    mx_awvalid = 1'b0;
+    step(2);
+    expect_caught("aw_held", u_axi4_chk.caught);
+
+    reset_all();
+    u_axi4_chk.caught.delete();
+    mx_awvalid = 1'b1;
+    mx_awready = 1'b1;
+    mx_awlen   = 8'd0;
+    mx_wvalid  = 1'b1;
+    mx_wlast   = 1'b1;
+    mx_wdata   = '0;
+    step();
+    {mx_awvalid, mx_awready} = '0;
+    mx_wready                = 1'b0;
+    step();
+    mx_wdata = '1;
+    step();
+    mx_wready = 1'b1;
+    step();
+    {mx_wvalid, mx_wready, mx_wlast} = '0;
+    step(2);
+    expect_caught("w_held", u_axi4_chk.caught);
+
+    reset_all();
+    u_axi4_chk.caught.delete();
+    mx_arvalid = 1'b1;
+    mx_araddr  = 48'h100;
+    step();
+    mx_araddr = 48'h180;
+    step();
+    mx_arready = 1'b1;
+    step();
+    {mx_arvalid, mx_arready} = '0;
+    step(2);
+    expect_caught("ar_held", u_axi4_chk.caught);
+
+    reset_all();
+    u_axi4_chk.caught.delete();
+    axi_aw(6'd1, 48'h1040, 2, 0);
+    axi_w(2, 0);
+    axi_b(1);
+    step(2);
+    expect_caught("aw_burst", u_axi4_chk.caught);
+
+    reset_all();
+    u_axi4_chk.caught.delete();
+    mx_arsize = 3'd4;
+    axi_ar(6'd1, 48'h1000, 0, 0);
+    mx_arsize = 3'd5;
+    axi_r(6'd1, 0);
+    step(2);
+    expect_caught("ar_burst", u_axi4_chk.caught);
+
+    reset_all();
+    u_axi4_chk.caught.delete();
+    axi_w(0, 0);
+    step(2);
+    expect_caught("w_after_aw", u_axi4_chk.caught);
+
+    reset_all();
+    u_axi4_chk.caught.delete();
+    axi_aw(6'd1, 48'h1000, 1, 0);
+    axi_w(0, 0);
+    step(2);
+    expect_caught("wlast", u_axi4_chk.caught);
+
+    reset_all();
+    u_axi4_chk.caught.delete();
+    axi_ar(6'd5, 48'h1000, 3, 0);
+    axi_ar(6'd5, 48'h1080, 3, 0);
+    step(2);
+    expect_caught("read_tag_free", u_axi4_chk.caught);
+
+    reset_all();
+    u_axi4_chk.caught.delete();
+    for (int count = 0; count < 33; count++) begin
+      axi_aw(6'(count), 48'h4000 + 48'(128 * count), 0, 0);
+      axi_w(0, 0);
+    end
+    step(2);
+    expect_caught("write_limit", u_axi4_chk.caught);
+
+    reset_all();
+    u_axi4_chk.caught.delete();
+    axi_b(1);
+    step(2);
+    expect_caught("b_open", u_axi4_chk.caught);
+
+    reset_all();
+    u_axi4_chk.caught.delete();
+    axi_r(6'd9, 0);
+    step(2);
+    expect_caught("r_open", u_axi4_chk.caught);
+
+    reset_all();
+    u_axi4_chk.caught.delete();
+    axi_aw(6'd1, 48'h1000, 0, 0);
+    axi_w(0, 0);
+    mx_bready = 1'b0;
+    mx_bvalid = 1'b1;
+    step();
+    mx_bready = 1'b1;
+    step();
+    mx_bvalid = 1'b0;
+    step(2);
+    expect_caught("bready", u_axi4_chk.caught);
+
+    u_axi4_chk.caught.delete();
+    rst_n = 1'b0;
+    step();
+    mx_arvalid = 1'b1;
+    step();
+    mx_arvalid = 1'b0;
+    rst_n      = 1'b1;
+    step(4);
+    expect_caught("reset_quiet", u_axi4_chk.caught);
+
+    u_axi4_chk.caught.delete();
+    rst_n = 1'b0;
+    step(2);
+    rst_n = 1'b1;
+    step(2);
+    mx_awvalid = 1'b1;
+    mx_awready = 1'b1;
+    step();
+    {mx_awvalid, mx_awready} = '0;
+    axi_w(0, 0);
+    step(2);
+    expect_caught("release_quiet", u_axi4_chk.caught);
+  endtask
+
+  // ==========================================================================
+  // Test selection
+  // ==========================================================================
+
+  initial begin
+    string check;
+    if (!$value$plusargs("check=%s", check)) check = "";
+    case (check)
+      "stream": run_stream();
+      "fifo":   run_fifo();
+      "axil":   run_axil();
+      "axi4":   run_axi4();
+      default: begin
+        $display("ERROR: unknown +check=%s", check);
+        errors++;
+      end
+    endcase
+    step(2);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,26 @@
+// ============================================================================
+// omq_rst_sync.v : reset synchronizer with asynchronous assertion
+// ============================================================================
+
+module omq_rst_sync (
+  input  wire clk,
+  input  wire rst_n_i,
+  output wire rst_n_o
+);
+
+  reg rst_meta_q;
+  reg rst_q;
+
+  always @(posedge clk or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      rst_meta_q <= 1'b0;
+      rst_q      <= 1'b0;
+    end else begin
+      rst_meta_q <= 1'b1;
+      rst_q      <= rst_meta_q;
+    end
+  end
+
+  assign rst_n_o = rst_q;
+
+endmodule

@@ -1,0 +1,29 @@
+// ============================================================================
+// fakeram7_256x256.v : simulation model of the ASAP7 256x256 RAM
+// ============================================================================
+
+module fakeram7_256x256 (
+  input  wire         clk,
+  input  wire         ce_in,
+  input  wire         we_in,
+  input  wire [  7:0] addr_in,
+  input  wire [255:0] wd_in,
+  output reg  [255:0] rd_out
+);
+
+  reg [255:0] mem[0:255];
+
+  // The read port is only defined the cycle after a read, so idle and write
+  // cycles drive X to expose users that rely on the output holding.
+  always @(posedge clk) begin
+    if (ce_in && we_in) begin
+      mem[addr_in] <= wd_in;
+      rd_out       <= {256{1'bx}};
+    end else if (ce_in) begin
+      rd_out <= mem[addr_in];
+    end else begin
+      rd_out <= {256{1'bx}};
+    end
+  end
+
+endmodule
