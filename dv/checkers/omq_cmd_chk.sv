@@ -1,0 +1,205 @@
+// ============================================================================
+// omq_cmd_chk.sv : phase, record and ring index checks of omq_cmd
+// ============================================================================
+
+module omq_cmd_chk (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         cmd_ctl_req_valid_o,
+    input logic         cmd_cfg_valid_o,
+    input logic         cmd_phase_start_o,
+    input logic         cmd_phase_drain_o,
+    input logic         cmd_phase_flush_o,
+    input logic         cmd_wr_flush_o,
+    input logic [  8:0] unit_done_i,
+    input logic [  8:0] unit_ack_i,
+    input logic         cmd_cmpl_valid_o,
+    input logic         cmd_cmpl_ready_i,
+    input logic [ 47:0] cmd_cmpl_addr_o,
+    input logic [255:0] cmd_cmpl_data_o,
+    input logic         seq_take,
+    input logic [  1:0] arb_grant_ring,
+    input logic         seq_active,
+    input logic         seq_end,
+    input logic         seq_end_ok,
+    input logic [  1:0] seq_end_ring,
+    input logic [ 15:0] seq_end_index,
+    input logic [  3:0] regs_enable,
+    input logic [ 15:0] regs_log2,
+    input logic [ 63:0] regs_head,
+    input logic [171:0] regs_cmpl
+);
+
+  localparam int WR = 2;
+  localparam logic [8:0] WR_BIT = 9'd1 << WR;
+
+  // ==========================================================================
+  // Phase tracking
+  // ==========================================================================
+
+  logic       phase_q;
+  logic       drained_q;
+  logic       flushing_q;
+  logic       wr_flushing_q;
+  logic [8:0] acks_q;
+
+  // A phase ends with the done of omq_wr after the drain, or with the ack of
+  // omq_wr after its flush.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_q       <= 1'b0;
+      drained_q     <= 1'b0;
+      flushing_q    <= 1'b0;
+      wr_flushing_q <= 1'b0;
+      acks_q        <= '0;
+    end else begin
+      if (cmd_phase_start_o) begin
+        phase_q   <= 1'b1;
+        drained_q <= 1'b0;
+      end else if (phase_q && drained_q && unit_done_i[WR] && !flushing_q) begin
+        phase_q <= 1'b0;
+      end else if (wr_flushing_q && unit_ack_i[WR]) begin
+        phase_q <= 1'b0;
+      end
+
+      if (cmd_phase_drain_o) drained_q <= 1'b1;
+
+      if (cmd_phase_flush_o) begin
+        flushing_q <= 1'b1;
+        acks_q     <= '0;
+      end else begin
+        acks_q <= acks_q | unit_ack_i;
+      end
+
+      if (cmd_wr_flush_o) begin
+        flushing_q    <= 1'b0;
+        wr_flushing_q <= 1'b1;
+      end else if (wr_flushing_q && unit_ack_i[WR]) begin
+        wr_flushing_q <= 1'b0;
+      end
+    end
+  end
+
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_phase_start_o |-> !phase_q && !flushing_q && !wr_flushing_q);
+
+  a_cfg_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_cfg_valid_o |-> !phase_q && !cmd_phase_start_o);
+
+  a_ctl_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_ctl_req_valid_o |-> !phase_q);
+
+  a_one_drain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_phase_drain_o |-> phase_q && !drained_q && !flushing_q);
+
+  a_flush_in_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_phase_flush_o |-> phase_q && !flushing_q && !wr_flushing_q);
+
+  a_wr_flush_after_acks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_wr_flush_o |-> flushing_q && !cmd_phase_flush_o && ((acks_q | WR_BIT) == 9'h1ff));
+
+  a_pulses_single :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_phase_start_o |=> !cmd_phase_start_o);
+
+  // ==========================================================================
+  // Completion record
+  // ==========================================================================
+
+  logic [1:0] records_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      records_q <= '0;
+    end else if (seq_take) begin
+      records_q <= '0;
+    end else if (cmd_cmpl_valid_o && cmd_cmpl_ready_i && records_q != 2'd3) begin
+      records_q <= records_q + 2'd1;
+    end
+  end
+
+  a_cmpl_after_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_cmpl_valid_o |-> !phase_q);
+
+  a_cmpl_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_cmpl_valid_o && !cmd_cmpl_ready_i |=> cmd_cmpl_valid_o && $stable(
+      cmd_cmpl_addr_o
+  ));
+
+  a_cmpl_valid_byte :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_cmpl_valid_o |-> cmd_cmpl_data_o[7:0] == 8'd1);
+
+  a_one_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_cmpl_valid_o |-> seq_active && records_q == 2'd0);
+
+  a_end_after_record :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_end |-> records_q == 2'd1);
+
+  // ==========================================================================
+  // Ring indices
+  // ==========================================================================
+
+  logic [ 1:0] job_ring_q;
+  logic [15:0] job_index_q;
+  logic [47:0] job_cmpl_addr_q;
+  logic [15:0] take_head;
+  logic [15:0] take_mask;
+  logic [42:0] take_cmpl;
+
+  assign take_head = regs_head[arb_grant_ring*16+:16];
+  assign take_mask = ~(16'hffff << regs_log2[arb_grant_ring*4+:4]);
+  assign take_cmpl = regs_cmpl[arb_grant_ring*43+:43];
+
+  always_ff @(posedge clk) begin
+    if (seq_take) begin
+      job_ring_q      <= arb_grant_ring;
+      job_index_q     <= take_head;
+      job_cmpl_addr_q <= {take_cmpl, 5'd0} + {27'd0, take_head & take_mask, 5'd0};
+    end
+  end
+
+  a_take_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_take |-> regs_enable[arb_grant_ring] && !seq_active);
+
+  a_cmpl_addr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_cmpl_valid_o |-> cmd_cmpl_addr_o == job_cmpl_addr_q);
+
+  a_cmpl_ring :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_cmpl_valid_o |-> cmd_cmpl_data_o[25:24] == job_ring_q);
+
+  a_end_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_end |-> seq_end_ring == job_ring_q && seq_end_index == job_index_q);
+
+  for (genvar ring = 0; ring < 4; ring++) begin : g_ring
+    // HEAD moves by one past the finished job, or by software while disabled
+    a_head_moves :
+    assert property (@(posedge clk) disable iff (!rst_n) regs_head[ring*16+:16] != $past(
+        regs_head[ring*16+:16]
+    ) |-> !$past(
+        regs_enable[ring]
+    ) || ($past(
+        seq_end && seq_end_ok && seq_end_ring == ring
+    ) && regs_head[ring*16+:16] == $past(
+        seq_end_index
+    ) + 16'd1));
+
+    a_end_advances :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      seq_end && seq_end_ok && seq_end_ring == ring |=>
+        regs_head[ring*16+:16] == $past(
+        seq_end_index
+    ) + 16'd1);
+  end
+
+endmodule

@@ -1,0 +1,347 @@
+// ============================================================================
+// omq_cmd_val.v : job block validation, one section a cycle
+// ============================================================================
+
+module omq_cmd_val (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         val_clear_i,
+    input  wire         val_valid_i,
+    input  wire [  4:0] val_index_i,
+    input  wire [255:0] val_data_i,
+    output wire         val_done_o,
+    output wire [  7:0] val_status_o
+);
+
+  `include "omq_cfg.vh"
+  `include "omq_job.vh"
+  `include "omq_regs.vh"
+
+  localparam integer SEC_W = 5;
+  localparam integer BYTE_W = 8;
+  localparam integer NODE_SLOTS = 8;
+  localparam integer LAST_SEC = 31;
+  localparam [SEC_W-1:0] SEC_LAST = LAST_SEC[SEC_W-1:0];
+  localparam [SEC_W-1:0] SEC_HEADER = OMQ_SEC_HEADER[SEC_W-1:0];
+  localparam [SEC_W-1:0] SEC_NODE_LO = OMQ_SEC_NODE0[SEC_W-1:0];
+  localparam [SEC_W-1:0] SEC_NODE_HI = SEC_NODE_LO + 5'd1;
+  localparam [SEC_W-1:0] SEC_LIKE = OMQ_SEC_LIKE[SEC_W-1:0];
+  localparam [SEC_W-1:0] SEC_COL0 = OMQ_SEC_COL0[SEC_W-1:0];
+  localparam [SEC_W-1:0] SEC_LEAF0 = OMQ_SEC_LEAF0[SEC_W-1:0];
+  localparam [BYTE_W-1:0] OP_IS_NULL = {4'd0, OMQ_CMP_IS_NULL};
+  localparam [BYTE_W-1:0] OP_NOT_NULL = {4'd0, OMQ_CMP_NOT_NULL};
+  localparam [BYTE_W-1:0] OP_LIKE = {4'd0, OMQ_CMP_LIKE};
+  localparam [BYTE_W-1:0] OP_ILIKE = {4'd0, OMQ_CMP_ILIKE};
+  localparam [BYTE_W-1:0] MAX_COLS = OMQ_MAX_COLS[BYTE_W-1:0];
+  localparam [BYTE_W-1:0] MAX_LEAVES = OMQ_MAX_LEAVES[BYTE_W-1:0];
+  localparam [BYTE_W-1:0] MAX_PATTERN = OMQ_MAX_PATTERN[BYTE_W-1:0];
+  localparam LIKE_BUILT = OMQ_CAPS_VALUE[OMQ_CAPS_LIKE];
+
+  // Address used by the engine: 128-byte aligned and below 2^48
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the alignment and range bits take part
+  function automatic addr_bad;
+    input [63:0] addr;
+    begin
+      addr_bad = (|addr[6:0]) || (|addr[63:OMQ_ADDR_W]);
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ==========================================================================
+  // Header fields kept for the later sections
+  // ==========================================================================
+
+  wire    [   BYTE_W-1:0] hdr_ncols;
+  wire    [   BYTE_W-1:0] hdr_nleaves;
+  wire    [   BYTE_W-1:0] hdr_nnodes;
+  wire    [OMQ_REF_W-1:0] hdr_root;
+  wire                    hdr_take;
+  reg     [          7:0] hdr_col_used;
+  reg     [         15:0] hdr_leaf_used;
+  reg     [         15:0] hdr_node_used;
+  reg     [          7:0] hdr_col_str;
+  reg     [          7:0] hdr_col_null;
+  reg     [          7:0] hdr_col_proj;
+  reg                     hdr_type_bad;
+  wire                    hdr_nodes_bad;
+  wire                    hdr_root_bad;
+  wire                    hdr_bad;
+  reg     [          7:0] col_used_q;
+  reg     [         15:0] leaf_used_q;
+  reg     [         15:0] node_used_q;
+  reg     [          7:0] col_str_q;
+  reg     [          7:0] col_null_q;
+  reg     [          7:0] col_proj_q;
+  integer                 item;
+
+  assign hdr_take    = val_valid_i && (val_index_i == SEC_HEADER);
+  assign hdr_ncols   = val_data_i[OMQ_HDR_NCOLS*8+:BYTE_W];
+  assign hdr_nleaves = val_data_i[OMQ_HDR_NLEAVES*8+:BYTE_W];
+  assign hdr_nnodes  = val_data_i[OMQ_HDR_NNODES*8+:BYTE_W];
+  assign hdr_root    = val_data_i[OMQ_HDR_ROOT*8+:OMQ_REF_W];
+
+  // Per-column and per-item decode
+  always @(*) begin
+    hdr_type_bad = 1'b0;
+    for (item = 0; item < OMQ_MAX_COLS; item = item + 1) begin
+      hdr_col_used[item] = hdr_ncols > item[BYTE_W-1:0];
+      hdr_col_str[item]  = val_data_i[(OMQ_HDR_COL_TYPE+item)*8+OMQ_CT_TYPE_LO+:4] ==
+                           OMQ_TYPE_STRING;
+      hdr_col_null[item] = val_data_i[(OMQ_HDR_COL_TYPE+item)*8+OMQ_CT_NULLABLE];
+      hdr_col_proj[item] = val_data_i[(OMQ_HDR_COL_TYPE+item)*8+OMQ_CT_PROJECT];
+      if (hdr_col_used[item] &&
+          (val_data_i[(OMQ_HDR_COL_TYPE+item)*8+OMQ_CT_TYPE_HI] ||
+           (hdr_col_str[item] && hdr_col_proj[item]))) begin
+        hdr_type_bad = 1'b1;
+      end
+    end
+    for (item = 0; item < 16; item = item + 1) begin
+      hdr_leaf_used[item] = hdr_nleaves > item[BYTE_W-1:0];
+      hdr_node_used[item] = hdr_nnodes > item[BYTE_W-1:0];
+    end
+  end
+
+  // Tree shape and root reference
+  assign hdr_nodes_bad = (hdr_nleaves == {BYTE_W{1'b0}}) ? (hdr_nnodes != {BYTE_W{1'b0}}) :
+                         (hdr_nnodes != hdr_nleaves - 8'd1);
+  assign hdr_root_bad  = (hdr_nleaves != {BYTE_W{1'b0}}) &&
+                         (hdr_root[4] ? !hdr_node_used[hdr_root[3:0]] :
+                                        !hdr_leaf_used[hdr_root[3:0]]);
+  assign hdr_bad       = (hdr_ncols == {BYTE_W{1'b0}}) || hdr_type_bad || hdr_nodes_bad ||
+                         hdr_root_bad || addr_bad(
+      val_data_i[OMQ_HDR_OUT_ADDR*8+:64]
+  );
+
+  always @(posedge clk) begin
+    if (hdr_take) begin
+      col_used_q  <= hdr_col_used;
+      leaf_used_q <= hdr_leaf_used;
+      node_used_q <= hdr_node_used;
+      col_str_q   <= hdr_col_str;
+      col_null_q  <= hdr_col_null;
+      col_proj_q  <= hdr_col_proj;
+    end
+  end
+
+  // ==========================================================================
+  // Column sections
+  // ==========================================================================
+
+  wire                 col_take;
+  wire [OMQ_COL_W-1:0] col_num;
+  wire                 col_used;
+  wire                 col_bad;
+  wire                 col_bytes_bad;
+
+  assign col_take = val_valid_i && (val_index_i >= SEC_COL0) && (val_index_i < SEC_LEAF0);
+  assign col_num = val_index_i[OMQ_COL_W-1:0] - 3'd1;
+  assign col_used = col_take && col_used_q[col_num];
+  assign col_bad = col_used && (addr_bad(
+      val_data_i[OMQ_COL_VALUES*8+:64]
+  ) || (col_null_q[col_num] && addr_bad(
+      val_data_i[OMQ_COL_NULLS*8+:64]
+  )) || (col_proj_q[col_num] && addr_bad(
+      val_data_i[OMQ_COL_OUT_VALUES*8+:64]
+  )) || (col_proj_q[col_num] && col_null_q[col_num] && addr_bad(
+      val_data_i[OMQ_COL_OUT_NULLS*8+:64]
+  )));
+  assign col_bytes_bad = col_used && col_str_q[col_num] && addr_bad(
+      val_data_i[OMQ_COL_STR_BYTES*8+:64]
+  );
+
+  // ==========================================================================
+  // Leaf sections
+  // ==========================================================================
+
+  wire                  leaf_take;
+  wire [OMQ_LEAF_W-1:0] leaf_num;
+  wire                  leaf_used;
+  wire [    BYTE_W-1:0] leaf_column;
+  wire [    BYTE_W-1:0] leaf_oper;
+  wire                  leaf_col_ok;
+  wire                  leaf_col_str;
+  wire                  leaf_oper_ok;
+  wire                  leaf_like;
+  wire                  leaf_bad;
+
+  assign leaf_take = val_valid_i && (val_index_i >= SEC_LEAF0) && (val_index_i < SEC_NODE_LO);
+  assign leaf_num = val_index_i[OMQ_LEAF_W-1:0] - 4'd9;
+  assign leaf_used = leaf_take && leaf_used_q[leaf_num];
+  assign leaf_column = val_data_i[OMQ_LEAF_COLUMN*8+:BYTE_W];
+  assign leaf_oper = val_data_i[OMQ_LEAF_OPER*8+:BYTE_W];
+  assign leaf_col_ok = (leaf_column[7:3] == 5'd0) && col_used_q[leaf_column[2:0]];
+  assign leaf_col_str = col_str_q[leaf_column[2:0]];
+  assign leaf_oper_ok = leaf_col_str ?
+                        ((leaf_oper >= OP_IS_NULL) && (leaf_oper <= OP_ILIKE)) :
+                        (leaf_oper <= OP_NOT_NULL);
+  assign leaf_like = leaf_used && ((leaf_oper == OP_LIKE) || (leaf_oper == OP_ILIKE));
+  assign leaf_bad = leaf_used && (!leaf_col_ok || !leaf_oper_ok);
+
+  // ==========================================================================
+  // Tree node sections
+  // ==========================================================================
+
+  reg           node_bad;
+  reg     [3:0] node_num;
+  reg     [4:0] node_left;
+  reg     [4:0] node_right;
+  reg           node_left_ok;
+  reg           node_right_ok;
+  wire          node_take;
+  integer       slot;
+
+  assign node_take = val_valid_i && ((val_index_i == SEC_NODE_LO) || (val_index_i == SEC_NODE_HI));
+
+  // References 16 and up name nodes, which must be lower-numbered
+  always @(*) begin
+    node_bad      = 1'b0;
+    node_num      = 4'd0;
+    node_left     = 5'd0;
+    node_right    = 5'd0;
+    node_left_ok  = 1'b0;
+    node_right_ok = 1'b0;
+    for (slot = 0; slot < NODE_SLOTS; slot = slot + 1) begin
+      node_num      = {val_index_i == SEC_NODE_HI, slot[2:0]};
+      node_left     = val_data_i[(slot*OMQ_NODE_BYTES+OMQ_NODE_LEFT)*8+:OMQ_REF_W];
+      node_right    = val_data_i[(slot*OMQ_NODE_BYTES+OMQ_NODE_RIGHT)*8+:OMQ_REF_W];
+      node_left_ok  = node_left[4] ? (node_left[3:0] < node_num) : leaf_used_q[node_left[3:0]];
+      node_right_ok = node_right[4] ? (node_right[3:0] < node_num) : leaf_used_q[node_right[3:0]];
+      if (node_take && node_used_q[node_num] && (node_num != 4'd15) &&
+          (!node_left_ok || !node_right_ok)) begin
+        node_bad = 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Stage 1: section results
+  // ==========================================================================
+
+  reg       s1_valid_q;
+  reg       s1_last_q;
+  reg       s1_too_cols_q;
+  reg       s1_too_leaves_q;
+  reg       s1_bad_q;
+  reg       s1_like_q;
+  reg [7:0] s1_like_col_q;
+  reg [7:0] s1_bytes_bad_q;
+  reg       s1_pat_big_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid_q      <= 1'b0;
+      s1_last_q       <= 1'b0;
+      s1_too_cols_q   <= 1'b0;
+      s1_too_leaves_q <= 1'b0;
+      s1_bad_q        <= 1'b0;
+      s1_like_q       <= 1'b0;
+      s1_like_col_q   <= 8'd0;
+      s1_bytes_bad_q  <= 8'd0;
+      s1_pat_big_q    <= 1'b0;
+    end else begin
+      s1_valid_q <= val_valid_i && !val_clear_i;
+      s1_last_q <= val_valid_i && !val_clear_i && (val_index_i == SEC_LAST);
+      s1_too_cols_q <= hdr_take && (hdr_ncols > MAX_COLS);
+      s1_too_leaves_q <= hdr_take && (hdr_nleaves > MAX_LEAVES);
+      s1_bad_q <= (hdr_take && hdr_bad) || col_bad || leaf_bad || node_bad;
+      s1_like_q <= leaf_like;
+      s1_like_col_q <= (leaf_like && leaf_col_ok) ? (8'd1 << leaf_column[2:0]) : 8'd0;
+      s1_bytes_bad_q <= col_bytes_bad ? (8'd1 << col_num) : 8'd0;
+      s1_pat_big_q    <= val_valid_i && (val_index_i == SEC_LIKE) &&
+                         (val_data_i[OMQ_LIKE_LENGTH*8+:BYTE_W] > MAX_PATTERN);
+    end
+  end
+
+  // ==========================================================================
+  // Stage 2: job totals
+  // ==========================================================================
+
+  reg       s2_last_q;
+  reg       s2_too_cols_q;
+  reg       s2_too_leaves_q;
+  reg       s2_bad_q;
+  reg [1:0] s2_likes_q;
+  reg [7:0] s2_like_cols_q;
+  reg [7:0] s2_bytes_bad_q;
+  reg       s2_pat_big_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_last_q       <= 1'b0;
+      s2_too_cols_q   <= 1'b0;
+      s2_too_leaves_q <= 1'b0;
+      s2_bad_q        <= 1'b0;
+      s2_likes_q      <= 2'd0;
+      s2_like_cols_q  <= 8'd0;
+      s2_bytes_bad_q  <= 8'd0;
+      s2_pat_big_q    <= 1'b0;
+    end else if (val_clear_i) begin
+      s2_last_q       <= 1'b0;
+      s2_too_cols_q   <= 1'b0;
+      s2_too_leaves_q <= 1'b0;
+      s2_bad_q        <= 1'b0;
+      s2_likes_q      <= 2'd0;
+      s2_like_cols_q  <= 8'd0;
+      s2_bytes_bad_q  <= 8'd0;
+      s2_pat_big_q    <= 1'b0;
+    end else if (s1_valid_q) begin
+      s2_last_q       <= s1_last_q;
+      s2_too_cols_q   <= s2_too_cols_q || s1_too_cols_q;
+      s2_too_leaves_q <= s2_too_leaves_q || s1_too_leaves_q;
+      s2_bad_q        <= s2_bad_q || s1_bad_q;
+      if (s1_like_q && (s2_likes_q != 2'd2)) begin
+        s2_likes_q <= s2_likes_q + 2'd1;
+      end
+      s2_like_cols_q <= s2_like_cols_q | s1_like_col_q;
+      s2_bytes_bad_q <= s2_bytes_bad_q | s1_bytes_bad_q;
+      s2_pat_big_q   <= s2_pat_big_q || s1_pat_big_q;
+    end
+  end
+
+  // ==========================================================================
+  // Stage 3: status by the order of the status table
+  // ==========================================================================
+
+  reg        s3_done_q;
+  reg  [7:0] s3_status_q;
+  reg  [7:0] s3_status;
+  wire       s3_like_any;
+  wire       s3_bad;
+
+  assign s3_like_any = s2_likes_q != 2'd0;
+  assign s3_bad      = s2_bad_q || (s2_likes_q == 2'd2) || (|(s2_like_cols_q & s2_bytes_bad_q));
+
+  always @(*) begin
+    if (s3_like_any && !LIKE_BUILT) begin
+      s3_status = OMQ_ST_UNSUPPORTED;
+    end else if (s2_too_cols_q) begin
+      s3_status = OMQ_ST_TOO_MANY_COLS;
+    end else if (s2_too_leaves_q) begin
+      s3_status = OMQ_ST_TOO_MANY_LEAVES;
+    end else if (s3_like_any && s2_pat_big_q) begin
+      s3_status = OMQ_ST_PATTERN_LONG;
+    end else if (s3_bad) begin
+      s3_status = OMQ_ST_BAD_JOB;
+    end else begin
+      s3_status = OMQ_ST_OK;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s3_done_q   <= 1'b0;
+      s3_status_q <= OMQ_ST_OK;
+    end else if (val_clear_i) begin
+      s3_done_q   <= 1'b0;
+      s3_status_q <= OMQ_ST_OK;
+    end else if (s2_last_q && !s3_done_q) begin
+      s3_done_q   <= 1'b1;
+      s3_status_q <= s3_status;
+    end
+  end
+
+  assign val_done_o   = s3_done_q;
+  assign val_status_o = s3_status_q;
+
+endmodule
