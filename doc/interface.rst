@@ -200,7 +200,10 @@ Offset Name         Type Description
                          clears the register.
 ====== ============ ==== =================================================
 
-Every register resets to zero except ID and VERSION. HEAD and TAIL are
+Every register resets to zero except ID, VERSION and CAPS. STATUS reads
+zero in bits 15:8 while no job runs. A write to ERR without bit 31 set has
+no effect. BASE, SIZE and CMPL are captured when a job starts, and HEAD is
+set to the job's index plus one when its record completes. HEAD and TAIL are
 masked to LOG2 bits when used as indices. The ring holds work while ENABLE is
 set and HEAD differs from TAIL after masking.
 
@@ -233,7 +236,9 @@ is written with status ABORTED, HEAD advances past it and DONE is set. A job
 commits when the address of its completion record is issued on AW. An abort
 after the commit, or of a ring without a running job, only clears ENABLE.
 
-A write that sets ABORT and ENABLE together leaves ENABLE clear.
+A write that sets ABORT and ENABLE together leaves ENABLE clear. An abort
+that arrives while the descriptor is being read takes effect once it has
+been read, so the ABORTED record carries OPCODE and USER_TAG.
 
 Reads and writes that the aborted job had issued complete on the AXI4 port
 before the record is written, and no new ones are issued. The contents of the
@@ -300,8 +305,14 @@ Offset Bytes Field           Description
 ====== ===== =============== ================================================
 
 JOB_LEN must be a non-zero multiple of 32 and at most 2048, and JOB_ADDR must
-be 32-byte aligned. Every address in a descriptor or job block must be below
-2^48. Sections past JOB_LEN read as zero.
+be 32-byte aligned. Every address that a job uses must be below 2^48.
+Sections past JOB_LEN read as zero. FILTER ignores FLAGS, SCRATCH_ADDR and
+SCRATCH_SIZE. Bits that this document does not define are ignored.
+
+The job block is read only when the descriptor itself is sound: a job with
+BAD_OPCODE, an unsupported opcode or a descriptor-level BAD_JOB ends without
+reading it. If the descriptor read fails, the record carries OPCODE and
+USER_TAG zero.
 
 5. Job block
 ============
@@ -366,6 +377,10 @@ Offset Bytes Field          Description
 ====== ===== ============== =================================================
 
 Every address in the column table that is used must be 128-byte aligned.
+VALUES is used for every column below NCOLS, NULLS when NULLABLE is set,
+OUT_VALUES and OUT_NULLS when PROJECT is set, and the string bytes address
+when a LIKE or ILIKE leaf names the column. A string offset that is lower
+than the one before it gives an empty string.
 
 5.4 Predicate
 -------------
@@ -383,7 +398,11 @@ Offset Bytes Field     Description
 
 Constants are 64-bit values of the column's type: integers, dates and
 decimals sign-extended from their width, and doubles as their IEEE 754 bits.
-A decimal constant is given at the column's scale.
+A decimal constant is given at the column's scale. A constant outside the
+range of a narrow integer column is compared as the full 64-bit signed
+value, so that, for example, an INT8 column is never equal to 300. ROOT may
+name a leaf even when nodes are present, and nodes that the root does not
+reach are ignored.
 
 Tree node i occupies bytes 4 x (i mod 8) to 4 x (i mod 8) + 3 of section
 25 + i / 8. Byte 0 bit 0 is the operator (0 AND, 1 OR). Byte 1 is the left
@@ -612,7 +631,8 @@ Code Name               Case
                         address not 128-byte aligned or at or above 2^48;
                         and the operator-section limits of 5.6.
 0x0C READ_SLVERR        A read of the descriptor, job block or input
-                        returned SLVERR.
+                        returned SLVERR (or EXOKAY, which the engine never
+                        asks for).
 0x0D READ_DECERR        A read returned DECERR.
 0x0E WRITE_SLVERR       A write of job output returned SLVERR.
 0x0F WRITE_DECERR       A write of job output returned DECERR.
@@ -626,7 +646,10 @@ DOUBLE column is rejected with SUM_ON_DOUBLE. MIN and MAX on a column that is
 not INT64 or DECIMAL64 is BAD_JOB.
 
 When a job ends with a code other than OK, its output regions are undefined
-and memory outside them and the completion record is not written.
+and memory outside them and the completion record is not written. An output
+region holds min(CAPACITY, ROWS_A) records at most, and the engine never
+writes past CAPACITY records. An error reported by a unit after the job's
+last write has its response is ignored.
 
 8. Memory ordering
 ==================

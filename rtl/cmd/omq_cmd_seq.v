@@ -3,60 +3,60 @@
 // ============================================================================
 
 module omq_cmd_seq (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         seq_run_i,
-    input  wire [  3:0] seq_enable_i,
-    input  wire [ 15:0] seq_log2_i,
-    input  wire [ 63:0] seq_head_i,
-    input  wire [167:0] seq_base_i,
-    input  wire [171:0] seq_cmpl_i,
-    input  wire [  3:0] seq_abort_i,
-    input  wire         arb_grant_valid_i,
-    input  wire [  1:0] arb_grant_ring_i,
-    output wire         seq_take_o,
-    output wire         seq_active_o,
-    output wire [  1:0] seq_ring_o,
-    output wire [  7:0] seq_opcode_o,
-    output wire         seq_end_o,
-    output wire         seq_end_ok_o,
-    output wire [  1:0] seq_end_ring_o,
-    output wire [ 15:0] seq_end_index_o,
-    output wire [  7:0] seq_end_code_o,
-    output wire         val_clear_o,
-    output wire         val_valid_o,
-    output wire [  4:0] val_index_o,
-    output wire [255:0] val_data_o,
-    input  wire         val_done_i,
-    input  wire [  7:0] val_status_i,
-    output wire         cmd_ctl_req_valid_o,
-    input  wire         cmd_ctl_req_ready_i,
-    output wire [ 47:0] cmd_ctl_req_addr_o,
-    output wire [ 11:0] cmd_ctl_req_bytes_o,
-    input  wire         rd_ctl_valid_i,
-    output wire         rd_ctl_ready_o,
-    input  wire [255:0] rd_ctl_data_i,
-    input  wire         rd_ctl_last_i,
-    input  wire [  1:0] rd_ctl_resp_i,
-    output wire         cmd_cfg_valid_o,
-    output wire [  6:0] cmd_cfg_index_o,
-    output wire [255:0] cmd_cfg_data_o,
-    output wire         cmd_phase_start_o,
-    output wire [  3:0] cmd_phase_mode_o,
-    output wire         cmd_phase_drain_o,
-    output wire         cmd_phase_flush_o,
-    output wire         cmd_wr_flush_o,
-    input  wire [  8:0] unit_done_i,
-    input  wire [  8:0] unit_ack_i,
-    input  wire [  8:0] unit_err_i,
-    input  wire [ 71:0] unit_err_code_i,
-    output wire         cmd_cmpl_valid_o,
-    input  wire         cmd_cmpl_ready_i,
-    output wire [ 47:0] cmd_cmpl_addr_o,
-    output wire [255:0] cmd_cmpl_data_o,
-    input  wire         wr_cmpl_done_i,
-    input  wire [  1:0] wr_cmpl_resp_i,
-    input  wire [ 47:0] wr_rows_out_i
+  input  wire         clk,
+  input  wire         rst_n,
+  input  wire         seq_run_i,
+  input  wire [  3:0] seq_enable_i,
+  input  wire [ 15:0] seq_log2_i,
+  input  wire [ 63:0] seq_head_i,
+  input  wire [167:0] seq_base_i,
+  input  wire [171:0] seq_cmpl_i,
+  input  wire [  3:0] seq_abort_i,
+  input  wire         arb_grant_valid_i,
+  input  wire [  1:0] arb_grant_ring_i,
+  output wire         seq_take_o,
+  output wire         seq_active_o,
+  output wire [  1:0] seq_ring_o,
+  output wire [  7:0] seq_opcode_o,
+  output wire         seq_end_o,
+  output wire         seq_end_ok_o,
+  output wire [  1:0] seq_end_ring_o,
+  output wire [ 15:0] seq_end_index_o,
+  output wire [  7:0] seq_end_code_o,
+  output wire         val_clear_o,
+  output wire         val_valid_o,
+  output wire [  4:0] val_index_o,
+  output wire [255:0] val_data_o,
+  input  wire         val_done_i,
+  input  wire [  7:0] val_status_i,
+  output wire         cmd_ctl_req_valid_o,
+  input  wire         cmd_ctl_req_ready_i,
+  output wire [ 47:0] cmd_ctl_req_addr_o,
+  output wire [ 11:0] cmd_ctl_req_bytes_o,
+  input  wire         rd_ctl_valid_i,
+  output wire         rd_ctl_ready_o,
+  input  wire [255:0] rd_ctl_data_i,
+  input  wire         rd_ctl_last_i,
+  input  wire [  1:0] rd_ctl_resp_i,
+  output wire         cmd_cfg_valid_o,
+  output wire [  6:0] cmd_cfg_index_o,
+  output wire [255:0] cmd_cfg_data_o,
+  output wire         cmd_phase_start_o,
+  output wire [  3:0] cmd_phase_mode_o,
+  output wire         cmd_phase_drain_o,
+  output wire         cmd_phase_flush_o,
+  output wire         cmd_wr_flush_o,
+  input  wire [  8:0] unit_done_i,
+  input  wire [  8:0] unit_ack_i,
+  input  wire [  8:0] unit_err_i,
+  input  wire [ 71:0] unit_err_code_i,
+  output wire         cmd_cmpl_valid_o,
+  input  wire         cmd_cmpl_ready_i,
+  output wire [ 47:0] cmd_cmpl_addr_o,
+  output wire [255:0] cmd_cmpl_data_o,
+  input  wire         wr_cmpl_done_i,
+  input  wire [  1:0] wr_cmpl_resp_i,
+  input  wire [ 47:0] wr_rows_out_i
 );
 
   `include "omq_cfg.vh"
@@ -308,7 +308,8 @@ module omq_cmd_seq (
       dck_unsupported_q <= !dck_op_built;
       dck_bad_job_q     <= (desc_job_len == 32'd0) || (|desc_job_len[4:0]) ||
                            (desc_job_len > JOB_MAX) || (|desc_job_addr[4:0]) ||
-                           (|desc_job_addr[63:OMQ_ADDR_W]) || (|desc_scr_high);
+                           (|desc_job_addr[63:OMQ_ADDR_W]) ||
+                           ((desc_opcode != OMQ_OP_FILTER) && (|desc_scr_high));
     end
   end
 
@@ -385,16 +386,16 @@ module omq_cmd_seq (
   assign cfg_idle     = !cfg_rd_valid_q && !cfg_valid_q;
 
   omq_ram_1p #(
-      .WIDTH (OMQ_DATA_W),
-      .DEPTH (32),
-      .ADDR_W(SEC_W)
+    .WIDTH (OMQ_DATA_W),
+    .DEPTH (32),
+    .ADDR_W(SEC_W)
   ) u_sections (
-      .clk    (clk),
-      .en_i   (cfg_ram_en),
-      .we_i   (sec_valid_q),
-      .addr_i (cfg_ram_addr),
-      .wdata_i(sec_data_q),
-      .rdata_o(cfg_ram_rdata)
+    .clk    (clk),
+    .en_i   (cfg_ram_en),
+    .we_i   (sec_valid_q),
+    .addr_i (cfg_ram_addr),
+    .wdata_i(sec_data_q),
+    .rdata_o(cfg_ram_rdata)
   );
 
   always @(posedge clk or negedge rst_n) begin
@@ -536,10 +537,9 @@ module omq_cmd_seq (
 
   // An abort counts until the record handshake. The handshake cycle itself
   // still sees the job's own status, because the abort input is registered.
-  assign seq_committed = (seq_state_q == S_CWAIT) || (seq_state_q == S_END);
-  assign seq_abort_hit = (seq_state_q != S_IDLE) && !seq_committed &&
-                         seq_abort_i[job_ring_q];
-  assign seq_abort_now = seq_abort_q || seq_abort_hit;
+  assign seq_committed     = (seq_state_q == S_CWAIT) || (seq_state_q == S_END);
+  assign seq_abort_hit     = (seq_state_q != S_IDLE) && !seq_committed && seq_abort_i[job_ring_q];
+  assign seq_abort_now     = seq_abort_q || seq_abort_hit;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
