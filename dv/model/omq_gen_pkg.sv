@@ -1,0 +1,1284 @@
+// ============================================================================
+// omq_gen_pkg.sv : random and directed job generator
+// ============================================================================
+
+package omq_gen_pkg;
+
+  import omq_ref_pkg::*;
+
+  typedef struct {
+    int unsigned     min_rows;
+    int unsigned     max_rows;
+    int unsigned     max_cols;
+    int unsigned     max_leaves;
+    int              sel_pct;
+    int              null_pct;
+    int unsigned     nullable_pct;
+    int unsigned     project_pct;
+    int unsigned     string_pct;
+    int unsigned     small_cap_pct;
+    int unsigned     exact_cap_pct;
+    int unsigned     not_pct;
+    bit              allow_like;
+    bit              junk;
+    longint unsigned win_base;
+    longint unsigned win_bytes;
+  } omq_gen_knobs_t;
+
+  // Job as built, with the status the builder aimed at and the CAPS bits
+  // needed for that status to show
+  typedef struct {
+    longint unsigned desc_addr;
+    longint unsigned job_addr;
+    int unsigned     job_len;
+    byte unsigned    opcode;
+    int unsigned     rows;
+    int unsigned     ncols;
+    int unsigned     nleaves;
+    int unsigned     nnodes;
+    int unsigned     capacity;
+    longint unsigned out_addr;
+    longint unsigned user_tag;
+    byte unsigned    col_type        [8];
+    bit              nullable        [8];
+    bit              project         [8];
+    longint unsigned values_addr     [8];
+    longint unsigned nulls_addr      [8];
+    longint unsigned out_values_addr [8];
+    longint unsigned out_nulls_addr  [8];
+    int unsigned     n_out;
+    omq_region_t     out_regions     [17];
+    int unsigned     selected;
+    byte unsigned    intended;
+    int unsigned     caps_needed;
+    string           text;
+  } omq_gen_info_t;
+
+  // Job contents before they are placed in memory
+  typedef struct {
+    int unsigned     rows;
+    int unsigned     ncols;
+    byte unsigned    type_code [8];
+    bit              nullable  [8];
+    bit              project   [8];
+    int unsigned     null_pct  [8];
+    int unsigned     spread    [8];
+    int unsigned     nleaves;
+    byte unsigned    leaf_col  [16];
+    byte unsigned    leaf_op   [16];
+    bit              const_set [16];
+    longint unsigned const_a   [16];
+    longint unsigned const_b   [16];
+    bit              tree_set;
+    byte unsigned    node_op   [15];
+    byte unsigned    node_left [15];
+    byte unsigned    node_right[15];
+    byte unsigned    root;
+    int unsigned     cap_mode;
+    int unsigned     capacity;
+    int              sel_pct;
+    byte unsigned    pat_len;
+    byte unsigned    pat       [64];
+    byte unsigned    pat_class [64];
+  } omq_gen_spec_t;
+
+  localparam int unsigned OMQ_CAP_ENOUGH = 0;
+  localparam int unsigned OMQ_CAP_EXACT  = 1;
+  localparam int unsigned OMQ_CAP_SMALL  = 2;
+  localparam int unsigned OMQ_CAP_GIVEN  = 3;
+
+  // CAPS of this build and of a full build
+  localparam int unsigned OMQ_CAPS_BUILD = 32'h01;
+  localparam int unsigned OMQ_CAPS_ALL   = 32'h1F;
+
+  // --------------------------------------------------------------------------
+  // Setup
+  // --------------------------------------------------------------------------
+
+  function automatic void omq_gen_seed(input int unsigned seed);
+    process self = process::self();
+    self.srandom(seed);
+  endfunction
+
+  function automatic omq_gen_knobs_t omq_gen_default_knobs();
+    omq_gen_knobs_t knobs;
+    knobs.min_rows      = 0;
+    knobs.max_rows      = 3000;
+    knobs.max_cols      = 8;
+    knobs.max_leaves    = 16;
+    knobs.sel_pct       = -1;
+    knobs.null_pct      = -1;
+    knobs.nullable_pct  = 50;
+    knobs.project_pct   = 50;
+    knobs.string_pct    = 10;
+    knobs.small_cap_pct = 10;
+    knobs.exact_cap_pct = 15;
+    knobs.not_pct       = 25;
+    knobs.allow_like    = 1'b0;
+    knobs.junk          = 1'b1;
+    knobs.win_base      = 64'h0000_0001_0000_0000;
+    knobs.win_bytes     = 64'h0000_0000_4000_0000;
+    return knobs;
+  endfunction
+
+  function automatic int unsigned omq_gen_range(input int unsigned low, input int unsigned high);
+    if (high <= low) return low;
+    return low + ($urandom % (high - low + 1));
+  endfunction
+
+  function automatic bit omq_gen_chance(input int unsigned pct);
+    return ($urandom % 100) < pct;
+  endfunction
+
+  function automatic longint unsigned omq_gen_rand64();
+    return {$urandom, $urandom};
+  endfunction
+
+  // 128-byte aligned buffer inside the window, clear of every region in used
+  function automatic longint unsigned omq_gen_alloc(ref omq_region_t used[$],
+                                                    input omq_gen_knobs_t knobs,
+                                                    input longint unsigned bytes);
+    longint unsigned size   = bytes == 0 ? 128 : (bytes + 127) & ~64'd127;
+    longint unsigned blocks = knobs.win_bytes / 128;
+    omq_region_t     region;
+    if (size > knobs.win_bytes) $fatal(1, "omq_gen_alloc: %0d bytes do not fit the window", bytes);
+    for (int attempt = 0; attempt < 1000; attempt++) begin
+      longint unsigned base = knobs.win_base + 128 * (omq_gen_rand64() % blocks);
+      bit              clash = 1'b0;
+      if (base + size > knobs.win_base + knobs.win_bytes) continue;
+      foreach (used[i])
+        if (base < used[i].base + used[i].bytes && used[i].base < base + size) begin
+          clash = 1'b1;
+          break;
+        end
+      if (clash) continue;
+      region.base  = base;
+      region.bytes = size;
+      used.push_back(region);
+      return base;
+    end
+    $fatal(1, "omq_gen_alloc: window full");
+    return 0;
+  endfunction
+
+  function automatic void omq_gen_fill_random(ref omq_mem_t mem, input longint unsigned addr,
+                                              input longint unsigned bytes);
+    for (longint unsigned a = addr & ~64'd31; a < addr + bytes; a += 32) begin
+      bit [255:0] word;
+      for (int i = 0; i < 8; i++) word[32*i+:32] = $urandom;
+      mem[a>>5] = word;
+    end
+  endfunction
+
+  function automatic void omq_gen_write_desc(ref omq_mem_t mem, input longint unsigned desc_addr,
+                                             input omq_desc_t desc);
+    omq_mem_wr(mem, desc_addr + OMQ_DESC_OPCODE, 1, desc.opcode);
+    omq_mem_wr(mem, desc_addr + OMQ_DESC_FLAGS, 1, desc.flags);
+    omq_mem_wr(mem, desc_addr + OMQ_DESC_JOB_LEN, 4, desc.job_len);
+    omq_mem_wr(mem, desc_addr + OMQ_DESC_JOB_ADDR, 8, desc.job_addr);
+    omq_mem_wr(mem, desc_addr + OMQ_DESC_ROWS_A, 4, desc.rows_a);
+    omq_mem_wr(mem, desc_addr + OMQ_DESC_ROWS_B, 4, desc.rows_b);
+    omq_mem_wr(mem, desc_addr + OMQ_DESC_SCR_ADDR, 8, desc.scratch_addr);
+    omq_mem_wr(mem, desc_addr + OMQ_DESC_SCR_SIZE, 8, desc.scratch_size);
+    omq_mem_wr(mem, desc_addr + OMQ_DESC_TAG, 8, desc.user_tag);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Values
+  // --------------------------------------------------------------------------
+
+  function automatic longint unsigned omq_gen_mask(input byte unsigned type_code,
+                                                   input longint unsigned raw);
+    case (omq_ref_width(type_code))
+      1:       return raw & 64'hFF;
+      2:       return raw & 64'hFFFF;
+      4:       return raw & 64'hFFFF_FFFF;
+      default: return raw;
+    endcase
+  endfunction
+
+  // Sign-extended constant of a raw column value
+  function automatic longint unsigned omq_gen_const_of(input byte unsigned type_code,
+                                                       input longint unsigned raw);
+    if (type_code == OMQ_TYPE_DOUBLE) return raw;
+    return longint'(omq_ref_key(type_code, raw));
+  endfunction
+
+  function automatic longint unsigned omq_gen_special_double();
+    case ($urandom % 20)
+      0:       return 64'h0000_0000_0000_0000;
+      1:       return 64'h8000_0000_0000_0000;
+      2:       return 64'h7FF8_0000_0000_0000;
+      3:       return 64'h7FF0_0000_0000_0001;
+      4:       return 64'hFFF8_0000_0000_0000;
+      5:       return 64'h7FFF_FFFF_FFFF_FFFF;
+      6:       return 64'hFFFF_FFFF_FFFF_FFFF;
+      7:       return 64'h7FF4_0000_DEAD_BEEF;
+      8:       return 64'h7FF0_0000_0000_0000;
+      9:       return 64'hFFF0_0000_0000_0000;
+      10:      return 64'h7FEF_FFFF_FFFF_FFFF;
+      11:      return 64'hFFEF_FFFF_FFFF_FFFF;
+      12:      return 64'h0010_0000_0000_0000;
+      13:      return 64'h0000_0000_0000_0001;
+      14:      return 64'h8000_0000_0000_0001;
+      15:      return $realtobits(1.0e308);
+      16:      return $realtobits(-1.0e308);
+      17:      return $realtobits(1.0);
+      18:      return $realtobits(-1.0);
+      default: return $realtobits(0.5);
+    endcase
+  endfunction
+
+  function automatic longint unsigned omq_gen_special_int(input byte unsigned type_code);
+    int unsigned     bits = 8 * omq_ref_width(type_code);
+    longint unsigned min_value = 64'h1 << (bits - 1);
+    if (type_code == OMQ_TYPE_DATE && omq_gen_chance(50)) begin
+      case ($urandom % 5)
+        0:       return omq_gen_mask(type_code, -64'sd719162);
+        1:       return 0;
+        2:       return 2932896;
+        3:       return 18262;
+        default: return omq_gen_mask(type_code, -64'sd1);
+      endcase
+    end
+    case ($urandom % 7)
+      0:       return omq_gen_mask(type_code, min_value);
+      1:       return omq_gen_mask(type_code, min_value - 1);
+      2:       return 0;
+      3:       return omq_gen_mask(type_code, -64'sd1);
+      4:       return 1;
+      5:       return omq_gen_mask(type_code, min_value + 1);
+      default: return omq_gen_mask(type_code, min_value - 2);
+    endcase
+  endfunction
+
+  // Raw value: spread 0 narrow range, 1 full range, 2 mostly special values
+  function automatic longint unsigned omq_gen_value(input byte unsigned type_code,
+                                                    input int unsigned spread);
+    int unsigned pick = $urandom % 100;
+    int          small_value = int'($urandom % 81) - 40;
+    real         quarter = small_value / 4.0;
+    if (type_code == OMQ_TYPE_DOUBLE) begin
+      if (pick < 10 || (spread == 2 && pick < 50)) return omq_gen_special_double();
+      if (spread == 1) return omq_gen_rand64();
+      return $realtobits(quarter);
+    end
+    if (pick < 5 || (spread == 2 && pick < 50)) return omq_gen_special_int(type_code);
+    if (spread == 1) return omq_gen_mask(type_code, omq_gen_rand64());
+    return omq_gen_mask(type_code, longint'(small_value / 2));
+  endfunction
+
+  // Constant for a leaf: a value of the column, a special value or random
+  function automatic longint unsigned omq_gen_pick_const(input byte unsigned type_code,
+                                                         input int unsigned spread,
+                                                         ref longint unsigned values[],
+                                                         input longint unsigned base,
+                                                         input int unsigned rows);
+    if (rows > 0 && omq_gen_chance(60))
+      return omq_gen_const_of(type_code, values[base+($urandom%rows)]);
+    return omq_gen_const_of(type_code, omq_gen_value(type_code, omq_gen_chance(50) ? 2 : spread));
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Random contents
+  // --------------------------------------------------------------------------
+
+  function automatic int unsigned omq_gen_rows(input omq_gen_knobs_t knobs);
+    int unsigned rows;
+    case ($urandom % 10)
+      0:       rows = $urandom % 2;
+      1, 2, 3: rows = omq_gen_range(2, 80);
+      4, 5, 6: rows = omq_gen_range(2, 1100);
+      default: rows = omq_gen_range(0, knobs.max_rows);
+    endcase
+    if (rows < knobs.min_rows) rows = knobs.min_rows;
+    if (rows > knobs.max_rows) rows = knobs.max_rows;
+    return rows;
+  endfunction
+
+  function automatic int unsigned omq_gen_null_pct(input omq_gen_knobs_t knobs);
+    if (knobs.null_pct >= 0) return knobs.null_pct;
+    case ($urandom % 6)
+      0:       return 0;
+      1:       return 1;
+      2:       return 10;
+      3:       return 50;
+      4:       return 90;
+      default: return 100;
+    endcase
+  endfunction
+
+  function automatic void omq_gen_random_tree(ref omq_gen_spec_t spec, input int unsigned not_pct);
+    byte unsigned pool[$];
+    for (int l = 0; l < spec.nleaves; l++) pool.push_back(byte'(l));
+    for (int i = 0; i + 1 < spec.nleaves; i++) begin
+      int unsigned  a = $urandom % pool.size();
+      byte unsigned left = pool[a];
+      byte unsigned right;
+      pool.delete(a);
+      a     = $urandom % pool.size();
+      right = pool[a];
+      pool.delete(a);
+      spec.node_op[i]    = $urandom % 2;
+      spec.node_left[i]  = left | (omq_gen_chance(not_pct) ? 8'h80 : 8'h00);
+      spec.node_right[i] = right | (omq_gen_chance(not_pct) ? 8'h80 : 8'h00);
+      pool.push_back(byte'(OMQ_REF_NODE_BASE + i));
+    end
+    spec.root     = spec.nleaves == 0 ? 0 : pool[0] | (omq_gen_chance(not_pct) ? 8'h80 : 8'h00);
+    spec.tree_set = 1'b1;
+  endfunction
+
+  function automatic void omq_gen_random_pattern(ref omq_gen_spec_t spec);
+    string alphabet = "abAB_%x";
+    spec.pat_len = omq_gen_range(0, 12);
+    for (int i = 0; i < 64; i++) begin
+      spec.pat[i]       = alphabet[$urandom%5];
+      spec.pat_class[i] = OMQ_PAT_LITERAL;
+      if (omq_gen_chance(15)) spec.pat_class[i] = OMQ_PAT_ANY_ONE;
+      if (omq_gen_chance(15)) spec.pat_class[i] = OMQ_PAT_ANY_SEQ;
+    end
+  endfunction
+
+  function automatic void omq_gen_random_spec(input omq_gen_knobs_t knobs,
+                                              output omq_gen_spec_t spec);
+    bit has_like = 1'b0;
+    spec.rows  = omq_gen_rows(knobs);
+    spec.ncols = omq_gen_range(1, knobs.max_cols);
+    for (int c = 0; c < 8; c++) begin
+      spec.type_code[c] = $urandom % 7;
+      if (omq_gen_chance(knobs.string_pct)) spec.type_code[c] = OMQ_TYPE_STRING;
+      spec.nullable[c] = omq_gen_chance(knobs.nullable_pct);
+      spec.project[c]  = omq_gen_chance(knobs.project_pct) && spec.type_code[c] != OMQ_TYPE_STRING;
+      spec.null_pct[c] = omq_gen_null_pct(knobs);
+      spec.spread[c]   = $urandom % 3;
+    end
+
+    // Leaves
+    case ($urandom % 8)
+      0:       spec.nleaves = 0;
+      1, 2:    spec.nleaves = 1;
+      default: spec.nleaves = omq_gen_range(2, knobs.max_leaves);
+    endcase
+    if (spec.nleaves > knobs.max_leaves) spec.nleaves = knobs.max_leaves;
+    for (int l = 0; l < 16; l++) begin
+      spec.leaf_col[l]  = $urandom % spec.ncols;
+      spec.const_set[l] = 1'b0;
+      if (spec.type_code[spec.leaf_col[l]] == OMQ_TYPE_STRING) begin
+        spec.leaf_op[l] = omq_gen_chance(50) ? OMQ_CMP_IS_NULL : OMQ_CMP_NOT_NULL;
+        if (knobs.allow_like && !has_like && l < spec.nleaves && omq_gen_chance(60)) begin
+          spec.leaf_op[l] = omq_gen_chance(50) ? OMQ_CMP_LIKE : OMQ_CMP_ILIKE;
+          has_like        = 1'b1;
+        end
+      end else begin
+        spec.leaf_op[l] = $urandom % 9;
+      end
+    end
+    omq_gen_random_tree(spec, knobs.not_pct);
+    omq_gen_random_pattern(spec);
+
+    // Capacity
+    spec.cap_mode = OMQ_CAP_ENOUGH;
+    if (omq_gen_chance(knobs.exact_cap_pct)) spec.cap_mode = OMQ_CAP_EXACT;
+    if (omq_gen_chance(knobs.small_cap_pct)) spec.cap_mode = OMQ_CAP_SMALL;
+    spec.capacity = 0;
+    spec.sel_pct  = knobs.sel_pct;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Selectivity steering
+  // --------------------------------------------------------------------------
+
+  // Sorted keys of the non-null values of one column. The keys are sorted
+  // as unsigned values with the sign bit flipped, which keeps the result
+  // independent of how sort() treats a signed element type.
+  function automatic void omq_gen_sorted_keys(input omq_gen_spec_t spec, input int unsigned col,
+                                              ref longint unsigned values[], ref bit valid[],
+                                              input int unsigned rows, ref longint keys[$]);
+    longint unsigned biased[$];
+    for (int unsigned r = 0; r < rows; r++)
+      if (valid[col*rows+r])
+        biased.push_back(omq_ref_key(spec.type_code[col], values[col*rows+r]) ^ 64'h8000_0000_0000_0000);
+    biased.sort();
+    keys.delete();
+    foreach (biased[i]) keys.push_back(longint'(biased[i] ^ 64'h8000_0000_0000_0000));
+  endfunction
+
+  function automatic longint unsigned omq_gen_const_of_key(input byte unsigned type_code,
+                                                           input longint key);
+    if (type_code != OMQ_TYPE_DOUBLE) return key;
+    if (key < 0) return key ^ 64'h7FFF_FFFF_FFFF_FFFF;
+    return key;
+  endfunction
+
+  function automatic longint omq_gen_quantile(ref longint keys[$], input real q);
+    int index;
+    if (q < 0.0) q = 0.0;
+    index = int'($floor(q * keys.size()));
+    if (index >= keys.size()) return keys[keys.size()-1] + (keys[keys.size()-1] < 64'sh7FF0_0000_0000_0000 ? 1 : 0);
+    return keys[index];
+  endfunction
+
+  // Leaf constants for a steering position t in 0 to 1
+  function automatic void omq_gen_steer_consts(ref omq_job_t job, input omq_gen_spec_t spec,
+                                               ref longint unsigned values[], ref bit valid[],
+                                               input int unsigned rows, input real t,
+                                               ref real lower[16]);
+    for (int l = 0; l < job.nleaves; l++) begin
+      longint       keys[$];
+      int unsigned  col = job.leaf_col[l];
+      byte unsigned type_code = spec.type_code[col];
+      if (spec.const_set[l] || type_code == OMQ_TYPE_STRING) continue;
+      omq_gen_sorted_keys(spec, col, values, valid, rows, keys);
+      if (keys.size() == 0) continue;
+      case (job.leaf_op[l])
+        OMQ_CMP_LT, OMQ_CMP_LE:
+          job.const_a[l] = omq_gen_const_of_key(type_code, omq_gen_quantile(keys, t));
+        OMQ_CMP_GT, OMQ_CMP_GE:
+          job.const_a[l] = omq_gen_const_of_key(type_code, omq_gen_quantile(keys, 1.0 - t));
+        OMQ_CMP_BETWEEN: begin
+          real low = lower[l] * (1.0 - t);
+          job.const_a[l] = omq_gen_const_of_key(type_code, omq_gen_quantile(keys, low));
+          job.const_b[l] = omq_gen_const_of_key(type_code, omq_gen_quantile(keys, low + t));
+        end
+        default: ;
+      endcase
+    end
+  endfunction
+
+  function automatic real omq_gen_measure(input omq_job_t job, ref longint unsigned values[],
+                                          ref bit valid[], input int unsigned rows,
+                                          ref longint unsigned offsets[],
+                                          ref byte unsigned strings[]);
+    bit          selected[];
+    int unsigned count = 0;
+    if (rows == 0) return 0.0;
+    omq_ref_eval(job, rows, values, valid, offsets, strings, selected);
+    foreach (selected[r]) if (selected[r]) count++;
+    return $itor(count) / $itor(rows);
+  endfunction
+
+  // Bisection on t over a sample of the first rows
+  function automatic void omq_gen_steer(ref omq_job_t job, input omq_gen_spec_t spec,
+                                        ref longint unsigned values[], ref bit valid[],
+                                        ref longint unsigned offsets[],
+                                        ref byte unsigned strings[]);
+    int unsigned     rows = spec.rows < 4096 ? spec.rows : 4096;
+    longint unsigned sample_values[];
+    bit              sample_valid[];
+    real             target = $itor(spec.sel_pct) / 100.0;
+    real             low = 0.0;
+    real             high = 1.0;
+    real             lower[16];
+    if (rows == 0) return;
+    for (int l = 0; l < 16; l++) lower[l] = $itor($urandom % 1000) / 1000.0;
+    sample_values = new[rows * spec.ncols];
+    sample_valid  = new[rows * spec.ncols];
+    for (int c = 0; c < spec.ncols; c++)
+      for (int unsigned r = 0; r < rows; r++) begin
+        sample_values[c*rows+r] = values[c*spec.rows+r];
+        sample_valid[c*rows+r]  = valid[c*spec.rows+r];
+      end
+    for (int step = 0; step < 12; step++) begin
+      real t = (low + high) / 2.0;
+      omq_gen_steer_consts(job, spec, sample_values, sample_valid, rows, t, lower);
+      if (omq_gen_measure(job, sample_values, sample_valid, rows, offsets, strings) < target)
+        low = t;
+      else high = t;
+    end
+    omq_gen_steer_consts(job, spec, sample_values, sample_valid, rows, (low + high) / 2.0, lower);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Placement
+  // --------------------------------------------------------------------------
+
+  function automatic void omq_gen_add_out(ref omq_gen_info_t info, input longint unsigned base,
+                                          input longint unsigned bytes);
+    info.out_regions[info.n_out].base  = base;
+    info.out_regions[info.n_out].bytes = bytes;
+    info.n_out++;
+  endfunction
+
+  // Places a spec in memory: data, job block and descriptor
+  function automatic void omq_gen_build(ref omq_mem_t mem, ref omq_region_t used[$],
+                                        input omq_gen_knobs_t knobs,
+                                        input longint unsigned desc_addr,
+                                        input omq_gen_spec_t spec, output omq_gen_info_t info);
+    int unsigned     rows = spec.rows;
+    longint unsigned values[];
+    bit              valid[];
+    longint unsigned offsets[];
+    byte unsigned    strings[];
+    bit              selected[];
+    int unsigned     count;
+    longint unsigned records;
+    omq_job_t        job;
+    omq_desc_t       desc;
+    int unsigned     last_section;
+    byte unsigned    block[];
+    int unsigned     like_col = 8;
+    string           alphabet = "aAbB_%x";
+
+    info.desc_addr   = desc_addr;
+    info.opcode      = OMQ_OP_FILTER;
+    info.rows        = rows;
+    info.ncols       = spec.ncols;
+    info.nleaves     = spec.nleaves;
+    info.nnodes      = spec.nleaves == 0 ? 0 : spec.nleaves - 1;
+    info.n_out       = 0;
+    info.intended    = OMQ_ST_OK;
+    info.caps_needed = 1 << OMQ_CAPS_FILTER;
+    for (int l = 0; l < spec.nleaves; l++)
+      if (omq_ref_is_like(spec.leaf_op[l])) begin
+        like_col = spec.leaf_col[l];
+        info.caps_needed |= 1 << OMQ_CAPS_LIKE;
+      end
+
+    // Column data
+    values = new[rows * spec.ncols];
+    valid  = new[rows * spec.ncols];
+    for (int c = 0; c < spec.ncols; c++)
+      for (int unsigned r = 0; r < rows; r++) begin
+        values[c*rows+r] = omq_gen_value(spec.type_code[c], spec.spread[c]);
+        valid[c*rows+r]  = !(spec.nullable[c] && omq_gen_chance(spec.null_pct[c]));
+      end
+
+    // Job block with every section decoded by the model
+    job.ncols    = spec.ncols;
+    job.nleaves  = spec.nleaves;
+    job.nnodes   = info.nnodes;
+    job.root     = spec.root;
+    job.capacity = 0;
+    job.pat_len  = spec.pat_len;
+    for (int c = 0; c < 8; c++) begin
+      job.col_type[c] = spec.type_code[c] | (spec.nullable[c] ? 8'h10 : 8'h00) |
+                        (spec.project[c] ? 8'h20 : 8'h00);
+      job.col_scale[c] = $urandom % 19;
+    end
+    for (int l = 0; l < 16; l++) begin
+      int unsigned col = spec.leaf_col[l];
+      job.leaf_col[l] = spec.leaf_col[l];
+      job.leaf_op[l]  = spec.leaf_op[l];
+      job.const_a[l]  = spec.const_a[l];
+      job.const_b[l]  = spec.const_b[l];
+      if (!spec.const_set[l] && col < spec.ncols && spec.type_code[col] != OMQ_TYPE_STRING) begin
+        job.const_a[l] = omq_gen_pick_const(spec.type_code[col], spec.spread[col], values,
+                                            col * rows, rows);
+        job.const_b[l] = omq_gen_pick_const(spec.type_code[col], spec.spread[col], values,
+                                            col * rows, rows);
+        if (omq_gen_chance(80) &&
+            omq_ref_key(spec.type_code[col], job.const_a[l]) >
+            omq_ref_key(spec.type_code[col], job.const_b[l])) begin
+          longint unsigned swap = job.const_a[l];
+          job.const_a[l] = job.const_b[l];
+          job.const_b[l] = swap;
+        end
+      end
+    end
+    for (int i = 0; i < 15; i++) begin
+      job.node_op[i]    = spec.node_op[i];
+      job.node_left[i]  = spec.node_left[i];
+      job.node_right[i] = spec.node_right[i];
+    end
+    for (int i = 0; i < 64; i++) begin
+      job.pat[i]       = spec.pat[i];
+      job.pat_class[i] = spec.pat_class[i];
+    end
+    for (int i = 0; i < 32; i++) job.oper[i] = 0;
+
+    // Strings of every STRING column share one layout
+    offsets = new[rows + 1];
+    offsets[0] = 0;
+    for (int unsigned r = 0; r < rows; r++) offsets[r+1] = offsets[r] + ($urandom % 9);
+    strings = new[offsets[rows]];
+    foreach (strings[i]) strings[i] = alphabet[$urandom%7];
+
+    if (spec.sel_pct >= 0) omq_gen_steer(job, spec, values, valid, offsets, strings);
+
+    // Capacity from the selected count
+    omq_ref_eval(job, rows, values, valid, offsets, strings, selected);
+    count = 0;
+    foreach (selected[r]) if (selected[r]) count++;
+    info.selected = count;
+    case (spec.cap_mode)
+      OMQ_CAP_EXACT: job.capacity = count;
+      OMQ_CAP_SMALL: job.capacity = count == 0 ? 0 : $urandom % count;
+      OMQ_CAP_GIVEN: job.capacity = spec.capacity;
+      default:       job.capacity = omq_gen_chance(50) ? rows + ($urandom % 64) : 32'hFFFF_FFFF;
+    endcase
+    if (spec.cap_mode == OMQ_CAP_SMALL && count > 0) info.intended = OMQ_ST_CAPACITY;
+    if (spec.cap_mode == OMQ_CAP_GIVEN && count > spec.capacity) info.intended = OMQ_ST_CAPACITY;
+    records = job.capacity < rows ? job.capacity : rows;
+
+    // Buffers
+    job.out_addr = omq_gen_alloc(used, knobs, 4 * records);
+    omq_gen_fill_random(mem, job.out_addr, 4 * records + 128);
+    omq_gen_add_out(info, job.out_addr, 4 * records);
+    for (int c = 0; c < 8; c++) begin
+      int unsigned width = omq_ref_width(spec.type_code[c]);
+      job.values[c]     = omq_gen_rand64() & 64'h0000_FFFF_FFFF_FFFF;
+      job.nulls[c]      = omq_gen_rand64() & 64'h0000_FFFF_FFFF_FFFF;
+      job.out_values[c] = omq_gen_rand64() & 64'h0000_FFFF_FFFF_FFFF;
+      job.out_nulls[c]  = omq_gen_rand64() & 64'h0000_FFFF_FFFF_FFFF;
+      if (!knobs.junk) begin
+        job.values[c]     = 0;
+        job.nulls[c]      = 0;
+        job.out_values[c] = 0;
+        job.out_nulls[c]  = 0;
+      end
+      if (c >= spec.ncols) continue;
+      if (spec.type_code[c] == OMQ_TYPE_STRING) begin
+        job.values[c] = omq_gen_alloc(used, knobs, 4 * (rows + 1));
+        omq_gen_fill_random(mem, job.values[c], 4 * (rows + 1) + 128);
+        omq_mem_write_values(mem, job.values[c], rows + 1, 4, offsets);
+        job.out_values[c] = omq_gen_alloc(used, knobs, strings.size());
+        omq_gen_fill_random(mem, job.out_values[c], strings.size() + 128);
+        omq_mem_write_bytes(mem, job.out_values[c], strings.size(), strings);
+      end else begin
+        longint unsigned column[];
+        column = new[rows];
+        for (int unsigned r = 0; r < rows; r++) column[r] = values[c*rows+r];
+        job.values[c] = omq_gen_alloc(used, knobs, width * rows);
+        omq_gen_fill_random(mem, job.values[c], width * rows + 128);
+        omq_mem_write_values(mem, job.values[c], rows, width, column);
+      end
+      if (spec.nullable[c]) begin
+        byte unsigned bitmap[];
+        bitmap = new[(rows + 7) / 8];
+        foreach (bitmap[i]) bitmap[i] = $urandom;
+        for (int unsigned r = 0; r < rows; r++) bitmap[r/8][r%8] = valid[c*rows+r];
+        job.nulls[c] = omq_gen_alloc(used, knobs, bitmap.size());
+        omq_gen_fill_random(mem, job.nulls[c], bitmap.size() + 128);
+        omq_mem_write_bytes(mem, job.nulls[c], bitmap.size(), bitmap);
+      end
+      if (spec.project[c] && spec.type_code[c] != OMQ_TYPE_STRING) begin
+        job.out_values[c] = omq_gen_alloc(used, knobs, width * records);
+        omq_gen_fill_random(mem, job.out_values[c], width * records + 128);
+        omq_gen_add_out(info, job.out_values[c], width * records);
+        if (spec.nullable[c]) begin
+          job.out_nulls[c] = omq_gen_alloc(used, knobs, (records + 7) / 8);
+          omq_gen_fill_random(mem, job.out_nulls[c], (records + 7) / 8 + 128);
+          omq_gen_add_out(info, job.out_nulls[c], (records + 7) / 8);
+        end
+      end
+    end
+
+    // Job block, junk past the used sections
+    last_section = spec.ncols;
+    if (spec.nleaves > 0) last_section = OMQ_SEC_LEAF0 + spec.nleaves - 1;
+    if (spec.nleaves > 1) last_section = OMQ_SEC_NODE0 + (spec.nleaves - 2) / 8;
+    if (like_col < 8) last_section = OMQ_SEC_LIKE;
+    block = new[OMQ_JOB_MAX_BYTES];
+    foreach (block[i]) block[i] = knobs.junk ? 8'($urandom) : 8'd0;
+    omq_gen_pack_job(job, spec, knobs.junk, block);
+    info.job_len = 32 * omq_gen_range(last_section + 1, 64);
+    if (omq_gen_chance(50)) info.job_len = 32 * (last_section + 1);
+    info.job_addr = omq_gen_alloc(used, knobs, OMQ_JOB_MAX_BYTES);
+    omq_mem_write_bytes(mem, info.job_addr, OMQ_JOB_MAX_BYTES, block);
+
+    // Descriptor, reserved fields and fields unused by FILTER as junk
+    desc.opcode       = OMQ_OP_FILTER;
+    desc.flags        = knobs.junk ? $urandom : 0;
+    desc.job_len      = info.job_len;
+    desc.job_addr     = info.job_addr;
+    desc.rows_a       = rows;
+    desc.rows_b       = knobs.junk ? $urandom : 0;
+    desc.scratch_addr = knobs.junk ? omq_gen_rand64() & 64'h0000_FFFF_FFFF_FFFF : 0;
+    desc.scratch_size = knobs.junk ? omq_gen_rand64() : 0;
+    desc.user_tag     = omq_gen_rand64();
+    if (knobs.junk) omq_gen_fill_random(mem, desc_addr & ~64'd63, 64);
+    omq_gen_write_desc(mem, desc_addr, desc);
+
+    // Summary
+    info.capacity = job.capacity;
+    info.out_addr = job.out_addr;
+    info.user_tag = desc.user_tag;
+    for (int c = 0; c < 8; c++) begin
+      info.col_type[c]        = spec.type_code[c];
+      info.nullable[c]        = spec.nullable[c];
+      info.project[c]         = spec.project[c];
+      info.values_addr[c]     = job.values[c];
+      info.nulls_addr[c]      = job.nulls[c];
+      info.out_values_addr[c] = job.out_values[c];
+      info.out_nulls_addr[c]  = job.out_nulls[c];
+    end
+    info.text = omq_gen_describe(info, job);
+  endfunction
+
+  function automatic void omq_gen_put(ref byte unsigned block[], input int unsigned pos,
+                                      input int unsigned bytes, input longint unsigned value);
+    for (int i = 0; i < bytes; i++) block[pos+i] = 8'(value >> (8 * i));
+  endfunction
+
+  // Encodes the decoded fields of job into block. Unused columns, leaves and
+  // nodes keep the junk already in block when junk is set.
+  function automatic void omq_gen_pack_job(input omq_job_t job, input omq_gen_spec_t spec,
+                                           input bit junk, ref byte unsigned block[]);
+    int unsigned keep_cols   = junk ? job.ncols : 8;
+    int unsigned keep_leaves = junk ? job.nleaves : 16;
+    int unsigned keep_nodes  = junk ? job.nnodes : 15;
+    for (int i = 0; i < 32; i++) block[i] = 0;
+    block[OMQ_HDR_NCOLS]   = job.ncols;
+    block[OMQ_HDR_NLEAVES] = job.nleaves;
+    block[OMQ_HDR_NNODES]  = job.nnodes;
+    block[OMQ_HDR_ROOT]    = job.root;
+    omq_gen_put(block, OMQ_HDR_CAPACITY, 4, job.capacity);
+    omq_gen_put(block, OMQ_HDR_OUT_ADDR, 8, job.out_addr);
+    for (int c = 0; c < 8; c++) begin
+      int unsigned sec = (OMQ_SEC_COL0 + c) * OMQ_SECTION_BYTES;
+      block[OMQ_HDR_COL_TYPE+c]  = c < keep_cols ? job.col_type[c] : 8'($urandom);
+      block[OMQ_HDR_COL_SCALE+c] = job.col_scale[c];
+      omq_gen_put(block, sec + OMQ_COL_VALUES, 8, job.values[c]);
+      omq_gen_put(block, sec + OMQ_COL_NULLS, 8, job.nulls[c]);
+      omq_gen_put(block, sec + OMQ_COL_OUT_VALUES, 8, job.out_values[c]);
+      omq_gen_put(block, sec + OMQ_COL_OUT_NULLS, 8, job.out_nulls[c]);
+    end
+    for (int l = 0; l < keep_leaves; l++) begin
+      int unsigned sec = (OMQ_SEC_LEAF0 + l) * OMQ_SECTION_BYTES;
+      for (int i = 0; i < 32; i++) block[sec+i] = 0;
+      block[sec+OMQ_LEAF_COLUMN] = job.leaf_col[l];
+      block[sec+OMQ_LEAF_OPER]   = job.leaf_op[l];
+      omq_gen_put(block, sec + OMQ_LEAF_CONST_A, 8, job.const_a[l]);
+      omq_gen_put(block, sec + OMQ_LEAF_CONST_B, 8, job.const_b[l]);
+    end
+    for (int i = 0; i < keep_nodes; i++) begin
+      int unsigned pos = (OMQ_SEC_NODE0 + i / 8) * OMQ_SECTION_BYTES + OMQ_NODE_BYTES * (i % 8);
+      block[pos+OMQ_NODE_OPER]  = job.node_op[i];
+      block[pos+OMQ_NODE_LEFT]  = job.node_left[i];
+      block[pos+OMQ_NODE_RIGHT] = job.node_right[i];
+      block[pos+3]              = 0;
+    end
+    for (int i = 0; i < 32; i++) block[OMQ_SEC_LIKE*OMQ_SECTION_BYTES+i] = 0;
+    block[OMQ_SEC_LIKE*OMQ_SECTION_BYTES+OMQ_LIKE_LENGTH] = job.pat_len;
+    for (int i = 0; i < 64; i++) begin
+      int unsigned pos = OMQ_SEC_LIKE * OMQ_SECTION_BYTES + OMQ_LIKE_CLASSES + i / 4;
+      block[OMQ_SEC_PATTERN0*OMQ_SECTION_BYTES+i] = job.pat[i];
+      block[pos] = block[pos] | (job.pat_class[i] << (2 * (i % 4)));
+    end
+    for (int i = 0; i < 32; i++) block[OMQ_SEC_OPER*OMQ_SECTION_BYTES+i] = job.oper[i];
+  endfunction
+
+  function automatic string omq_gen_describe(input omq_gen_info_t info, input omq_job_t job);
+    string text;
+    text = $sformatf("rows %0d cols %0d leaves %0d cap %0d sel %0d types", info.rows, info.ncols,
+                     info.nleaves, info.capacity, info.selected);
+    for (int c = 0; c < info.ncols; c++)
+      text = {text, $sformatf(" %0d%s%s", info.col_type[c], info.nullable[c] ? "n" : "",
+                              info.project[c] ? "p" : "")};
+    return text;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // FILTER jobs
+  // --------------------------------------------------------------------------
+
+  // Random FILTER job with its descriptor at desc_addr
+  function automatic void omq_gen_filter(ref omq_mem_t mem, ref omq_region_t used[$],
+                                         input omq_gen_knobs_t knobs,
+                                         input longint unsigned desc_addr,
+                                         output omq_gen_info_t info);
+    omq_gen_spec_t spec;
+    omq_gen_random_spec(knobs, spec);
+    omq_gen_build(mem, used, knobs, desc_addr, spec, info);
+  endfunction
+
+  function automatic void omq_gen_plain_spec(input int unsigned rows, input int unsigned ncols,
+                                             input byte unsigned type_code, input bit nullable,
+                                             input bit project, output omq_gen_spec_t spec);
+    spec.rows  = rows;
+    spec.ncols = ncols;
+    for (int c = 0; c < 8; c++) begin
+      spec.type_code[c] = type_code;
+      spec.nullable[c]  = nullable;
+      spec.project[c]   = project;
+      spec.null_pct[c]  = 10;
+      spec.spread[c]    = 1;
+    end
+    spec.nleaves = 1;
+    for (int l = 0; l < 16; l++) begin
+      spec.leaf_col[l]  = 0;
+      spec.leaf_op[l]   = OMQ_CMP_LT;
+      spec.const_set[l] = 1'b0;
+      spec.const_a[l]   = 0;
+      spec.const_b[l]   = 0;
+    end
+    for (int i = 0; i < 15; i++) begin
+      spec.node_op[i]    = 0;
+      spec.node_left[i]  = 0;
+      spec.node_right[i] = 0;
+    end
+    spec.root     = 0;
+    spec.tree_set = 1'b1;
+    spec.cap_mode = OMQ_CAP_ENOUGH;
+    spec.capacity = 0;
+    spec.sel_pct  = -1;
+    spec.pat_len  = 0;
+    for (int i = 0; i < 64; i++) begin
+      spec.pat[i]       = 0;
+      spec.pat_class[i] = 0;
+    end
+  endfunction
+
+  // One leaf on one column of the given type
+  function automatic void omq_gen_single_leaf(ref omq_mem_t mem, ref omq_region_t used[$],
+                                              input omq_gen_knobs_t knobs,
+                                              input longint unsigned desc_addr,
+                                              input int unsigned rows,
+                                              input byte unsigned type_code, input bit nullable,
+                                              input byte unsigned oper,
+                                              input longint unsigned const_a,
+                                              input longint unsigned const_b,
+                                              output omq_gen_info_t info);
+    omq_gen_spec_t spec;
+    omq_gen_plain_spec(rows, 1, type_code, nullable, type_code != OMQ_TYPE_STRING, spec);
+    spec.spread[0]    = $urandom % 3;
+    spec.null_pct[0]  = omq_gen_null_pct(knobs);
+    spec.leaf_op[0]   = oper;
+    spec.const_set[0] = 1'b1;
+    spec.const_a[0]   = const_a;
+    spec.const_b[0]   = const_b;
+    omq_gen_build(mem, used, knobs, desc_addr, spec, info);
+  endfunction
+
+  // Chain of 15 nodes over 16 leaves
+  function automatic void omq_gen_chain(ref omq_mem_t mem, ref omq_region_t used[$],
+                                        input omq_gen_knobs_t knobs,
+                                        input longint unsigned desc_addr, input int unsigned rows,
+                                        output omq_gen_info_t info);
+    omq_gen_spec_t spec;
+    omq_gen_random_spec(knobs, spec);
+    spec.rows    = rows;
+    spec.nleaves = 16;
+    for (int i = 0; i < 15; i++) begin
+      spec.node_op[i]    = $urandom % 2;
+      spec.node_left[i]  = (i == 0 ? 8'd0 : 8'(OMQ_REF_NODE_BASE + i - 1)) |
+                           (omq_gen_chance(knobs.not_pct) ? 8'h80 : 8'h00);
+      spec.node_right[i] = 8'(i + 1) | (omq_gen_chance(knobs.not_pct) ? 8'h80 : 8'h00);
+    end
+    spec.root = 8'(OMQ_REF_NODE_BASE + 14) | (omq_gen_chance(knobs.not_pct) ? 8'h80 : 8'h00);
+    omq_gen_build(mem, used, knobs, desc_addr, spec, info);
+  endfunction
+
+  // ncols columns of one type, one leaf on column 0 steered to knobs.sel_pct
+  function automatic void omq_gen_uniform(ref omq_mem_t mem, ref omq_region_t used[$],
+                                          input omq_gen_knobs_t knobs,
+                                          input longint unsigned desc_addr,
+                                          input int unsigned rows, input int unsigned ncols,
+                                          input byte unsigned type_code, input bit nullable,
+                                          input bit project, output omq_gen_info_t info);
+    omq_gen_spec_t spec;
+    omq_gen_plain_spec(rows, ncols, type_code, nullable, project, spec);
+    spec.sel_pct = knobs.sel_pct;
+    omq_gen_build(mem, used, knobs, desc_addr, spec, info);
+  endfunction
+
+  // Bandwidth set: 0 one nullable INT64, 1 eight nullable columns, 2 eight
+  // INT32, 3 four INT16, 4 eight INT8, 5 one INT8
+  function automatic void omq_gen_bandwidth(ref omq_mem_t mem, ref omq_region_t used[$],
+                                            input omq_gen_knobs_t knobs,
+                                            input longint unsigned desc_addr,
+                                            input int unsigned rows, input int unsigned variant,
+                                            output omq_gen_info_t info);
+    omq_gen_spec_t spec;
+    case (variant)
+      0:       omq_gen_plain_spec(rows, 1, OMQ_TYPE_INT64, 1'b1, 1'b1, spec);
+      1: begin
+        omq_gen_plain_spec(rows, 8, OMQ_TYPE_INT64, 1'b1, 1'b1, spec);
+        for (int c = 0; c < 8; c++) spec.type_code[c] = c % 7;
+      end
+      2:       omq_gen_plain_spec(rows, 8, OMQ_TYPE_INT32, 1'b0, 1'b1, spec);
+      3:       omq_gen_plain_spec(rows, 4, OMQ_TYPE_INT16, 1'b0, 1'b1, spec);
+      4:       omq_gen_plain_spec(rows, 8, OMQ_TYPE_INT8, 1'b0, 1'b1, spec);
+      default: omq_gen_plain_spec(rows, 1, OMQ_TYPE_INT8, 1'b0, 1'b1, spec);
+    endcase
+    spec.sel_pct = knobs.sel_pct < 0 ? 25 : knobs.sel_pct;
+    omq_gen_build(mem, used, knobs, desc_addr, spec, info);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Malformed jobs, one builder per status code
+  // --------------------------------------------------------------------------
+
+  // Small valid FILTER job to corrupt
+  function automatic void omq_gen_base(ref omq_mem_t mem, ref omq_region_t used[$],
+                                       input omq_gen_knobs_t knobs,
+                                       input longint unsigned desc_addr,
+                                       output omq_gen_info_t info);
+    omq_gen_knobs_t tight = knobs;
+    omq_gen_spec_t  spec;
+    tight.min_rows      = 1;
+    tight.max_rows      = 200;
+    tight.max_leaves    = 15;
+    tight.small_cap_pct = 0;
+    tight.string_pct    = 0;
+    omq_gen_random_spec(tight, spec);
+    if (spec.nleaves == 0) begin
+      spec.nleaves = 1;
+      omq_gen_random_tree(spec, knobs.not_pct);
+    end
+    spec.cap_mode = OMQ_CAP_ENOUGH;
+    omq_gen_build(mem, used, tight, desc_addr, spec, info);
+  endfunction
+
+  // Job block with one STRING column carrying LIKE leaves
+  function automatic void omq_gen_like_base(ref omq_mem_t mem, ref omq_region_t used[$],
+                                            input omq_gen_knobs_t knobs,
+                                            input longint unsigned desc_addr,
+                                            input int unsigned likes,
+                                            output omq_gen_info_t info);
+    omq_gen_spec_t spec;
+    omq_gen_plain_spec(omq_gen_range(1, 100), 2, OMQ_TYPE_STRING, 1'b1, 1'b0, spec);
+    spec.type_code[1] = OMQ_TYPE_INT32;
+    spec.nleaves      = likes + 1;
+    for (int l = 0; l < spec.nleaves; l++) begin
+      spec.leaf_col[l] = l == spec.nleaves - 1 ? 1 : 0;
+      spec.leaf_op[l]  = l == spec.nleaves - 1 ? OMQ_CMP_GT : OMQ_CMP_LIKE + ($urandom % 2);
+    end
+    omq_gen_random_tree(spec, knobs.not_pct);
+    omq_gen_random_pattern(spec);
+    omq_gen_build(mem, used, knobs, desc_addr, spec, info);
+  endfunction
+
+  function automatic void omq_gen_set_job(ref omq_mem_t mem, input omq_gen_info_t info,
+                                          input int unsigned pos, input int unsigned bytes,
+                                          input longint unsigned value);
+    omq_mem_wr(mem, info.job_addr + pos, bytes, value);
+  endfunction
+
+  function automatic void omq_gen_set_desc(ref omq_mem_t mem, input omq_gen_info_t info,
+                                           input int unsigned pos, input int unsigned bytes,
+                                           input longint unsigned value);
+    omq_mem_wr(mem, info.desc_addr + pos, bytes, value);
+  endfunction
+
+  // Junk leaves past NLEAVES lose any LIKE operator, so that raising NLEAVES
+  // does not bring in UNSUPPORTED
+  function automatic void omq_gen_plain_leaves(ref omq_mem_t mem, input omq_gen_info_t info);
+    for (int l = info.nleaves; l < 16; l++)
+      omq_gen_set_job(mem, info, (OMQ_SEC_LEAF0 + l) * OMQ_SECTION_BYTES + OMQ_LEAF_OPER, 1,
+                      $urandom % 9);
+  endfunction
+
+  // Lower-priority fault added half of the time: OUT_ADDR misaligned
+  function automatic void omq_gen_extra_fault(ref omq_mem_t mem, input omq_gen_info_t info);
+    if (omq_gen_chance(50)) omq_gen_set_job(mem, info, OMQ_HDR_OUT_ADDR, 8, info.out_addr + 32);
+  endfunction
+
+  function automatic void omq_gen_mark(ref omq_gen_info_t info, input byte unsigned status,
+                                       input int unsigned caps_needed);
+    info.intended    = status;
+    info.caps_needed = caps_needed;
+    info.text        = {info.text, $sformatf(" intended 0x%02h", status)};
+  endfunction
+
+  function automatic void omq_gen_bad_opcode(ref omq_mem_t mem, ref omq_region_t used[$],
+                                             input omq_gen_knobs_t knobs,
+                                             input longint unsigned desc_addr,
+                                             output omq_gen_info_t info);
+    byte unsigned opcode = omq_gen_chance(30) ? 0 : omq_gen_range(5, 255);
+    omq_gen_base(mem, used, knobs, desc_addr, info);
+    omq_gen_set_desc(mem, info, OMQ_DESC_OPCODE, 1, opcode);
+    if (omq_gen_chance(50)) omq_gen_set_desc(mem, info, OMQ_DESC_JOB_LEN, 4, 0);
+    info.opcode = opcode;
+    omq_gen_mark(info, OMQ_ST_BAD_OPCODE, 0);
+  endfunction
+
+  // Operator section of a JOIN, GROUPBY or SORT job over the base columns
+  function automatic void omq_gen_operator(ref omq_mem_t mem, ref omq_region_t used[$],
+                                           input omq_gen_knobs_t knobs,
+                                           ref omq_gen_info_t info,
+                                           input byte unsigned opcode);
+    longint unsigned scratch = omq_gen_alloc(used, knobs, 4096);
+    int unsigned     sec     = OMQ_SEC_OPER * OMQ_SECTION_BYTES;
+    omq_gen_set_desc(mem, info, OMQ_DESC_OPCODE, 1, opcode);
+    omq_gen_set_desc(mem, info, OMQ_DESC_FLAGS, 1, 0);
+    omq_gen_set_desc(mem, info, OMQ_DESC_SCR_ADDR, 8, scratch);
+    omq_gen_set_desc(mem, info, OMQ_DESC_SCR_SIZE, 8, 4096);
+    omq_gen_set_desc(mem, info, OMQ_DESC_JOB_LEN, 4, OMQ_JOB_MAX_BYTES);
+    omq_gen_set_job(mem, info, OMQ_HDR_NCOLS, 1, 8);
+    omq_gen_set_job(mem, info, OMQ_HDR_NLEAVES, 1, 0);
+    omq_gen_set_job(mem, info, OMQ_HDR_NNODES, 1, 0);
+    for (int c = 0; c < 8; c++) begin
+      omq_gen_set_job(mem, info, OMQ_HDR_COL_TYPE + c, 1, OMQ_TYPE_INT32);
+      omq_gen_set_job(mem, info, (OMQ_SEC_COL0 + c) * OMQ_SECTION_BYTES + OMQ_COL_VALUES, 8,
+                      info.out_addr);
+    end
+    for (int i = 0; i < 32; i++) omq_gen_set_job(mem, info, sec + i, 1, 0);
+    omq_gen_set_job(mem, info, sec + OMQ_OPER_KEYS, 1, 1);
+    if (opcode == OMQ_OP_SORT) omq_gen_set_job(mem, info, sec + OMQ_OPER_SKEY0, 1, 1);
+    info.opcode = opcode;
+  endfunction
+
+  // variant 0 JOIN, 1 GROUPBY, 2 SORT, 3 LIKE leaf
+  function automatic void omq_gen_unsupported(ref omq_mem_t mem, ref omq_region_t used[$],
+                                              input omq_gen_knobs_t knobs,
+                                              input longint unsigned desc_addr,
+                                              input int unsigned variant,
+                                              output omq_gen_info_t info);
+    if (variant >= 3) begin
+      omq_gen_like_base(mem, used, knobs, desc_addr, 1, info);
+      omq_gen_extra_fault(mem, info);
+      omq_gen_mark(info, OMQ_ST_UNSUPPORTED, 1 << OMQ_CAPS_FILTER);
+      return;
+    end
+    omq_gen_base(mem, used, knobs, desc_addr, info);
+    omq_gen_operator(mem, used, knobs, info, OMQ_OP_JOIN + variant);
+    omq_gen_extra_fault(mem, info);
+    omq_gen_mark(info, OMQ_ST_UNSUPPORTED, 1 << OMQ_CAPS_FILTER);
+  endfunction
+
+  // Job block unusable: variant 0 JOB_LEN zero, 1 JOB_LEN not a multiple
+  // of 32, 2 JOB_LEN above 2048, 3 JOB_ADDR unaligned, 4 JOB_ADDR at or
+  // above 2^48
+  function automatic void omq_gen_bad_block(ref omq_mem_t mem, ref omq_region_t used[$],
+                                            input omq_gen_knobs_t knobs,
+                                            input longint unsigned desc_addr,
+                                            input int unsigned variant,
+                                            output omq_gen_info_t info);
+    omq_gen_base(mem, used, knobs, desc_addr, info);
+    omq_gen_set_job(mem, info, OMQ_HDR_NCOLS, 1, omq_gen_range(9, 255));
+    case (variant)
+      0: omq_gen_set_desc(mem, info, OMQ_DESC_JOB_LEN, 4, 0);
+      1: omq_gen_set_desc(mem, info, OMQ_DESC_JOB_LEN, 4, info.job_len - omq_gen_range(1, 31));
+      2: omq_gen_set_desc(mem, info, OMQ_DESC_JOB_LEN, 4,
+                          omq_gen_chance(50) ? 2080 : 32 * omq_gen_range(65, 1 << 20));
+      3: omq_gen_set_desc(mem, info, OMQ_DESC_JOB_ADDR, 8, info.job_addr + omq_gen_range(1, 31));
+      default:
+        omq_gen_set_desc(mem, info, OMQ_DESC_JOB_ADDR, 8,
+                         info.job_addr | (64'h1 << omq_gen_range(48, 63)));
+    endcase
+    omq_gen_mark(info, OMQ_ST_BAD_JOB, 1 << OMQ_CAPS_FILTER);
+  endfunction
+
+  function automatic void omq_gen_too_many_cols(ref omq_mem_t mem, ref omq_region_t used[$],
+                                                input omq_gen_knobs_t knobs,
+                                                input longint unsigned desc_addr,
+                                                output omq_gen_info_t info);
+    omq_gen_base(mem, used, knobs, desc_addr, info);
+    omq_gen_set_job(mem, info, OMQ_HDR_NCOLS, 1, omq_gen_range(9, 255));
+    if (omq_gen_chance(50)) begin
+      omq_gen_set_job(mem, info, OMQ_HDR_NLEAVES, 1, omq_gen_range(17, 255));
+      omq_gen_plain_leaves(mem, info);
+    end
+    omq_gen_extra_fault(mem, info);
+    omq_gen_mark(info, OMQ_ST_TOO_MANY_COLS, 1 << OMQ_CAPS_FILTER);
+  endfunction
+
+  function automatic void omq_gen_too_many_leaves(ref omq_mem_t mem, ref omq_region_t used[$],
+                                                  input omq_gen_knobs_t knobs,
+                                                  input longint unsigned desc_addr,
+                                                  output omq_gen_info_t info);
+    byte unsigned nleaves = omq_gen_range(17, 255);
+    omq_gen_base(mem, used, knobs, desc_addr, info);
+    omq_gen_set_job(mem, info, OMQ_HDR_NLEAVES, 1, nleaves);
+    omq_gen_plain_leaves(mem, info);
+    if (omq_gen_chance(50)) omq_gen_set_job(mem, info, OMQ_HDR_NNODES, 1, nleaves - 1);
+    omq_gen_extra_fault(mem, info);
+    omq_gen_mark(info, OMQ_ST_TOO_MANY_LEAVES, 1 << OMQ_CAPS_FILTER);
+  endfunction
+
+  function automatic void omq_gen_pattern_long(ref omq_mem_t mem, ref omq_region_t used[$],
+                                               input omq_gen_knobs_t knobs,
+                                               input longint unsigned desc_addr,
+                                               output omq_gen_info_t info);
+    omq_gen_like_base(mem, used, knobs, desc_addr, 1, info);
+    omq_gen_set_job(mem, info, OMQ_SEC_LIKE * OMQ_SECTION_BYTES + OMQ_LIKE_LENGTH, 1,
+                    omq_gen_range(65, 255));
+    omq_gen_set_desc(mem, info, OMQ_DESC_JOB_LEN, 4, OMQ_JOB_MAX_BYTES);
+    omq_gen_extra_fault(mem, info);
+    omq_gen_mark(info, OMQ_ST_PATTERN_LONG, (1 << OMQ_CAPS_FILTER) | (1 << OMQ_CAPS_LIKE));
+  endfunction
+
+  // variant 0 JOIN, 1 GROUPBY
+  function automatic void omq_gen_key_wide(ref omq_mem_t mem, ref omq_region_t used[$],
+                                           input omq_gen_knobs_t knobs,
+                                           input longint unsigned desc_addr,
+                                           input int unsigned variant,
+                                           output omq_gen_info_t info);
+    byte unsigned opcode = variant == 0 ? OMQ_OP_JOIN : OMQ_OP_GROUPBY;
+    int unsigned  first  = variant == 0 && omq_gen_chance(50) ? 4 : 0;
+    omq_gen_base(mem, used, knobs, desc_addr, info);
+    omq_gen_operator(mem, used, knobs, info, opcode);
+    omq_gen_set_job(mem, info, OMQ_SEC_OPER * OMQ_SECTION_BYTES + OMQ_OPER_KEYS, 1, 3);
+    for (int k = 0; k < 3; k++)
+      omq_gen_set_job(mem, info, OMQ_HDR_COL_TYPE + first + k, 1,
+                      k == 2 ? OMQ_TYPE_INT8 + $urandom % 4 : OMQ_TYPE_INT64);
+    omq_gen_extra_fault(mem, info);
+    omq_gen_mark(info, OMQ_ST_KEY_WIDE, 1 << (opcode - 1));
+  endfunction
+
+  function automatic void omq_gen_sort_key_wide(ref omq_mem_t mem, ref omq_region_t used[$],
+                                                input omq_gen_knobs_t knobs,
+                                                input longint unsigned desc_addr,
+                                                output omq_gen_info_t info);
+    int unsigned sec = OMQ_SEC_OPER * OMQ_SECTION_BYTES;
+    omq_gen_base(mem, used, knobs, desc_addr, info);
+    omq_gen_operator(mem, used, knobs, info, OMQ_OP_SORT);
+    omq_gen_set_job(mem, info, sec + OMQ_OPER_KEYS, 1, 4);
+    for (int k = 0; k < 4; k++) begin
+      omq_gen_set_job(mem, info, sec + OMQ_OPER_SKEY0 + k, 1, k | ($urandom & 8'h30));
+      omq_gen_set_job(mem, info, OMQ_HDR_COL_TYPE + k, 1,
+                      k == 3 ? OMQ_TYPE_INT8 + $urandom % 4 : OMQ_TYPE_DOUBLE);
+    end
+    omq_gen_extra_fault(mem, info);
+    omq_gen_mark(info, OMQ_ST_SORT_KEY_WIDE, 1 << (OMQ_OP_SORT - 1));
+  endfunction
+
+  function automatic void omq_gen_sum_on_double(ref omq_mem_t mem, ref omq_region_t used[$],
+                                                input omq_gen_knobs_t knobs,
+                                                input longint unsigned desc_addr,
+                                                output omq_gen_info_t info);
+    int unsigned sec = OMQ_SEC_OPER * OMQ_SECTION_BYTES;
+    int unsigned agg = $urandom % 3;
+    omq_gen_base(mem, used, knobs, desc_addr, info);
+    omq_gen_operator(mem, used, knobs, info, OMQ_OP_GROUPBY);
+    omq_gen_set_job(mem, info, sec + OMQ_OPER_NAGGS, 1, 3);
+    for (int a = 0; a < 3; a++)
+      omq_gen_set_job(mem, info, sec + OMQ_OPER_AGG0 + a, 1,
+                      a == agg ? (8'h50 | OMQ_AGG_SUM) : ((a + 1) << 4 | OMQ_AGG_COUNT));
+    omq_gen_set_job(mem, info, OMQ_HDR_COL_TYPE + 5, 1, OMQ_TYPE_DOUBLE | 8'h10);
+    omq_gen_extra_fault(mem, info);
+    omq_gen_mark(info, OMQ_ST_SUM_DOUBLE, 1 << (OMQ_OP_GROUPBY - 1));
+  endfunction
+
+  // CAPACITY: more rows selected than CAPACITY allows
+  function automatic void omq_gen_capacity(ref omq_mem_t mem, ref omq_region_t used[$],
+                                           input omq_gen_knobs_t knobs,
+                                           input longint unsigned desc_addr,
+                                           output omq_gen_info_t info);
+    omq_gen_spec_t spec;
+    omq_gen_plain_spec(omq_gen_range(2, 300), omq_gen_range(1, 8), $urandom % 7, 1'b1, 1'b1, spec);
+    spec.nleaves  = 0;
+    spec.cap_mode = OMQ_CAP_SMALL;
+    omq_gen_build(mem, used, knobs, desc_addr, spec, info);
+    omq_gen_mark(info, OMQ_ST_CAPACITY, 1 << OMQ_CAPS_FILTER);
+  endfunction
+
+  // Other malformed fields:
+  //    0 NCOLS zero                  8 ROOT out of range
+  //    1 type code above 7           9 leaf COLUMN not below NCOLS
+  //    2 PROJECT on a STRING column 10 operator above 10
+  //    3 NNODES not NLEAVES - 1     11 operator not allowed for the type
+  //    4 NNODES with no leaves      12 two LIKE leaves
+  //    5 reference to a missing leaf 13 used address not 128-byte aligned
+  //    6 reference to a later node  14 used address at or above 2^48
+  //    7 reference to a missing node 15 operator section out of limits
+  localparam int unsigned OMQ_GEN_BAD_FIELDS = 16;
+
+  function automatic void omq_gen_bad_field(ref omq_mem_t mem, ref omq_region_t used[$],
+                                            input omq_gen_knobs_t knobs,
+                                            input longint unsigned desc_addr,
+                                            input int unsigned variant,
+                                            output omq_gen_info_t info);
+    int unsigned caps_needed = 1 << OMQ_CAPS_FILTER;
+    int unsigned node_sec    = OMQ_SEC_NODE0 * OMQ_SECTION_BYTES;
+    int unsigned leaf_sec;
+    omq_desc_t   desc;
+    omq_job_t    job;
+    if (variant == 12) begin
+      omq_gen_like_base(mem, used, knobs, desc_addr, 2, info);
+      caps_needed |= 1 << OMQ_CAPS_LIKE;
+    end else if (variant == 2 || variant == 11) begin
+      omq_gen_like_base(mem, used, knobs, desc_addr, 0, info);
+    end else omq_gen_base(mem, used, knobs, desc_addr, info);
+    omq_gen_set_desc(mem, info, OMQ_DESC_JOB_LEN, 4, OMQ_JOB_MAX_BYTES);
+    omq_ref_load(mem, desc_addr, desc, job);
+    leaf_sec = (OMQ_SEC_LEAF0 + $urandom % job.nleaves) * OMQ_SECTION_BYTES;
+    case (variant)
+      0: omq_gen_set_job(mem, info, OMQ_HDR_NCOLS, 1, 0);
+      1: omq_gen_set_job(mem, info, OMQ_HDR_COL_TYPE + $urandom % job.ncols, 1,
+                         omq_gen_range(8, 15) | ($urandom & 8'h30));
+      2: omq_gen_set_job(mem, info, OMQ_HDR_COL_TYPE, 1, OMQ_TYPE_STRING | 8'h20);
+      3: omq_gen_set_job(mem, info, OMQ_HDR_NNODES, 1,
+                         omq_gen_chance(50) ? job.nleaves : job.nleaves - 2);
+      4: begin
+        omq_gen_set_job(mem, info, OMQ_HDR_NLEAVES, 1, 0);
+        omq_gen_set_job(mem, info, OMQ_HDR_NNODES, 1, omq_gen_range(1, 15));
+      end
+      5, 6, 7: begin
+        int unsigned node;
+        byte unsigned bad;
+        if (job.nleaves < 2) begin
+          omq_gen_set_job(mem, info, OMQ_HDR_NLEAVES, 1, 2);
+          omq_gen_set_job(mem, info, OMQ_HDR_NNODES, 1, 1);
+          omq_gen_set_job(mem, info, OMQ_HDR_ROOT, 1, OMQ_REF_NODE_BASE);
+          omq_gen_set_job(mem, info, (OMQ_SEC_LEAF0 + 1) * OMQ_SECTION_BYTES, 1, job.leaf_col[0]);
+          omq_gen_set_job(mem, info, (OMQ_SEC_LEAF0 + 1) * OMQ_SECTION_BYTES + 1, 1, 8);
+          omq_gen_set_job(mem, info, node_sec, 4, 32'h0000_0100);
+          job.nleaves = 2;
+          job.nnodes  = 1;
+        end
+        node = $urandom % job.nnodes;
+        case (variant)
+          5:       bad = omq_gen_range(job.nleaves, 15);
+          6:       bad = OMQ_REF_NODE_BASE + omq_gen_range(node, job.nnodes - 1);
+          default: bad = omq_gen_range(OMQ_REF_NODE_BASE + job.nnodes, 31);
+        endcase
+        omq_gen_set_job(mem, info, (OMQ_SEC_NODE0 + node / 8) * OMQ_SECTION_BYTES +
+                        OMQ_NODE_BYTES * (node % 8) + ($urandom % 2 ? OMQ_NODE_LEFT
+                                                                    : OMQ_NODE_RIGHT), 1,
+                        bad | ($urandom & 8'h80));
+      end
+      8: omq_gen_set_job(mem, info, OMQ_HDR_ROOT, 1,
+                         (omq_gen_chance(50) ? omq_gen_range(job.nleaves, 15)
+                                             : omq_gen_range(OMQ_REF_NODE_BASE + job.nnodes, 31))
+                         | ($urandom & 8'h80));
+      9: omq_gen_set_job(mem, info, leaf_sec + OMQ_LEAF_COLUMN, 1, omq_gen_range(job.ncols, 255));
+      10: omq_gen_set_job(mem, info, leaf_sec + OMQ_LEAF_OPER, 1, omq_gen_range(11, 255));
+      11: begin
+        omq_gen_set_job(mem, info, OMQ_SEC_LEAF0 * OMQ_SECTION_BYTES + OMQ_LEAF_COLUMN, 1, 0);
+        omq_gen_set_job(mem, info, OMQ_SEC_LEAF0 * OMQ_SECTION_BYTES + OMQ_LEAF_OPER, 1,
+                        $urandom % 7);
+      end
+      12: ;
+      13, 14: begin
+        longint unsigned bad_bits = variant == 13 ? 64'h1 << omq_gen_range(0, 6)
+                                                  : 64'h1 << omq_gen_range(48, 63);
+        int unsigned     col      = $urandom % job.ncols;
+        int unsigned     sec      = (OMQ_SEC_COL0 + col) * OMQ_SECTION_BYTES;
+        case ($urandom % 4)
+          0: omq_gen_set_job(mem, info, OMQ_HDR_OUT_ADDR, 8, job.out_addr | bad_bits);
+          1: omq_gen_set_job(mem, info, sec + OMQ_COL_VALUES, 8, job.values[col] | bad_bits);
+          2: begin
+            omq_gen_set_job(mem, info, OMQ_HDR_COL_TYPE + col, 1, job.col_type[col] | 8'h10);
+            omq_gen_set_job(mem, info, sec + OMQ_COL_NULLS, 8, job.nulls[col] | bad_bits);
+          end
+          default: begin
+            if (omq_ref_type(job, col) == OMQ_TYPE_STRING) col = (col + 1) % job.ncols;
+            sec = (OMQ_SEC_COL0 + col) * OMQ_SECTION_BYTES;
+            if (omq_ref_type(job, col) == OMQ_TYPE_STRING || omq_gen_chance(50)) begin
+              omq_gen_set_job(mem, info, OMQ_HDR_OUT_ADDR, 8, job.out_addr | bad_bits);
+            end else begin
+              bit nulls = omq_gen_chance(50);
+              omq_gen_set_job(mem, info, OMQ_HDR_COL_TYPE + col, 1,
+                              job.col_type[col] | 8'h20 | (nulls ? 8'h10 : 8'h00));
+              omq_gen_set_job(mem, info, sec + (nulls ? OMQ_COL_OUT_NULLS : OMQ_COL_OUT_VALUES),
+                              8, (nulls ? job.out_nulls[col] : job.out_values[col]) | bad_bits);
+            end
+          end
+        endcase
+      end
+      default: begin
+        int unsigned sec = OMQ_SEC_OPER * OMQ_SECTION_BYTES;
+        byte unsigned opcode = OMQ_OP_JOIN + $urandom % 3;
+        omq_gen_operator(mem, used, knobs, info, opcode);
+        caps_needed = 1 << (opcode - 1);
+        case ($urandom % 3)
+          0: omq_gen_set_job(mem, info, sec + OMQ_OPER_KEYS, 1,
+                             omq_gen_chance(50) ? 0 : omq_gen_range(5, 255));
+          1: omq_gen_set_job(mem, info, OMQ_HDR_COL_TYPE + (opcode == OMQ_OP_SORT ? 1 : 0), 1,
+                             OMQ_TYPE_STRING);
+          default: begin
+            if (opcode == OMQ_OP_GROUPBY)
+              omq_gen_set_job(mem, info, sec + OMQ_OPER_NAGGS, 1, omq_gen_range(4, 255));
+            else omq_gen_set_job(mem, info, OMQ_HDR_NCOLS, 1, opcode == OMQ_OP_JOIN ? 4 : 1);
+            if (opcode == OMQ_OP_SORT)
+              omq_gen_set_job(mem, info, sec + OMQ_OPER_SKEY0, 1, 8'h05);
+          end
+        endcase
+      end
+    endcase
+    omq_gen_mark(info, OMQ_ST_BAD_JOB, caps_needed);
+  endfunction
+
+endpackage

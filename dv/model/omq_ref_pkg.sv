@@ -1,0 +1,972 @@
+// ============================================================================
+// omq_ref_pkg.sv : transaction-level reference model of a job
+// ============================================================================
+
+package omq_ref_pkg;
+
+`include "omq_cfg.vh"
+`include "omq_job.vh"
+`include "omq_regs.vh"
+
+  // Memory image: key is byte address >> 5, byte i of a word in bits 8i+7:8i
+  typedef bit [255:0] omq_mem_t[longint unsigned];
+  typedef bit [31:0] omq_mask_t[longint unsigned];
+
+  typedef struct {
+    longint unsigned base;
+    longint unsigned bytes;
+  } omq_region_t;
+
+  typedef struct {
+    byte unsigned    opcode;
+    byte unsigned    flags;
+    int unsigned     job_len;
+    longint unsigned job_addr;
+    int unsigned     rows_a;
+    int unsigned     rows_b;
+    longint unsigned scratch_addr;
+    longint unsigned scratch_size;
+    longint unsigned user_tag;
+  } omq_desc_t;
+
+  typedef struct {
+    byte unsigned    ncols;
+    byte unsigned    nleaves;
+    byte unsigned    nnodes;
+    byte unsigned    root;
+    int unsigned     capacity;
+    longint unsigned out_addr;
+    byte unsigned    col_type   [8];
+    byte unsigned    col_scale  [8];
+    longint unsigned values     [8];
+    longint unsigned nulls      [8];
+    longint unsigned out_values [8];
+    longint unsigned out_nulls  [8];
+    byte unsigned    leaf_col   [16];
+    byte unsigned    leaf_op    [16];
+    longint unsigned const_a    [16];
+    longint unsigned const_b    [16];
+    byte unsigned    node_op    [15];
+    byte unsigned    node_left  [15];
+    byte unsigned    node_right [15];
+    byte unsigned    pat_len;
+    byte unsigned    pat        [64];
+    byte unsigned    pat_class  [64];
+    byte unsigned    oper       [32];
+  } omq_job_t;
+
+  // Three-valued results
+  localparam byte unsigned OMQ_F = 8'd0;
+  localparam byte unsigned OMQ_T = 8'd1;
+  localparam byte unsigned OMQ_U = 8'd2;
+
+  localparam longint unsigned OMQ_ADDR_LIMIT = 64'h0001_0000_0000_0000;
+
+  // --------------------------------------------------------------------------
+  // Memory access
+  // --------------------------------------------------------------------------
+
+  function automatic bit [255:0] omq_mem_word(ref omq_mem_t mem, input longint unsigned addr);
+    longint unsigned key = addr >> 5;
+    if (mem.exists(key)) return mem[key];
+    return '0;
+  endfunction
+
+  function automatic byte unsigned omq_mem_rd8(ref omq_mem_t mem, input longint unsigned addr);
+    bit [255:0] word = omq_mem_word(mem, addr);
+    return word[8*addr[4:0]+:8];
+  endfunction
+
+  function automatic longint unsigned omq_mem_rd(ref omq_mem_t mem, input longint unsigned addr,
+                                                 input int unsigned bytes);
+    longint unsigned value = 0;
+    for (int i = bytes - 1; i >= 0; i--) value = (value << 8) | omq_mem_rd8(mem, addr + i);
+    return value;
+  endfunction
+
+  function automatic void omq_mem_wr8(ref omq_mem_t mem, input longint unsigned addr,
+                                      input byte unsigned data);
+    bit [255:0] word = omq_mem_word(mem, addr);
+    word[8*addr[4:0]+:8] = data;
+    mem[addr>>5] = word;
+  endfunction
+
+  function automatic void omq_mem_wr(ref omq_mem_t mem, input longint unsigned addr,
+                                     input int unsigned bytes, input longint unsigned value);
+    for (int i = 0; i < bytes; i++) omq_mem_wr8(mem, addr + i, 8'(value >> (8 * i)));
+  endfunction
+
+  // Bulk byte copies, one map access per word
+  function automatic void omq_mem_read_bytes(ref omq_mem_t mem, input longint unsigned addr,
+                                             input longint unsigned count,
+                                             ref byte unsigned buffer[]);
+    longint unsigned pos = 0;
+    if (buffer.size() < count) buffer = new[count];
+    while (pos < count) begin
+      longint unsigned a     = addr + pos;
+      bit [255:0]      word  = omq_mem_word(mem, a);
+      int unsigned     first = a[4:0];
+      bit [63:0]       lane[4];
+      lane[0] = word[63:0];
+      lane[1] = word[127:64];
+      lane[2] = word[191:128];
+      lane[3] = word[255:192];
+      for (int i = first; i < 32 && pos < count; i++) begin
+        buffer[pos] = 8'(lane[i/8] >> (8 * (i % 8)));
+        pos++;
+      end
+    end
+  endfunction
+
+  function automatic void omq_mem_write_bytes(ref omq_mem_t mem, input longint unsigned addr,
+                                              input longint unsigned count,
+                                              ref byte unsigned buffer[]);
+    longint unsigned pos = 0;
+    while (pos < count) begin
+      longint unsigned a     = addr + pos;
+      bit [255:0]      word;
+      int unsigned     first = a[4:0];
+      if (first == 0 && count - pos >= 32) word = '0;
+      else word = omq_mem_word(mem, a);
+      for (int i = first; i < 32 && pos < count; i++) begin
+        word[8*i+:8] = buffer[pos];
+        pos++;
+      end
+      mem[a>>5] = word;
+    end
+  endfunction
+
+  // Values of width 1, 2, 4 or 8 bytes, zero-extended
+  function automatic void omq_mem_read_values(ref omq_mem_t mem, input longint unsigned addr,
+                                              input longint unsigned count,
+                                              input int unsigned width,
+                                              ref longint unsigned values[]);
+    if (values.size() < count) values = new[count];
+    if (addr % width == 0) begin
+      longint unsigned pos = 0;
+      int unsigned     per_lane = 8 / width;
+      while (pos < count) begin
+        longint unsigned a     = addr + pos * width;
+        bit [255:0]      word  = omq_mem_word(mem, a);
+        bit [63:0]       lane[4];
+        int unsigned     slot  = a[4:0] / width;
+        int unsigned     slots = 32 / width;
+        lane[0] = word[63:0];
+        lane[1] = word[127:64];
+        lane[2] = word[191:128];
+        lane[3] = word[255:192];
+        for (int unsigned j = slot; j < slots && pos < count; j++) begin
+          bit [63:0] v = lane[j/per_lane] >> (8 * width * (j % per_lane));
+          case (width)
+            1:       values[pos] = {56'd0, v[7:0]};
+            2:       values[pos] = {48'd0, v[15:0]};
+            4:       values[pos] = {32'd0, v[31:0]};
+            default: values[pos] = v;
+          endcase
+          pos++;
+        end
+      end
+    end else begin
+      byte unsigned raw[];
+      omq_mem_read_bytes(mem, addr, count * width, raw);
+      for (longint unsigned i = 0; i < count; i++) begin
+        longint unsigned v = 0;
+        for (int b = width - 1; b >= 0; b--) v = (v << 8) | raw[i*width+b];
+        values[i] = v;
+      end
+    end
+  endfunction
+
+  function automatic void omq_mem_write_values(ref omq_mem_t mem, input longint unsigned addr,
+                                               input longint unsigned count,
+                                               input int unsigned width,
+                                               ref longint unsigned values[]);
+    byte unsigned raw[];
+    raw = new[count * width];
+    for (longint unsigned i = 0; i < count; i++)
+      for (int b = 0; b < width; b++) raw[i*width+b] = 8'(values[i] >> (8 * b));
+    omq_mem_write_bytes(mem, addr, count * width, raw);
+  endfunction
+
+  // Expected bytes, merged into exp_data and exp_mask
+  function automatic void omq_exp_put_bytes(ref omq_mem_t exp_data, ref omq_mask_t exp_mask,
+                                            input longint unsigned addr,
+                                            input longint unsigned count,
+                                            ref byte unsigned buffer[]);
+    longint unsigned pos = 0;
+    while (pos < count) begin
+      longint unsigned a     = addr + pos;
+      longint unsigned key   = a >> 5;
+      bit [255:0]      data  = '0;
+      bit [31:0]       mask  = '0;
+      int unsigned     first = a[4:0];
+      if (a[4:0] == 0 && count - pos >= 32 && !exp_mask.exists(key)) begin
+        bit [63:0] lane[4];
+        for (int q = 0; q < 4; q++) begin
+          lane[q] = 0;
+          for (int i = 7; i >= 0; i--) lane[q] = (lane[q] << 8) | buffer[pos+8*q+i];
+        end
+        exp_data[key] = {lane[3], lane[2], lane[1], lane[0]};
+        exp_mask[key] = '1;
+        pos += 32;
+        continue;
+      end
+      for (int i = first; i < 32 && pos < count; i++) begin
+        data[8*i+:8] = buffer[pos];
+        mask[i]      = 1'b1;
+        pos++;
+      end
+      if (exp_mask.exists(key)) begin
+        bit [255:0] keep = '0;
+        for (int i = 0; i < 32; i++) if (mask[i]) keep[8*i+:8] = 8'hFF;
+        exp_data[key] = (exp_data[key] & ~keep) | data;
+        exp_mask[key] = exp_mask[key] | mask;
+      end else begin
+        exp_data[key] = data;
+        exp_mask[key] = mask;
+      end
+    end
+  endfunction
+
+  // Validity bitmap as one bit per row, set when not null
+  function automatic void omq_mem_read_bitmap(ref omq_mem_t mem, input longint unsigned addr,
+                                              input longint unsigned rows, ref bit valid[]);
+    byte unsigned raw[];
+    longint unsigned bytes = (rows + 7) / 8;
+    omq_mem_read_bytes(mem, addr, bytes, raw);
+    valid = new[rows];
+    for (longint unsigned r = 0; r < rows; r++) valid[r] = raw[r>>3][r[2:0]];
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Formats
+  // --------------------------------------------------------------------------
+
+  // Bytes per value, offsets for STRING
+  function automatic int unsigned omq_ref_width(input byte unsigned type_code);
+    case (type_code)
+      OMQ_TYPE_INT8:   return 1;
+      OMQ_TYPE_INT16:  return 2;
+      OMQ_TYPE_INT32:  return 4;
+      OMQ_TYPE_DATE:   return 4;
+      OMQ_TYPE_STRING: return 4;
+      default:         return 8;
+    endcase
+  endfunction
+
+  function automatic bit omq_ref_is_nan(input longint unsigned raw);
+    return raw[62:52] == 11'h7FF && raw[51:0] != 0;
+  endfunction
+
+  // Signed key in the comparison order of the type. Doubles map to a signed
+  // integer order: -0 folds onto +0 and every NaN onto one value above +inf.
+  function automatic longint omq_ref_key(input byte unsigned type_code,
+                                         input longint unsigned raw);
+    case (type_code)
+      OMQ_TYPE_INT8:   return longint'({{56{raw[7]}}, raw[7:0]});
+      OMQ_TYPE_INT16:  return longint'({{48{raw[15]}}, raw[15:0]});
+      OMQ_TYPE_INT32,
+      OMQ_TYPE_DATE:   return longint'({{32{raw[31]}}, raw[31:0]});
+      OMQ_TYPE_DOUBLE: begin
+        if (omq_ref_is_nan(raw)) return 64'sh7FF8_0000_0000_0000;
+        if (raw == 64'h8000_0000_0000_0000) return 0;
+        if (raw[63]) return longint'(raw ^ 64'h7FFF_FFFF_FFFF_FFFF);
+        return longint'(raw);
+      end
+      default:         return longint'(raw);
+    endcase
+  endfunction
+
+  function automatic byte unsigned omq_ref_not(input byte unsigned v);
+    if (v == OMQ_U) return OMQ_U;
+    return (v == OMQ_T) ? OMQ_F : OMQ_T;
+  endfunction
+
+  function automatic byte unsigned omq_ref_ref_value(input byte unsigned ref_byte,
+                                                     input byte unsigned v);
+    return ref_byte[7] ? omq_ref_not(v) : v;
+  endfunction
+
+  function automatic byte unsigned omq_ref_and(input byte unsigned a, input byte unsigned b);
+    if (a == OMQ_F || b == OMQ_F) return OMQ_F;
+    if (a == OMQ_T && b == OMQ_T) return OMQ_T;
+    return OMQ_U;
+  endfunction
+
+  function automatic byte unsigned omq_ref_or(input byte unsigned a, input byte unsigned b);
+    if (a == OMQ_T || b == OMQ_T) return OMQ_T;
+    if (a == OMQ_F && b == OMQ_F) return OMQ_F;
+    return OMQ_U;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Descriptor and job block
+  // --------------------------------------------------------------------------
+
+  function automatic void omq_ref_decode_desc(ref omq_mem_t mem, input longint unsigned desc_addr,
+                                              output omq_desc_t desc);
+    byte unsigned raw[];
+    omq_mem_read_bytes(mem, desc_addr, OMQ_DESC_BYTES, raw);
+    desc.opcode       = raw[OMQ_DESC_OPCODE];
+    desc.flags        = raw[OMQ_DESC_FLAGS];
+    desc.job_len      = int'(omq_ref_le(raw, OMQ_DESC_JOB_LEN, 4));
+    desc.job_addr     = omq_ref_le(raw, OMQ_DESC_JOB_ADDR, 8);
+    desc.rows_a       = int'(omq_ref_le(raw, OMQ_DESC_ROWS_A, 4));
+    desc.rows_b       = int'(omq_ref_le(raw, OMQ_DESC_ROWS_B, 4));
+    desc.scratch_addr = omq_ref_le(raw, OMQ_DESC_SCR_ADDR, 8);
+    desc.scratch_size = omq_ref_le(raw, OMQ_DESC_SCR_SIZE, 8);
+    desc.user_tag     = omq_ref_le(raw, OMQ_DESC_TAG, 8);
+  endfunction
+
+  function automatic longint unsigned omq_ref_le(ref byte unsigned raw[], input int unsigned pos,
+                                                 input int unsigned bytes);
+    longint unsigned value = 0;
+    for (int i = bytes - 1; i >= 0; i--) value = (value << 8) | raw[pos+i];
+    return value;
+  endfunction
+
+  function automatic bit omq_ref_block_usable(input omq_desc_t desc);
+    if (desc.job_len == 0 || desc.job_len % OMQ_SECTION_BYTES != 0) return 1'b0;
+    if (desc.job_len > OMQ_JOB_MAX_BYTES) return 1'b0;
+    if (desc.job_addr % OMQ_SECTION_BYTES != 0) return 1'b0;
+    if (desc.job_addr >= OMQ_ADDR_LIMIT) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Sections past JOB_LEN, or of an unusable job block, read as zero
+  function automatic void omq_ref_decode_job(ref omq_mem_t mem, input omq_desc_t desc,
+                                             output omq_job_t job);
+    byte unsigned raw[];
+    int unsigned  span;
+    raw  = new[OMQ_SEC_OPER * OMQ_SECTION_BYTES + OMQ_SECTION_BYTES];
+    span = 0;
+    if (omq_ref_block_usable(desc)) span = desc.job_len < raw.size() ? desc.job_len : raw.size();
+    if (span > 0) omq_mem_read_bytes(mem, desc.job_addr, span, raw);
+    for (int i = span; i < raw.size(); i++) raw[i] = 0;
+
+    // Header
+    job.ncols    = raw[OMQ_HDR_NCOLS];
+    job.nleaves  = raw[OMQ_HDR_NLEAVES];
+    job.nnodes   = raw[OMQ_HDR_NNODES];
+    job.root     = raw[OMQ_HDR_ROOT];
+    job.capacity = int'(omq_ref_le(raw, OMQ_HDR_CAPACITY, 4));
+    job.out_addr = omq_ref_le(raw, OMQ_HDR_OUT_ADDR, 8);
+    for (int c = 0; c < 8; c++) begin
+      int unsigned sec = (OMQ_SEC_COL0 + c) * OMQ_SECTION_BYTES;
+      job.col_type[c]   = raw[OMQ_HDR_COL_TYPE+c];
+      job.col_scale[c]  = raw[OMQ_HDR_COL_SCALE+c];
+      job.values[c]     = omq_ref_le(raw, sec + OMQ_COL_VALUES, 8);
+      job.nulls[c]      = omq_ref_le(raw, sec + OMQ_COL_NULLS, 8);
+      job.out_values[c] = omq_ref_le(raw, sec + OMQ_COL_OUT_VALUES, 8);
+      job.out_nulls[c]  = omq_ref_le(raw, sec + OMQ_COL_OUT_NULLS, 8);
+    end
+
+    // Predicate
+    for (int l = 0; l < 16; l++) begin
+      int unsigned sec = (OMQ_SEC_LEAF0 + l) * OMQ_SECTION_BYTES;
+      job.leaf_col[l] = raw[sec+OMQ_LEAF_COLUMN];
+      job.leaf_op[l]  = raw[sec+OMQ_LEAF_OPER];
+      job.const_a[l]  = omq_ref_le(raw, sec + OMQ_LEAF_CONST_A, 8);
+      job.const_b[l]  = omq_ref_le(raw, sec + OMQ_LEAF_CONST_B, 8);
+    end
+    for (int i = 0; i < 15; i++) begin
+      int unsigned pos = (OMQ_SEC_NODE0 + i / 8) * OMQ_SECTION_BYTES + OMQ_NODE_BYTES * (i % 8);
+      job.node_op[i]    = raw[pos+OMQ_NODE_OPER];
+      job.node_left[i]  = raw[pos+OMQ_NODE_LEFT];
+      job.node_right[i] = raw[pos+OMQ_NODE_RIGHT];
+    end
+
+    // LIKE pattern
+    job.pat_len = raw[OMQ_SEC_LIKE*OMQ_SECTION_BYTES+OMQ_LIKE_LENGTH];
+    for (int i = 0; i < 64; i++) begin
+      byte unsigned classes = raw[OMQ_SEC_LIKE*OMQ_SECTION_BYTES+OMQ_LIKE_CLASSES+i/4];
+      job.pat[i]       = raw[OMQ_SEC_PATTERN0*OMQ_SECTION_BYTES+i];
+      job.pat_class[i] = (classes >> (2 * (i % 4))) & 8'h3;
+    end
+
+    // Operator section
+    for (int i = 0; i < 32; i++) job.oper[i] = raw[OMQ_SEC_OPER*OMQ_SECTION_BYTES+i];
+  endfunction
+
+  function automatic void omq_ref_load(ref omq_mem_t mem, input longint unsigned desc_addr,
+                                       output omq_desc_t desc, output omq_job_t job);
+    omq_ref_decode_desc(mem, desc_addr, desc);
+    omq_ref_decode_job(mem, desc, job);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Checks before the job starts
+  // --------------------------------------------------------------------------
+
+  function automatic byte unsigned omq_ref_type(input omq_job_t job, input int unsigned col);
+    return job.col_type[col] & 8'h0F;
+  endfunction
+
+  function automatic bit omq_ref_nullable(input omq_job_t job, input int unsigned col);
+    return job.col_type[col][OMQ_CT_NULLABLE];
+  endfunction
+
+  function automatic bit omq_ref_project(input omq_job_t job, input int unsigned col);
+    return job.col_type[col][OMQ_CT_PROJECT];
+  endfunction
+
+  function automatic bit omq_ref_is_like(input byte unsigned oper);
+    return oper == OMQ_CMP_LIKE || oper == OMQ_CMP_ILIKE;
+  endfunction
+
+  function automatic int unsigned omq_ref_leaves_seen(input omq_job_t job);
+    return job.nleaves > OMQ_MAX_LEAVES ? OMQ_MAX_LEAVES : job.nleaves;
+  endfunction
+
+  // Key width in bytes, STRING counted as zero
+  function automatic int unsigned omq_ref_key_width(input omq_job_t job, input int unsigned col);
+    byte unsigned t = omq_ref_type(job, col % 8);
+    if (t == OMQ_TYPE_STRING || t > OMQ_TYPE_STRING) return 0;
+    return omq_ref_width(t);
+  endfunction
+
+  function automatic int unsigned omq_ref_keys_seen(input omq_job_t job);
+    return job.oper[OMQ_OPER_KEYS] > OMQ_MAX_KEY_COLS ? OMQ_MAX_KEY_COLS : job.oper[OMQ_OPER_KEYS];
+  endfunction
+
+  function automatic bit omq_ref_addr_bad(input longint unsigned addr);
+    return addr % OMQ_BURST_BYTES != 0 || addr >= OMQ_ADDR_LIMIT;
+  endfunction
+
+  function automatic bit omq_ref_ref_bad(input omq_job_t job, input byte unsigned ref_byte,
+                                         input int unsigned limit_node);
+    int unsigned item = ref_byte & 8'h1F;
+    if (item < OMQ_REF_NODE_BASE) return item >= job.nleaves;
+    return item - OMQ_REF_NODE_BASE >= limit_node;
+  endfunction
+
+  // Status of every fault found before the job starts
+  function automatic byte unsigned omq_ref_check(input omq_desc_t desc, input omq_job_t job,
+                                                 input int unsigned caps);
+    int unsigned leaves = omq_ref_leaves_seen(job);
+    int unsigned keys   = omq_ref_keys_seen(job);
+    int unsigned likes  = 0;
+    bit          is_op  = desc.opcode >= OMQ_OP_FILTER && desc.opcode <= OMQ_OP_SORT;
+
+    if (!is_op) return OMQ_ST_BAD_OPCODE;
+
+    if (!caps[desc.opcode-1]) return OMQ_ST_UNSUPPORTED;
+    for (int l = 0; l < leaves; l++)
+      if (omq_ref_is_like(job.leaf_op[l])) likes++;
+    if (likes > 0 && !caps[OMQ_CAPS_LIKE]) return OMQ_ST_UNSUPPORTED;
+
+    if (!omq_ref_block_usable(desc)) return OMQ_ST_BAD_JOB;
+    if (desc.opcode != OMQ_OP_FILTER && desc.scratch_addr >= OMQ_ADDR_LIMIT)
+      return OMQ_ST_BAD_JOB;
+
+    if (job.ncols > OMQ_MAX_COLS) return OMQ_ST_TOO_MANY_COLS;
+    if (job.nleaves > OMQ_MAX_LEAVES) return OMQ_ST_TOO_MANY_LEAVES;
+    if (likes > 0 && job.pat_len > OMQ_MAX_PATTERN) return OMQ_ST_PATTERN_LONG;
+
+    // Key widths
+    if (desc.opcode == OMQ_OP_JOIN || desc.opcode == OMQ_OP_GROUPBY) begin
+      int unsigned build = 0;
+      int unsigned probe = 0;
+      for (int k = 0; k < keys; k++) begin
+        build += omq_ref_key_width(job, k);
+        probe += omq_ref_key_width(job, 4 + k);
+      end
+      if (build > OMQ_MAX_KEY_BYTES) return OMQ_ST_KEY_WIDE;
+      if (desc.opcode == OMQ_OP_JOIN && probe > OMQ_MAX_KEY_BYTES) return OMQ_ST_KEY_WIDE;
+    end
+    if (desc.opcode == OMQ_OP_SORT) begin
+      int unsigned width = 0;
+      for (int k = 0; k < keys; k++)
+        width += omq_ref_key_width(job, job.oper[OMQ_OPER_SKEY0+k] & 8'h7);
+      if (width > OMQ_MAX_SORT_KEY) return OMQ_ST_SORT_KEY_WIDE;
+    end
+    if (desc.opcode == OMQ_OP_GROUPBY) begin
+      int unsigned naggs = job.oper[OMQ_OPER_NAGGS] > OMQ_MAX_AGGS ? OMQ_MAX_AGGS
+                                                                    : job.oper[OMQ_OPER_NAGGS];
+      for (int a = 0; a < naggs; a++) begin
+        byte unsigned agg = job.oper[OMQ_OPER_AGG0+a];
+        if ((agg & 8'h7) == OMQ_AGG_SUM && omq_ref_type(job, (agg >> 4) & 8'h7) == OMQ_TYPE_DOUBLE)
+          return OMQ_ST_SUM_DOUBLE;
+      end
+    end
+
+    // Scratch size, decidable only when partitioning is forced
+    if (desc.opcode == OMQ_OP_JOIN && desc.flags[OMQ_FLAG_PARTITION]) begin
+      longint unsigned need = 32 * (longint'(desc.rows_a) + longint'(desc.rows_b)) + 16384;
+      if (desc.scratch_size < need) return OMQ_ST_SCRATCH_SMALL;
+    end
+
+    return omq_ref_check_fields(desc, job);
+  endfunction
+
+  // BAD_JOB cases checked after the specific codes
+  function automatic byte unsigned omq_ref_check_fields(input omq_desc_t desc,
+                                                        input omq_job_t job);
+    int unsigned ncols  = job.ncols;
+    int unsigned likes  = 0;
+    bit          filter = desc.opcode == OMQ_OP_FILTER;
+    bit          like_col[8];
+
+    // Columns
+    if (ncols == 0) return OMQ_ST_BAD_JOB;
+    for (int c = 0; c < ncols; c++) begin
+      like_col[c] = 1'b0;
+      if (omq_ref_type(job, c) > OMQ_TYPE_STRING) return OMQ_ST_BAD_JOB;
+      if (filter && omq_ref_project(job, c) && omq_ref_type(job, c) == OMQ_TYPE_STRING)
+        return OMQ_ST_BAD_JOB;
+    end
+
+    // Tree shape
+    if (job.nleaves == 0 && job.nnodes != 0) return OMQ_ST_BAD_JOB;
+    if (job.nleaves != 0 && job.nnodes != job.nleaves - 1) return OMQ_ST_BAD_JOB;
+    for (int i = 0; i < job.nnodes; i++) begin
+      if (omq_ref_ref_bad(job, job.node_left[i], i)) return OMQ_ST_BAD_JOB;
+      if (omq_ref_ref_bad(job, job.node_right[i], i)) return OMQ_ST_BAD_JOB;
+    end
+    if (job.nleaves != 0 && omq_ref_ref_bad(job, job.root, job.nnodes)) return OMQ_ST_BAD_JOB;
+
+    // Leaves
+    for (int l = 0; l < job.nleaves; l++) begin
+      byte unsigned t;
+      if (job.leaf_col[l] >= ncols) return OMQ_ST_BAD_JOB;
+      if (job.leaf_op[l] > OMQ_CMP_ILIKE) return OMQ_ST_BAD_JOB;
+      t = omq_ref_type(job, job.leaf_col[l]);
+      if (t == OMQ_TYPE_STRING) begin
+        if (job.leaf_op[l] != OMQ_CMP_IS_NULL && job.leaf_op[l] != OMQ_CMP_NOT_NULL &&
+            !omq_ref_is_like(job.leaf_op[l]))
+          return OMQ_ST_BAD_JOB;
+      end else if (omq_ref_is_like(job.leaf_op[l])) return OMQ_ST_BAD_JOB;
+      if (omq_ref_is_like(job.leaf_op[l])) begin
+        likes++;
+        like_col[job.leaf_col[l]] = 1'b1;
+      end
+    end
+    if (likes > 1) return OMQ_ST_BAD_JOB;
+
+    // Addresses in use
+    if (omq_ref_addr_bad(job.out_addr)) return OMQ_ST_BAD_JOB;
+    for (int c = 0; c < ncols; c++) begin
+      bit string_col = omq_ref_type(job, c) == OMQ_TYPE_STRING;
+      if (omq_ref_addr_bad(job.values[c])) return OMQ_ST_BAD_JOB;
+      if (omq_ref_nullable(job, c) && omq_ref_addr_bad(job.nulls[c])) return OMQ_ST_BAD_JOB;
+      if (string_col && like_col[c] && omq_ref_addr_bad(job.out_values[c])) return OMQ_ST_BAD_JOB;
+      if (filter && !string_col && omq_ref_project(job, c)) begin
+        if (omq_ref_addr_bad(job.out_values[c])) return OMQ_ST_BAD_JOB;
+        if (omq_ref_nullable(job, c) && omq_ref_addr_bad(job.out_nulls[c]))
+          return OMQ_ST_BAD_JOB;
+      end
+    end
+
+    if (!filter) return omq_ref_check_oper(desc, job);
+    return OMQ_ST_OK;
+  endfunction
+
+  // Operator section limits
+  function automatic byte unsigned omq_ref_check_oper(input omq_desc_t desc,
+                                                      input omq_job_t job);
+    int unsigned keys  = job.oper[OMQ_OPER_KEYS];
+    int unsigned ncols = job.ncols;
+    if (keys < 1 || keys > OMQ_MAX_KEY_COLS) return OMQ_ST_BAD_JOB;
+    case (desc.opcode)
+      OMQ_OP_JOIN: begin
+        for (int k = 0; k < keys; k++) begin
+          if (k >= ncols || 4 + k >= ncols) return OMQ_ST_BAD_JOB;
+          if (omq_ref_type(job, k) == OMQ_TYPE_STRING) return OMQ_ST_BAD_JOB;
+          if (omq_ref_type(job, 4 + k) == OMQ_TYPE_STRING) return OMQ_ST_BAD_JOB;
+        end
+      end
+      OMQ_OP_GROUPBY: begin
+        int unsigned naggs = job.oper[OMQ_OPER_NAGGS];
+        for (int k = 0; k < keys; k++) begin
+          if (k >= ncols) return OMQ_ST_BAD_JOB;
+          if (omq_ref_type(job, k) == OMQ_TYPE_STRING) return OMQ_ST_BAD_JOB;
+        end
+        if (naggs > OMQ_MAX_AGGS) return OMQ_ST_BAD_JOB;
+        for (int a = 0; a < naggs; a++) begin
+          byte unsigned agg  = job.oper[OMQ_OPER_AGG0+a];
+          byte unsigned func = agg & 8'h7;
+          int unsigned  col  = (agg >> 4) & 8'h7;
+          byte unsigned t    = omq_ref_type(job, col);
+          if (func > OMQ_AGG_MAX) return OMQ_ST_BAD_JOB;
+          if (func != OMQ_AGG_COUNT_STAR && col >= ncols) return OMQ_ST_BAD_JOB;
+          if ((func == OMQ_AGG_SUM || func == OMQ_AGG_MIN || func == OMQ_AGG_MAX) &&
+              t != OMQ_TYPE_INT64 && t != OMQ_TYPE_DECIMAL64)
+            return OMQ_ST_BAD_JOB;
+        end
+      end
+      default: begin
+        for (int k = 0; k < keys; k++) begin
+          int unsigned col = job.oper[OMQ_OPER_SKEY0+k] & 8'h7;
+          if (col >= ncols) return OMQ_ST_BAD_JOB;
+          if (omq_ref_type(job, col) == OMQ_TYPE_STRING) return OMQ_ST_BAD_JOB;
+        end
+      end
+    endcase
+    return OMQ_ST_OK;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Output regions
+  // --------------------------------------------------------------------------
+
+  function automatic void omq_ref_add_region(ref omq_region_t regions[$],
+                                             input longint unsigned base,
+                                             input longint unsigned bytes);
+    omq_region_t region;
+    if (bytes == 0) return;
+    region.base  = base;
+    region.bytes = bytes;
+    regions.push_back(region);
+  endfunction
+
+  // Output regions of a job, whatever its status, sized for min(CAPACITY,
+  // rows) records
+  function automatic void omq_ref_regions(input omq_desc_t desc, input omq_job_t job,
+                                          ref omq_region_t regions[$]);
+    longint unsigned records;
+    longint unsigned rows = desc.rows_a;
+    int unsigned     ncols = job.ncols > OMQ_MAX_COLS ? OMQ_MAX_COLS : job.ncols;
+    if (!omq_ref_block_usable(desc)) return;
+    if (desc.opcode == OMQ_OP_JOIN) rows = longint'(desc.rows_a) * (desc.rows_b + 1);
+    records = job.capacity < rows ? job.capacity : rows;
+    case (desc.opcode)
+      OMQ_OP_FILTER: begin
+        omq_ref_add_region(regions, job.out_addr, 4 * records);
+        for (int c = 0; c < ncols; c++) begin
+          if (!omq_ref_project(job, c) || omq_ref_type(job, c) >= OMQ_TYPE_STRING) continue;
+          omq_ref_add_region(regions, job.out_values[c],
+                             records * omq_ref_width(omq_ref_type(job, c)));
+          if (omq_ref_nullable(job, c)) omq_ref_add_region(regions, job.out_nulls[c],
+                                                           (records + 7) / 8);
+        end
+      end
+      OMQ_OP_JOIN: begin
+        int unsigned jtype = desc.flags & 8'h3;
+        omq_ref_add_region(regions, job.out_addr, records * (jtype < 2 ? 8 : 4));
+        omq_ref_add_region(regions, desc.scratch_addr, desc.scratch_size);
+      end
+      OMQ_OP_GROUPBY: begin
+        omq_ref_add_region(regions, job.out_addr, 64 * records);
+        omq_ref_add_region(regions, desc.scratch_addr, desc.scratch_size);
+      end
+      OMQ_OP_SORT: begin
+        omq_ref_add_region(regions, job.out_addr, 4 * records);
+        omq_ref_add_region(regions, desc.scratch_addr, desc.scratch_size);
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function automatic void omq_ref_out_regions(ref omq_mem_t mem, input longint unsigned desc_addr,
+                                              ref omq_region_t regions[$]);
+    omq_desc_t desc;
+    omq_job_t  job;
+    omq_ref_load(mem, desc_addr, desc, job);
+    omq_ref_regions(desc, job, regions);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Completion record
+  // --------------------------------------------------------------------------
+
+  function automatic bit [255:0] omq_ref_record_word(input byte unsigned opcode,
+                                                     input byte unsigned status,
+                                                     input int unsigned ring,
+                                                     input longint unsigned user_tag,
+                                                     input longint unsigned rows_in,
+                                                     input longint unsigned rows_out);
+    bit [255:0] word = '0;
+    word[8*OMQ_CMPL_VALID+:8]    = 8'd1;
+    word[8*OMQ_CMPL_STATUS+:8]   = status;
+    word[8*OMQ_CMPL_OPCODE+:8]   = opcode;
+    word[8*OMQ_CMPL_RING+:8]     = 8'(ring);
+    word[8*OMQ_CMPL_TAG+:64]     = user_tag;
+    if (status == OMQ_ST_OK) begin
+      word[8*OMQ_CMPL_ROWS_IN+:64]  = rows_in;
+      word[8*OMQ_CMPL_ROWS_OUT+:64] = rows_out;
+    end
+    return word;
+  endfunction
+
+  // The record goes to cmpl_addr + 32 x index, cmpl_addr being the ring's
+  // CMPL base. It replaces any record expected there before. With desc_read
+  // clear the descriptor is taken as unread, so OPCODE and USER_TAG are zero.
+  // ROWS_IN and ROWS_OUT are zero unless status is OK.
+  function automatic void omq_ref_record(ref omq_mem_t mem, input longint unsigned desc_addr,
+                                         input int unsigned ring, input int unsigned index,
+                                         input longint unsigned cmpl_addr,
+                                         input byte unsigned status,
+                                         input longint unsigned rows_out,
+                                         input bit desc_read,
+                                         ref omq_mem_t exp_data, ref omq_mask_t exp_mask);
+    omq_desc_t       desc;
+    longint unsigned rows_in;
+    longint unsigned key = (cmpl_addr + longint'(index) * OMQ_CMPL_BYTES) >> 5;
+    omq_ref_decode_desc(mem, desc_addr, desc);
+    if (!desc_read) begin
+      desc.opcode   = 0;
+      desc.user_tag = 0;
+    end
+    rows_in = desc.rows_a;
+    if (desc.opcode == OMQ_OP_JOIN) rows_in += desc.rows_b;
+    exp_data[key] = omq_ref_record_word(desc.opcode, status, ring, desc.user_tag, rows_in,
+                                        rows_out);
+    exp_mask[key] = '1;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // FILTER
+  // --------------------------------------------------------------------------
+
+  function automatic byte unsigned omq_ref_fold(input byte unsigned c, input bit fold);
+    if (fold && c >= "A" && c <= "Z") return c + 8'd32;
+    return c;
+  endfunction
+
+  // Wildcard match with backtracking to the last % seen
+  function automatic bit omq_ref_like(input byte unsigned text[], input omq_job_t job,
+                                      input bit fold);
+    int n      = text.size();
+    int m      = job.pat_len > OMQ_MAX_PATTERN ? OMQ_MAX_PATTERN : job.pat_len;
+    int t      = 0;
+    int p      = 0;
+    int star_p = -1;
+    int star_t = 0;
+    while (t < n) begin
+      if (p < m && job.pat_class[p] == OMQ_PAT_ANY_SEQ) begin
+        star_p = p;
+        star_t = t;
+        p++;
+      end else if (p < m && (job.pat_class[p] == OMQ_PAT_ANY_ONE ||
+                            (job.pat_class[p] == OMQ_PAT_LITERAL &&
+                             omq_ref_fold(job.pat[p], fold) == omq_ref_fold(text[t], fold)))) begin
+        p++;
+        t++;
+      end else if (star_p >= 0) begin
+        p = star_p + 1;
+        star_t++;
+        t = star_t;
+      end else return 1'b0;
+    end
+    while (p < m && job.pat_class[p] == OMQ_PAT_ANY_SEQ) p++;
+    return p == m;
+  endfunction
+
+  // Leaf results of every row, three-valued. keys and nulls hold the
+  // column's comparison keys and null flags.
+  function automatic void omq_ref_eval_leaf(input omq_job_t job, input int unsigned leaf,
+                                            input longint unsigned rows, ref longint keys[],
+                                            ref bit nulls[], ref longint unsigned offsets[],
+                                            ref byte unsigned strings[],
+                                            ref byte unsigned result[]);
+    byte unsigned t     = omq_ref_type(job, job.leaf_col[leaf]);
+    byte unsigned oper  = job.leaf_op[leaf];
+    longint       key_a = omq_ref_key(t, job.const_a[leaf]);
+    longint       key_b = omq_ref_key(t, job.const_b[leaf]);
+    result = new[rows];
+    case (oper)
+      OMQ_CMP_IS_NULL:  foreach (result[r]) result[r] = nulls[r] ? OMQ_T : OMQ_F;
+      OMQ_CMP_NOT_NULL: foreach (result[r]) result[r] = nulls[r] ? OMQ_F : OMQ_T;
+      OMQ_CMP_EQ:       foreach (result[r]) result[r] = keys[r] == key_a ? OMQ_T : OMQ_F;
+      OMQ_CMP_NE:       foreach (result[r]) result[r] = keys[r] != key_a ? OMQ_T : OMQ_F;
+      OMQ_CMP_LT:       foreach (result[r]) result[r] = keys[r] < key_a ? OMQ_T : OMQ_F;
+      OMQ_CMP_LE:       foreach (result[r]) result[r] = keys[r] <= key_a ? OMQ_T : OMQ_F;
+      OMQ_CMP_GT:       foreach (result[r]) result[r] = keys[r] > key_a ? OMQ_T : OMQ_F;
+      OMQ_CMP_GE:       foreach (result[r]) result[r] = keys[r] >= key_a ? OMQ_T : OMQ_F;
+      OMQ_CMP_BETWEEN:
+        foreach (result[r]) result[r] = key_a <= keys[r] && keys[r] <= key_b ? OMQ_T : OMQ_F;
+      default: begin
+        foreach (result[r]) begin
+          byte unsigned    text[];
+          longint unsigned first = offsets[r];
+          longint unsigned last  = offsets[r+1];
+          text = new[last > first ? last - first : 0];
+          for (int i = 0; i < text.size(); i++) text[i] = strings[first+i];
+          result[r] = omq_ref_like(text, job, oper == OMQ_CMP_ILIKE) ? OMQ_T : OMQ_F;
+        end
+      end
+    endcase
+
+    // Null rows are unknown except for IS NULL and IS NOT NULL
+    if (oper != OMQ_CMP_IS_NULL && oper != OMQ_CMP_NOT_NULL)
+      foreach (result[r]) if (nulls[r]) result[r] = OMQ_U;
+  endfunction
+
+  // Selection flags from decoded columns, values and valid indexed
+  // col * rows + row. offsets and strings belong to the LIKE column, offsets
+  // rebased so that strings[0] is the byte at the lowest offset.
+  function automatic void omq_ref_eval(input omq_job_t job, input longint unsigned rows,
+                                       ref longint unsigned values[], ref bit valid[],
+                                       ref longint unsigned offsets[],
+                                       ref byte unsigned strings[], ref bit selected[]);
+    byte unsigned leaf_res[16][];
+    byte unsigned item[31];
+    selected = new[rows];
+    if (job.nleaves == 0) begin
+      foreach (selected[r]) selected[r] = 1'b1;
+      return;
+    end
+    for (int l = 0; l < job.nleaves; l++) begin
+      longint          keys[];
+      bit              nulls[];
+      longint unsigned base     = longint'(job.leaf_col[l]) * rows;
+      byte unsigned    t        = omq_ref_type(job, job.leaf_col[l]);
+      bit              nullable = omq_ref_nullable(job, job.leaf_col[l]);
+      keys  = new[rows];
+      nulls = new[rows];
+      foreach (keys[r]) begin
+        keys[r]  = omq_ref_key(t, values[base+r]);
+        nulls[r] = nullable && !valid[base+r];
+      end
+      omq_ref_eval_leaf(job, l, rows, keys, nulls, offsets, strings, leaf_res[l]);
+    end
+    if (job.nnodes == 0) begin
+      foreach (selected[r])
+        selected[r] = omq_ref_ref_value(job.root, leaf_res[omq_ref_slot(job.root)][r]) == OMQ_T;
+      return;
+    end
+    for (longint unsigned r = 0; r < rows; r++) begin
+      for (int l = 0; l < job.nleaves; l++) item[l] = leaf_res[l][r];
+      for (int i = 0; i < job.nnodes; i++) begin
+        byte unsigned left  = omq_ref_ref_value(job.node_left[i],
+                                                item[omq_ref_slot(job.node_left[i])]);
+        byte unsigned right = omq_ref_ref_value(job.node_right[i],
+                                                item[omq_ref_slot(job.node_right[i])]);
+        item[16+i] = job.node_op[i][0] ? omq_ref_or(left, right) : omq_ref_and(left, right);
+      end
+      selected[r] = omq_ref_ref_value(job.root, item[omq_ref_slot(job.root)]) == OMQ_T;
+    end
+  endfunction
+
+  function automatic int unsigned omq_ref_slot(input byte unsigned ref_byte);
+    return ref_byte & 8'h1F;
+  endfunction
+
+  // Columns of a FILTER job from memory, laid out for omq_ref_eval
+  function automatic void omq_ref_read_columns(ref omq_mem_t mem, input omq_job_t job,
+                                               input longint unsigned rows,
+                                               ref longint unsigned values[], ref bit valid[],
+                                               ref longint unsigned offsets[],
+                                               ref byte unsigned strings[]);
+    values  = new[rows * job.ncols];
+    valid   = new[rows * job.ncols];
+    offsets = new[0];
+    strings = new[0];
+    for (int c = 0; c < job.ncols; c++) begin
+      longint unsigned col_values[];
+      bit              col_valid[];
+      byte unsigned    t = omq_ref_type(job, c);
+      omq_mem_read_values(mem, job.values[c], rows, omq_ref_width(t), col_values);
+      if (omq_ref_nullable(job, c)) omq_mem_read_bitmap(mem, job.nulls[c], rows, col_valid);
+      for (longint unsigned r = 0; r < rows; r++) begin
+        values[c*rows+r] = col_values[r];
+        valid[c*rows+r]  = omq_ref_nullable(job, c) ? col_valid[r] : 1'b1;
+      end
+    end
+
+    // String bytes of the LIKE column
+    for (int l = 0; l < job.nleaves; l++) begin
+      int unsigned     c = job.leaf_col[l];
+      longint unsigned low;
+      longint unsigned high;
+      if (!omq_ref_is_like(job.leaf_op[l])) continue;
+      omq_mem_read_values(mem, job.values[c], rows + 1, 4, offsets);
+      low  = offsets[0];
+      high = offsets[0];
+      foreach (offsets[r]) begin
+        if (offsets[r] < low) low = offsets[r];
+        if (offsets[r] > high) high = offsets[r];
+      end
+      foreach (offsets[r]) offsets[r] -= low;
+      omq_mem_read_bytes(mem, job.out_values[c] + low, high - low, strings);
+    end
+  endfunction
+
+  // Expected FILTER outputs, status OK or CAPACITY
+  function automatic void omq_ref_filter(ref omq_mem_t mem, input omq_desc_t desc,
+                                         input omq_job_t job, ref omq_mem_t exp_data,
+                                         ref omq_mask_t exp_mask, output byte unsigned status,
+                                         output longint unsigned rows_out);
+    longint unsigned rows = desc.rows_a;
+    longint unsigned values[];
+    bit              valid[];
+    longint unsigned offsets[];
+    byte unsigned    strings[];
+    bit              selected[];
+    longint unsigned ids[];
+    longint unsigned count = 0;
+    byte unsigned    out[];
+
+    omq_ref_read_columns(mem, job, rows, values, valid, offsets, strings);
+    omq_ref_eval(job, rows, values, valid, offsets, strings, selected);
+    foreach (selected[r]) if (selected[r]) count++;
+    rows_out = count;
+    if (count > job.capacity) begin
+      status   = OMQ_ST_CAPACITY;
+      rows_out = 0;
+      return;
+    end
+    status = OMQ_ST_OK;
+    ids    = new[count];
+    count  = 0;
+    foreach (selected[r]) if (selected[r]) begin
+      ids[count] = r;
+      count++;
+    end
+
+    // Selection vector
+    out = new[4 * count];
+    foreach (ids[i]) for (int b = 0; b < 4; b++) out[4*i+b] = 8'(ids[i] >> (8 * b));
+    omq_exp_put_bytes(exp_data, exp_mask, job.out_addr, 4 * count, out);
+
+    // Projected columns and their bitmaps
+    for (int c = 0; c < job.ncols; c++) begin
+      int unsigned     width = omq_ref_width(omq_ref_type(job, c));
+      longint unsigned base  = longint'(c) * rows;
+      if (!omq_ref_project(job, c)) continue;
+      out = new[width * count];
+      foreach (ids[i])
+        for (int b = 0; b < width; b++) out[width*i+b] = 8'(values[base+ids[i]] >> (8 * b));
+      omq_exp_put_bytes(exp_data, exp_mask, job.out_values[c], width * count, out);
+      if (!omq_ref_nullable(job, c)) continue;
+      out = new[(count + 7) / 8];
+      foreach (out[i]) out[i] = 0;
+      foreach (ids[i]) if (valid[base+ids[i]]) out[i/8][i%8] = 1'b1;
+      omq_exp_put_bytes(exp_data, exp_mask, job.out_nulls[c], (count + 7) / 8, out);
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Job
+  // --------------------------------------------------------------------------
+
+  // Expected bytes of one job: outputs and record for OK, only the record
+  // otherwise, with the output regions added to dontcare. The record goes to
+  // cmpl_addr + 32 x index, cmpl_addr being the ring's CMPL base.
+  function automatic void omq_ref_run(ref omq_mem_t mem, input longint unsigned desc_addr,
+                                      input int unsigned ring, input int unsigned index,
+                                      input longint unsigned cmpl_addr, input int unsigned caps,
+                                      ref omq_mem_t exp_data, ref omq_mask_t exp_mask,
+                                      ref omq_region_t dontcare[$],
+                                      output byte unsigned status,
+                                      output longint unsigned rows_out);
+    omq_desc_t desc;
+    omq_job_t  job;
+    omq_ref_load(mem, desc_addr, desc, job);
+    rows_out = 0;
+    status   = omq_ref_check(desc, job, caps);
+
+    // Operators
+    if (status == OMQ_ST_OK) begin
+      case (desc.opcode)
+        OMQ_OP_FILTER: omq_ref_filter(mem, desc, job, exp_data, exp_mask, status, rows_out);
+        default: $fatal(1, "omq_ref_run: no model for opcode %0d", desc.opcode);
+      endcase
+    end
+
+    if (status != OMQ_ST_OK) omq_ref_regions(desc, job, dontcare);
+    omq_ref_record(mem, desc_addr, ring, index, cmpl_addr, status, rows_out, 1'b1, exp_data,
+                   exp_mask);
+  endfunction
+
+endpackage

@@ -1,0 +1,605 @@
+// ============================================================================
+// tb_model.sv : self-test of the reference model and generator
+// ============================================================================
+
+module tb_model;
+
+  import omq_ref_pkg::*;
+  import omq_gen_pkg::*;
+  import omq_dump_pkg::*;
+
+  localparam longint unsigned DESC = 64'h0000_0000_0010_0000;
+  localparam longint unsigned CMPL = 64'h0000_0000_0020_0000;
+
+  string          test_name;
+  string          dump_dir;
+  string          checker_path;
+  int unsigned    seed;
+  int unsigned    errors;
+  int unsigned    checks;
+  omq_gen_knobs_t knobs;
+
+  function automatic void check(input bit ok, input string text);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $display("FAIL: %s", text);
+    end
+  endfunction
+
+  // ==========================================================================
+  // Job helpers
+  // ==========================================================================
+
+  typedef struct {
+    omq_mem_t        mem;
+    omq_mem_t        exp_data;
+    omq_mask_t       exp_mask;
+    omq_region_t     dontcare[$];
+    omq_region_t     used[$];
+    omq_gen_info_t   info;
+    byte unsigned    status;
+    longint unsigned rows_out;
+  } run_t;
+
+  function automatic void run_job(ref run_t run, input int unsigned caps);
+    run.exp_data.delete();
+    run.exp_mask.delete();
+    run.dontcare.delete();
+    omq_ref_run(run.mem, DESC, 2, 3, CMPL, caps, run.exp_data, run.exp_mask, run.dontcare,
+                run.status, run.rows_out);
+  endfunction
+
+  function automatic void fresh(ref run_t run);
+    run.mem.delete();
+    run.used.delete();
+  endfunction
+
+  // Expected bytes, every one of them present in the mask
+  function automatic longint unsigned exp_read(ref run_t run, input longint unsigned addr,
+                                               input int unsigned bytes);
+    longint unsigned value = 0;
+    for (int i = bytes - 1; i >= 0; i--) begin
+      longint unsigned a = addr + i;
+      if (!run.exp_mask.exists(a >> 5) || !run.exp_mask[a>>5][a[4:0]]) begin
+        check(0, $sformatf("byte at %h not expected", a));
+        return 0;
+      end
+      value = (value << 8) | run.exp_data[a>>5][8*a[4:0]+:8];
+    end
+    return value;
+  endfunction
+
+  function automatic bit exp_has(ref run_t run, input longint unsigned addr);
+    return run.exp_mask.exists(addr >> 5) && run.exp_mask[addr>>5][addr[4:0]];
+  endfunction
+
+  function automatic int unsigned exp_bytes(ref run_t run);
+    int unsigned count = 0;
+    foreach (run.exp_mask[k]) count += $countones(run.exp_mask[k]);
+    return count;
+  endfunction
+
+  // Single-leaf job over explicit values and validity
+  function automatic void leaf_job(ref run_t run, input byte unsigned type_code,
+                                   input bit nullable, input longint unsigned values[],
+                                   input bit valid[], input byte unsigned oper,
+                                   input longint unsigned const_a,
+                                   input longint unsigned const_b);
+    int unsigned     width = omq_ref_width(type_code);
+    longint unsigned vals[];
+    byte unsigned    bitmap[];
+    fresh(run);
+    omq_gen_single_leaf(run.mem, run.used, knobs, DESC, values.size(), type_code, nullable, oper,
+                        const_a, const_b, run.info);
+    vals = values;
+    omq_mem_write_values(run.mem, run.info.values_addr[0], vals.size(), width, vals);
+    if (nullable) begin
+      bitmap = new[(values.size() + 7) / 8];
+      foreach (bitmap[i]) bitmap[i] = 8'hA0;
+      foreach (valid[r]) bitmap[r/8][r%8] = valid[r];
+      omq_mem_write_bytes(run.mem, run.info.nulls_addr[0], bitmap.size(), bitmap);
+    end
+  endfunction
+
+  function automatic void expect_sel(ref run_t run, input int unsigned ids[], input string text);
+    check(run.status == OMQ_ST_OK, $sformatf("%s: status %02h", text, run.status));
+    check(run.rows_out == ids.size(), $sformatf("%s: rows_out %0d, expected %0d", text,
+                                                 run.rows_out, ids.size()));
+    foreach (ids[i])
+      check(exp_read(run, run.info.out_addr + 4 * i, 4) == ids[i],
+            $sformatf("%s: selection %0d", text, i));
+    check(!exp_has(run, run.info.out_addr + 4 * ids.size()),
+          $sformatf("%s: selection vector too long", text));
+  endfunction
+
+  function automatic void expect_record(ref run_t run, input byte unsigned status,
+                                        input longint unsigned rows_in,
+                                        input longint unsigned rows_out, input string text);
+    longint unsigned rec = CMPL + 3 * 32;
+    check(exp_read(run, rec, 1) == 1, {text, ": record VALID"});
+    check(exp_read(run, rec + 1, 1) == status, $sformatf("%s: record STATUS %02h", text,
+                                                         exp_read(run, rec + 1, 1)));
+    check(exp_read(run, rec + 3, 1) == 2, {text, ": record RING"});
+    check(exp_read(run, rec + 4, 4) == 0, {text, ": record reserved"});
+    check(exp_read(run, rec + 8, 8) == omq_mem_rd(run.mem, DESC + 40, 8),
+          {text, ": record USER_TAG"});
+    check(exp_read(run, rec + 16, 8) == rows_in, {text, ": record ROWS_IN"});
+    check(exp_read(run, rec + 24, 8) == rows_out, {text, ": record ROWS_OUT"});
+  endfunction
+
+  // ==========================================================================
+  // Directed cases
+  // ==========================================================================
+
+  task automatic test_directed();
+    run_t            run;
+    longint unsigned v[];
+    bit              ok[];
+    int unsigned     ids[];
+    longint unsigned nan_a = 64'h7FF8_0000_0000_0000;
+    longint unsigned nan_b = 64'hFFF0_0000_0000_0042;
+    longint unsigned pinf  = 64'h7FF0_0000_0000_0000;
+    longint unsigned ninf  = 64'hFFF0_0000_0000_0000;
+    longint unsigned nzero = 64'h8000_0000_0000_0000;
+
+    // INT32 [5, -3, null, 7] > 0 with projection
+    v   = '{5, 64'hFFFF_FFFD, 64'h1234_5678, 7};
+    ok  = '{1, 1, 0, 1};
+    leaf_job(run, OMQ_TYPE_INT32, 1'b1, v, ok, OMQ_CMP_GT, 0, 0);
+    run_job(run, OMQ_CAPS_BUILD);
+    ids = '{0, 3};
+    expect_sel(run, ids, "int32 > 0");
+    check(exp_read(run, run.info.out_values_addr[0], 8) == 64'h0000_0007_0000_0005,
+          "int32 projected values");
+    check(exp_read(run, run.info.out_nulls_addr[0], 1) == 8'h03, "int32 projected bitmap");
+    check(!exp_has(run, run.info.out_nulls_addr[0] + 1), "bitmap one byte");
+    expect_record(run, OMQ_ST_OK, 4, 2, "int32 > 0");
+    check(exp_bytes(run) == 8 + 8 + 1 + 32, $sformatf("int32 byte count %0d", exp_bytes(run)));
+
+    // Null value copied as read
+    leaf_job(run, OMQ_TYPE_INT32, 1'b1, v, ok, OMQ_CMP_IS_NULL, 0, 0);
+    run_job(run, OMQ_CAPS_BUILD);
+    ids = '{2};
+    expect_sel(run, ids, "int32 is null");
+    check(exp_read(run, run.info.out_values_addr[0], 4) == 64'h1234_5678, "null value copied");
+    check(exp_read(run, run.info.out_nulls_addr[0], 1) == 8'h00, "null bit cleared");
+
+    // Double: -0 = +0, NaN above +inf, NaNs equal
+    v  = '{nzero, nan_a, pinf, ninf, nan_b, 64'h0, $realtobits(1.0e308), $realtobits(-2.5)};
+    ok = '{1, 1, 1, 1, 1, 1, 1, 1};
+    leaf_job(run, OMQ_TYPE_DOUBLE, 1'b0, v, ok, OMQ_CMP_EQ, 64'h0, 0);
+    run_job(run, OMQ_CAPS_BUILD);
+    ids = '{0, 5};
+    expect_sel(run, ids, "double = +0");
+    leaf_job(run, OMQ_TYPE_DOUBLE, 1'b0, v, ok, OMQ_CMP_GT, $realtobits(1.0e308), 0);
+    run_job(run, OMQ_CAPS_BUILD);
+    ids = '{1, 2, 4};
+    expect_sel(run, ids, "double > 1e308");
+    leaf_job(run, OMQ_TYPE_DOUBLE, 1'b0, v, ok, OMQ_CMP_EQ, 64'h7FF0_0000_0000_0001, 0);
+    run_job(run, OMQ_CAPS_BUILD);
+    ids = '{1, 4};
+    expect_sel(run, ids, "double = NaN");
+    leaf_job(run, OMQ_TYPE_DOUBLE, 1'b0, v, ok, OMQ_CMP_LT, nzero, 0);
+    run_job(run, OMQ_CAPS_BUILD);
+    ids = '{3, 7};
+    expect_sel(run, ids, "double < -0");
+    leaf_job(run, OMQ_TYPE_DOUBLE, 1'b0, v, ok, OMQ_CMP_BETWEEN, ninf, pinf);
+    run_job(run, OMQ_CAPS_BUILD);
+    ids = '{0, 2, 3, 5, 6, 7};
+    expect_sel(run, ids, "double between -inf and +inf");
+    leaf_job(run, OMQ_TYPE_DOUBLE, 1'b0, v, ok, OMQ_CMP_GE, nan_b, 0);
+    run_job(run, OMQ_CAPS_BUILD);
+    ids = '{1, 4};
+    expect_sel(run, ids, "double >= NaN");
+
+    // Integer widths, extremes and sign extension
+    v  = '{8'h80, 8'h7F, 8'hFF, 8'h00, 8'h81};
+    ok = '{1, 1, 1, 1, 1};
+    leaf_job(run, OMQ_TYPE_INT8, 1'b0, v, ok, OMQ_CMP_LT, -64'sd127, 0);
+    run_job(run, OMQ_CAPS_BUILD);
+    ids = '{0};
+    expect_sel(run, ids, "int8 < -127");
+    leaf_job(run, OMQ_TYPE_INT8, 1'b0, v, ok, OMQ_CMP_BETWEEN, -64'sd127, -64'sd1);
+    run_job(run, OMQ_CAPS_BUILD);
+    ids = '{2, 4};
+    expect_sel(run, ids, "int8 between -127 and -1");
+    leaf_job(run, OMQ_TYPE_INT8, 1'b0, v, ok, OMQ_CMP_NE, 0, 0);
+    run_job(run, OMQ_CAPS_BUILD);
+    ids = '{0, 1, 2, 4};
+    expect_sel(run, ids, "int8 <> 0");
+    check(exp_read(run, run.info.out_values_addr[0], 4) == 64'h81FF_7F80, "int8 projection");
+    v = '{16'h8000, 16'h7FFF, 16'hFFFF};
+    ok = '{1, 1, 1};
+    leaf_job(run, OMQ_TYPE_INT16, 1'b0, v, ok, OMQ_CMP_LE, -64'sd1, 0);
+    run_job(run, OMQ_CAPS_BUILD);
+    ids = '{0, 2};
+    expect_sel(run, ids, "int16 <= -1");
+    v = '{64'h8000_0000_0000_0000, 64'h7FFF_FFFF_FFFF_FFFF, 0};
+    leaf_job(run, OMQ_TYPE_INT64, 1'b0, v, ok, OMQ_CMP_GE, 64'h8000_0000_0000_0001, 0);
+    run_job(run, OMQ_CAPS_BUILD);
+    ids = '{1, 2};
+    expect_sel(run, ids, "int64 >= min + 1");
+    v = '{32'hFFF5_0676, 0, 18262};
+    leaf_job(run, OMQ_TYPE_DATE, 1'b0, v, ok, OMQ_CMP_LT, 0, 0);
+    run_job(run, OMQ_CAPS_BUILD);
+    ids = '{0};
+    expect_sel(run, ids, "date < 1970-01-01");
+    v = '{12345, -64'sd12345, 100};
+    leaf_job(run, OMQ_TYPE_DECIMAL64, 1'b0, v, ok, OMQ_CMP_BETWEEN, -64'sd12345, 100);
+    run_job(run, OMQ_CAPS_BUILD);
+    ids = '{1, 2};
+    expect_sel(run, ids, "decimal between");
+    leaf_job(run, OMQ_TYPE_DECIMAL64, 1'b0, v, ok, OMQ_CMP_IS_NULL, 0, 0);
+    run_job(run, OMQ_CAPS_BUILD);
+    ids = '{};
+    expect_sel(run, ids, "is null on a non-nullable column");
+    check(!exp_has(run, run.info.out_addr), "nothing written for no rows");
+
+    // Capacity 1 with two rows selected
+    v  = '{5, 64'hFFFF_FFFD, 64'h1234_5678, 7};
+    ok = '{1, 1, 0, 1};
+    leaf_job(run, OMQ_TYPE_INT32, 1'b1, v, ok, OMQ_CMP_GT, 0, 0);
+    omq_mem_wr(run.mem, run.info.job_addr + OMQ_HDR_CAPACITY, 4, 1);
+    run_job(run, OMQ_CAPS_BUILD);
+    check(run.status == OMQ_ST_CAPACITY, $sformatf("capacity status %02h", run.status));
+    check(run.rows_out == 0, "capacity rows_out");
+    expect_record(run, OMQ_ST_CAPACITY, 0, 0, "capacity");
+    check(exp_bytes(run) == 32, "capacity writes only the record");
+    check(run.dontcare.size() == 3 && run.dontcare[0].base == run.info.out_addr &&
+          run.dontcare[0].bytes == 4, $sformatf("capacity regions %0d", run.dontcare.size()));
+    omq_mem_wr(run.mem, run.info.job_addr + OMQ_HDR_CAPACITY, 4, 2);
+    run_job(run, OMQ_CAPS_BUILD);
+    check(run.status == OMQ_ST_OK, "capacity equal to the count");
+
+    test_logic();
+    test_like();
+    test_short_block();
+  endtask
+
+  // Three-valued logic on two leaves over one nullable INT32 column: leaf 0
+  // "= 1" is unknown on the null row, leaf 1 IS NULL is true there
+  task automatic test_logic();
+    run_t            run;
+    longint unsigned v[];
+    bit              ok[];
+    int unsigned     ids[];
+    byte unsigned    node_sets[8][3];
+    int unsigned     expect_sel_row2[8];
+    v  = '{1, 2, 9};
+    ok = '{1, 1, 0};
+    // op, left, right, root; rows 0 (T, F) 1 (F, F) 2 (U, T)
+    node_sets[0] = '{1, 8'h00, 8'h01};
+    node_sets[1] = '{0, 8'h00, 8'h01};
+    node_sets[2] = '{0, 8'h80, 8'h81};
+    node_sets[3] = '{1, 8'h80, 8'h01};
+    node_sets[4] = '{0, 8'h00, 8'h00};
+    node_sets[5] = '{1, 8'h80, 8'h80};
+    node_sets[6] = '{1, 8'h00, 8'h81};
+    node_sets[7] = '{0, 8'h80, 8'h01};
+    for (int n = 0; n < 8; n++) begin
+      leaf_job(run, OMQ_TYPE_INT32, 1'b1, v, ok, OMQ_CMP_EQ, 1, 0);
+      omq_mem_wr(run.mem, run.info.job_addr + OMQ_HDR_NLEAVES, 1, 2);
+      omq_mem_wr(run.mem, run.info.job_addr + OMQ_HDR_NNODES, 1, 1);
+      omq_mem_wr(run.mem, run.info.job_addr + OMQ_HDR_ROOT, 1, 16);
+      omq_mem_wr(run.mem, run.info.job_addr + 32 * 10, 1, 0);
+      omq_mem_wr(run.mem, run.info.job_addr + 32 * 10 + 1, 1, OMQ_CMP_IS_NULL);
+      omq_mem_wr(run.mem, run.info.job_addr + 32 * 25, 1, node_sets[n][0]);
+      omq_mem_wr(run.mem, run.info.job_addr + 32 * 25 + 1, 1, node_sets[n][1]);
+      omq_mem_wr(run.mem, run.info.job_addr + 32 * 25 + 2, 1, node_sets[n][2]);
+      omq_mem_wr(run.mem, DESC + OMQ_DESC_JOB_LEN, 4, 2048);
+      run_job(run, OMQ_CAPS_BUILD);
+      case (n)
+        0: ids = '{0, 2};     // T or F, F or F, U or T
+        1: ids = '{};         // T and F, F and F, U and T
+        2: ids = '{1};        // F and T, T and T, U and F
+        3: ids = '{1, 2};     // F or F, T or F, U or T
+        4: ids = '{0};        // T and T, F and F, U and U
+        5: ids = '{1};        // F or F, T or T, U or U
+        6: ids = '{0, 1};     // T or T, F or T, U or F
+        default: ids = '{};   // F and F, T and F, U and T
+      endcase
+      expect_sel(run, ids, $sformatf("logic case %0d", n));
+    end
+
+    // NOT on the root: not (U or F) stays unknown
+    leaf_job(run, OMQ_TYPE_INT32, 1'b1, v, ok, OMQ_CMP_EQ, 1, 0);
+    omq_mem_wr(run.mem, run.info.job_addr + OMQ_HDR_ROOT, 1, 8'h80);
+    run_job(run, OMQ_CAPS_BUILD);
+    ids = '{1};
+    expect_sel(run, ids, "not on the root");
+
+    // No leaves: every row
+    leaf_job(run, OMQ_TYPE_INT32, 1'b1, v, ok, OMQ_CMP_EQ, 1, 0);
+    omq_mem_wr(run.mem, run.info.job_addr + OMQ_HDR_NLEAVES, 1, 0);
+    omq_mem_wr(run.mem, run.info.job_addr + OMQ_HDR_ROOT, 1, 8'hFF);
+    run_job(run, OMQ_CAPS_BUILD);
+    ids = '{0, 1, 2};
+    expect_sel(run, ids, "no leaves");
+  endtask
+
+  function automatic bit like_case(input string pattern, input string classes,
+                                   input string text, input bit fold);
+    omq_job_t     job;
+    byte unsigned bytes[];
+    job.pat_len = pattern.len();
+    for (int i = 0; i < pattern.len(); i++) begin
+      job.pat[i]       = pattern[i];
+      job.pat_class[i] = classes[i] - "0";
+    end
+    bytes = new[text.len()];
+    foreach (bytes[i]) bytes[i] = text[i];
+    return omq_ref_like(bytes, job, fold);
+  endfunction
+
+  task automatic test_like();
+    check(like_case("a%b", "020", "axxb", 0), "like a%b axxb");
+    check(like_case("a%b", "020", "ab", 0), "like a%b ab");
+    check(!like_case("a%b", "020", "axxbc", 0), "like a%b axxbc");
+    check(!like_case("a_b", "010", "ab", 0), "like a_b ab");
+    check(like_case("a_b", "010", "a%b", 0), "like a_b a%b");
+    check(like_case("%", "2", "", 0), "like % empty");
+    check(like_case("", "", "", 0), "like empty empty");
+    check(!like_case("", "", "a", 0), "like empty a");
+    check(like_case("%", "0", "%", 0), "literal percent");
+    check(!like_case("%", "0", "x", 0), "literal percent on x");
+    check(like_case("AB%", "002", "abc", 1), "ilike AB%");
+    check(!like_case("AB%", "002", "abc", 0), "like AB% is case sensitive");
+    check(like_case("%a%a%", "20202", "banana", 0), "like %a%a%");
+    check(!like_case("%aaa%", "20002", "banana", 0), "like %aaa%");
+    check(like_case("b_n%", "0102", "BANANA", 1), "ilike b_n%");
+    check(!like_case("[", "0", "{", 1), "ilike folds only A to Z");
+  endtask
+
+  // Sections past JOB_LEN read as zero: leaf 0 becomes "column 0 = 0"
+  task automatic test_short_block();
+    run_t            run;
+    longint unsigned v[];
+    bit              ok[];
+    int unsigned     ids[];
+    v  = '{3, 0, 0, 8};
+    ok = '{1, 1, 0, 1};
+    leaf_job(run, OMQ_TYPE_INT32, 1'b1, v, ok, OMQ_CMP_GT, 1, 0);
+    omq_mem_wr(run.mem, DESC + OMQ_DESC_JOB_LEN, 4, 32 * 9);
+    run_job(run, OMQ_CAPS_BUILD);
+    ids = '{1};
+    expect_sel(run, ids, "leaf past JOB_LEN");
+  endtask
+
+  // ==========================================================================
+  // Malformed jobs
+  // ==========================================================================
+
+  function automatic void expect_code(ref run_t run, input string text);
+    byte unsigned build;
+    run_job(run, OMQ_CAPS_ALL);
+    check(run.status == run.info.intended, $sformatf("%s full caps: status %02h, expected %02h %s",
+                                                     text, run.status, run.info.intended,
+                                                     run.info.text));
+    build = (run.info.caps_needed & ~OMQ_CAPS_BUILD) != 0 ? OMQ_ST_UNSUPPORTED : run.info.intended;
+    run_job(run, OMQ_CAPS_BUILD);
+    check(run.status == build, $sformatf("%s build caps: status %02h, expected %02h", text,
+                                         run.status, build));
+    check(run.rows_out == 0, {text, ": rows_out"});
+    check(exp_bytes(run) == 32, $sformatf("%s: %0d bytes expected", text, exp_bytes(run)));
+    if (run.status != OMQ_ST_OK) expect_record(run, run.status, 0, 0, text);
+  endfunction
+
+  task automatic test_malformed();
+    run_t run;
+    for (int rep = 0; rep < 20; rep++) begin
+      fresh(run);
+      omq_gen_bad_opcode(run.mem, run.used, knobs, DESC, run.info);
+      expect_code(run, "bad opcode");
+      for (int v = 0; v < 4; v++) begin
+        fresh(run);
+        omq_gen_unsupported(run.mem, run.used, knobs, DESC, v, run.info);
+        run_job(run, OMQ_CAPS_BUILD);
+        check(run.status == OMQ_ST_UNSUPPORTED, $sformatf("unsupported %0d: %02h", v, run.status));
+        expect_record(run, OMQ_ST_UNSUPPORTED, 0, 0, "unsupported");
+      end
+      for (int v = 0; v < 5; v++) begin
+        fresh(run);
+        omq_gen_bad_block(run.mem, run.used, knobs, DESC, v, run.info);
+        expect_code(run, $sformatf("bad block %0d", v));
+        check(run.dontcare.size() == 0, "bad block has no regions");
+      end
+      fresh(run);
+      omq_gen_too_many_cols(run.mem, run.used, knobs, DESC, run.info);
+      expect_code(run, "too many columns");
+      fresh(run);
+      omq_gen_too_many_leaves(run.mem, run.used, knobs, DESC, run.info);
+      expect_code(run, "too many leaves");
+      fresh(run);
+      omq_gen_pattern_long(run.mem, run.used, knobs, DESC, run.info);
+      expect_code(run, "pattern long");
+      for (int v = 0; v < 2; v++) begin
+        fresh(run);
+        omq_gen_key_wide(run.mem, run.used, knobs, DESC, v, run.info);
+        expect_code(run, $sformatf("key wide %0d", v));
+      end
+      fresh(run);
+      omq_gen_sort_key_wide(run.mem, run.used, knobs, DESC, run.info);
+      expect_code(run, "sort key wide");
+      fresh(run);
+      omq_gen_sum_on_double(run.mem, run.used, knobs, DESC, run.info);
+      expect_code(run, "sum on double");
+      for (int v = 0; v < OMQ_GEN_BAD_FIELDS; v++) begin
+        fresh(run);
+        omq_gen_bad_field(run.mem, run.used, knobs, DESC, v, run.info);
+        expect_code(run, $sformatf("bad field %0d", v));
+        check(run.dontcare.size() > 0, "bad field has regions");
+      end
+      fresh(run);
+      omq_gen_capacity(run.mem, run.used, knobs, DESC, run.info);
+      run_job(run, OMQ_CAPS_BUILD);
+      check(run.status == OMQ_ST_CAPACITY, $sformatf("capacity: %02h", run.status));
+    end
+
+    // Record of a job whose descriptor read failed
+    begin
+      run_t rec;
+      fresh(rec);
+      omq_gen_base(rec.mem, rec.used, knobs, DESC, rec.info);
+      omq_ref_record(rec.mem, DESC, 1, 5, CMPL, OMQ_ST_READ_DECERR, 99, 1'b0, rec.exp_data,
+                     rec.exp_mask);
+      check(rec.exp_data[(CMPL+5*32)>>5] == omq_ref_record_word(0, OMQ_ST_READ_DECERR, 1, 0, 0, 0),
+            "record of an unread descriptor");
+      omq_ref_record(rec.mem, DESC, 1, 5, CMPL, OMQ_ST_ABORTED, 99, 1'b1, rec.exp_data,
+                     rec.exp_mask);
+      check(rec.exp_data[(CMPL+5*32)>>5][31:0] == 32'h0101_0101 &&
+            rec.exp_data[(CMPL+5*32)>>5][255:128] == '0, "record of an aborted job");
+    end
+  endtask
+
+  // ==========================================================================
+  // Random jobs against the NumPy checker
+  // ==========================================================================
+
+  function automatic void apply(ref omq_mem_t mem, ref omq_mem_t exp_data,
+                                ref omq_mask_t exp_mask);
+    foreach (exp_mask[k]) begin
+      bit [255:0] word = mem.exists(k) ? mem[k] : '0;
+      for (int i = 0; i < 32; i++) if (exp_mask[k][i]) word[8*i+:8] = exp_data[k][8*i+:8];
+      mem[k] = word;
+    end
+  endfunction
+
+  function automatic int run_checker(input string path, input string log);
+    string command = $sformatf("python3 -B %s %s", checker_path, path);
+    if (log != "") command = {command, " > ", log, " 2>&1"};
+    $fflush();
+    return $system(command);
+  endfunction
+
+  task automatic test_numpy();
+    int unsigned jobs = 300;
+    int unsigned dumped = 0;
+    int unsigned capacity = 0;
+    int unsigned chosen = 0;
+    int unsigned found = 0;
+    run_t        run;
+    omq_mem_t    mem_out;
+    omq_mem_t    keep_in;
+    omq_mem_t    keep_out;
+    omq_gen_info_t keep_info;
+    void'($value$plusargs("JOBS=%d", jobs));
+    void'($system({"rm -rf ", dump_dir, " && mkdir -p ", dump_dir}));
+    knobs.allow_like = 1'b1;
+    for (int unsigned n = 0; n < jobs; n++) begin
+      fresh(run);
+      if (n % 10 == 9) omq_gen_chain(run.mem, run.used, knobs, DESC, omq_gen_range(0, 700), run.info);
+      else omq_gen_filter(run.mem, run.used, knobs, DESC, run.info);
+      run_job(run, OMQ_CAPS_ALL);
+      check(run.status == run.info.intended, $sformatf("job %0d: status %02h, intended %02h: %s", n,
+                                                       run.status, run.info.intended,
+                                                       run.info.text));
+      if (run.status == OMQ_ST_OK) check(run.rows_out == run.info.selected, "selected count");
+      if (run.status == OMQ_ST_CAPACITY) capacity++;
+      mem_out = run.mem;
+      apply(mem_out, run.exp_data, run.exp_mask);
+      if (omq_dump_job($sformatf("%s/good/case%04d", dump_dir, n), run.mem, mem_out, DESC, 2, 3,
+                       CMPL, OMQ_CAPS_ALL))
+        dumped++;
+      if (found == 0 && run.status == OMQ_ST_OK && run.rows_out > 8 &&
+          run.info.capacity > run.rows_out && run.info.rows > run.rows_out) begin
+        for (int c = 0; c < run.info.ncols; c++)
+          if (run.info.project[c] && run.info.nullable[c] && run.rows_out % 8 != 0) found = 1;
+        if (found) begin
+          keep_in   = run.mem;
+          keep_out  = mem_out;
+          keep_info = run.info;
+        end
+      end
+    end
+    $display("numpy: %0d jobs, %0d dumped, %0d with CAPACITY", jobs, dumped, capacity);
+    check(dumped == jobs, "every random job dumped");
+    check(run_checker({dump_dir, "/good"}, "") == 0, "NumPy checker on the model's output");
+
+    // Corrupted outputs must fail
+    check(found == 1, "a job with a projected nullable column for corruption");
+    if (found == 1) begin
+      omq_mem_t bad;
+      int unsigned col = 0;
+      longint unsigned sel_end = keep_info.out_addr + 4 * omq_mem_rd(keep_out, CMPL + 96 + 24, 8);
+      for (int c = 0; c < keep_info.ncols; c++)
+        if (keep_info.project[c] && keep_info.nullable[c]) col = c;
+      for (int k = 0; k < 6; k++) begin
+        string path = $sformatf("%s/bad%0d", dump_dir, k);
+        bad = keep_out;
+        case (k)
+          0: omq_mem_wr8(bad, keep_info.out_addr + 4, omq_mem_rd8(bad, keep_info.out_addr + 4) ^ 1);
+          1: omq_mem_wr8(bad, keep_info.out_values_addr[col],
+                         omq_mem_rd8(bad, keep_info.out_values_addr[col]) ^ 8'h80);
+          2: begin
+            longint unsigned rows_out = omq_mem_rd(keep_out, CMPL + 96 + 24, 8);
+            longint unsigned a = keep_info.out_nulls_addr[col] + rows_out / 8;
+            omq_mem_wr8(bad, a, omq_mem_rd8(bad, a) | 8'h80);
+          end
+          3: omq_mem_wr8(bad, sel_end, omq_mem_rd8(bad, sel_end) ^ 8'h10);
+          4: omq_mem_wr8(bad, CMPL + 96 + 24, omq_mem_rd8(bad, CMPL + 96 + 24) + 1);
+          default: omq_mem_wr8(bad, CMPL + 96 + 8, omq_mem_rd8(bad, CMPL + 96 + 8) ^ 8'h01);
+        endcase
+        void'(omq_dump_job(path, keep_in, bad, DESC, 2, 3, CMPL, OMQ_CAPS_ALL));
+        check(run_checker(path, {path, ".log"}) == 1, $sformatf("corruption %0d detected", k));
+      end
+      void'(omq_dump_job({dump_dir, "/missing"}, keep_in, keep_out, DESC, 2, 3, CMPL,
+                         OMQ_CAPS_ALL));
+      void'($system({"rm ", dump_dir, "/missing/out_sel.bin"}));
+      check(run_checker({dump_dir, "/missing"}, {dump_dir, "/missing.log"}) == 2,
+            "missing file detected");
+      void'($system({"mkdir -p ", dump_dir, "/empty"}));
+      check(run_checker({dump_dir, "/empty"}, {dump_dir, "/empty.log"}) == 2,
+            "empty directory detected");
+    end
+  endtask
+
+  // ==========================================================================
+  // Large jobs
+  // ==========================================================================
+
+  task automatic test_perf();
+    run_t        run;
+    int unsigned rows = 1_000_000;
+    void'($value$plusargs("ROWS=%d", rows));
+    knobs.sel_pct = 25;
+    for (int variant = 0; variant < 6; variant++) begin
+      fresh(run);
+      omq_gen_bandwidth(run.mem, run.used, knobs, DESC, rows, variant, run.info);
+      run_job(run, OMQ_CAPS_BUILD);
+
+      check(run.status == OMQ_ST_OK, $sformatf("bandwidth %0d status %02h", variant, run.status));
+      check(run.rows_out == run.info.selected, "bandwidth selected count");
+      $display("bandwidth %0d: %s, %0d rows out (%0.1f%%)", variant, run.info.text, run.rows_out,
+               100.0 * run.rows_out / rows);
+      check(run.rows_out > rows / 5 && run.rows_out < rows * 3 / 10,
+            $sformatf("bandwidth %0d selectivity near 25 percent", variant));
+    end
+  endtask
+
+  // ==========================================================================
+  // Test selection
+  // ==========================================================================
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "directed";
+    if (!$value$plusargs("SEED=%d", seed)) seed = $urandom;
+    if (!$value$plusargs("DUMP=%s", dump_dir)) dump_dir = "build/model/dump";
+    if (!$value$plusargs("CHECKER=%s", checker_path)) checker_path = "dv/numpy/check_filter.py";
+    omq_gen_seed(seed);
+    knobs = omq_gen_default_knobs();
+    $display("test %s seed %0d", test_name, seed);
+    case (test_name)
+      "directed":  test_directed();
+      "malformed": test_malformed();
+      "numpy":     test_numpy();
+      "perf":      test_perf();
+      default:     check(0, {"unknown test ", test_name});
+    endcase
+    $display("%0d checks, %0d failed", checks, errors);
+    if (errors == 0 && checks > 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule
