@@ -1,0 +1,281 @@
+// ============================================================================
+// omq_flt_buf.v : filter batch buffer and selected beat output
+// ============================================================================
+
+module omq_flt_buf #(
+    parameter integer PAY_W = 621
+) (
+    input  wire             clk,
+    input  wire             rst_n,
+    input  wire             buf_flush_i,
+    input  wire             buf_run_i,
+    input  wire             buf_like_job_i,
+    input  wire             buf_in_valid_i,
+    input  wire             buf_in_last_i,
+    input  wire [PAY_W-1:0] buf_in_data_i,
+    output reg              buf_in_ready_o,
+    input  wire             buf_mask_valid_i,
+    input  wire [     23:0] buf_mask_i,
+    input  wire             lk_valid_i,
+    output wire             lk_ready_o,
+    input  wire [      7:0] lk_true_i,
+    input  wire [      7:0] lk_null_i,
+    output wire             buf_out_valid_o,
+    input  wire             buf_out_ready_i,
+    output wire [PAY_W-1:0] buf_out_data_o,
+    output wire [      7:0] buf_out_mask_o
+);
+
+  `include "omq_cfg.vh"
+
+  localparam integer DEPTH = 32;
+  localparam integer ADDR_W = 5;
+  localparam integer COUNT_W = ADDR_W + 1;
+  localparam integer MASK_W = 3 * OMQ_LANES;
+  localparam integer OUT_W = PAY_W + OMQ_LANES;
+  localparam [COUNT_W-1:0] FULL = DEPTH[COUNT_W-1:0];
+
+  // Beat store
+  reg     [   ADDR_W-1:0] buf_wr_ptr_q;
+  reg     [   ADDR_W-1:0] buf_rd_ptr_q;
+  reg     [  COUNT_W-1:0] buf_count_q;
+  reg     [    DEPTH-1:0] buf_last_q;
+  wire    [    PAY_W-1:0] buf_rd_data;
+
+  // Masks of finished batches
+  reg     [   MASK_W-1:0] buf_mask_mem_q   [0:DEPTH-1];
+  reg     [   ADDR_W-1:0] buf_mask_wr_q;
+  reg     [   ADDR_W-1:0] buf_mask_rd_q;
+  reg     [  COUNT_W-1:0] buf_mask_count_q;
+  wire    [   MASK_W-1:0] buf_mask_head;
+
+  // LIKE result of the next batch
+  reg                     buf_lk_valid_q;
+  reg     [OMQ_LANES-1:0] buf_lk_true_q;
+  reg     [OMQ_LANES-1:0] buf_lk_null_q;
+  wire                    buf_lk_push;
+
+  // Read side
+  reg                     buf_in_batch_q;
+  reg     [OMQ_LANES-1:0] buf_cur_mask_q;
+  reg                     buf_rd_valid_q;
+  reg     [OMQ_LANES-1:0] buf_rd_mask_q;
+  reg     [OMQ_LANES-1:0] buf_start_mask;
+  wire    [OMQ_LANES-1:0] buf_rd_mask_d;
+  wire                    buf_batch_ready;
+  wire                    buf_out_space;
+  wire                    buf_issue;
+  wire                    buf_start;
+  wire                    buf_write;
+  wire    [  COUNT_W-1:0] buf_count_d;
+  integer                 lane;
+
+  // Output register and skid entry
+  reg                     buf_main_valid_q;
+  reg     [    OUT_W-1:0] buf_main_q;
+  reg                     buf_skid_valid_q;
+  reg     [    OUT_W-1:0] buf_skid_q;
+  wire                    buf_pop;
+  wire                    buf_main_free;
+  wire    [          1:0] buf_held;
+
+  // ==========================================================================
+  // Beat store
+  // ==========================================================================
+
+  assign buf_write = buf_in_valid_i && !buf_flush_i;
+
+  omq_ram_1r1w #(
+      .WIDTH (PAY_W),
+      .DEPTH (DEPTH),
+      .ADDR_W(ADDR_W)
+  ) u_ram (
+      .clk      (clk),
+      .wr_en_i  (buf_write),
+      .wr_addr_i(buf_wr_ptr_q),
+      .wr_data_i(buf_in_data_i),
+      .rd_en_i  (buf_issue),
+      .rd_addr_i(buf_rd_ptr_q),
+      .rd_data_o(buf_rd_data)
+  );
+
+  assign buf_count_d = buf_count_q + {{(COUNT_W - 1) {1'b0}}, buf_write} -
+                       {{(COUNT_W - 1) {1'b0}}, buf_issue};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_wr_ptr_q   <= {ADDR_W{1'b0}};
+      buf_rd_ptr_q   <= {ADDR_W{1'b0}};
+      buf_count_q    <= {COUNT_W{1'b0}};
+      buf_last_q     <= {DEPTH{1'b0}};
+      buf_in_ready_o <= 1'b0;
+    end else if (buf_flush_i) begin
+      buf_wr_ptr_q   <= {ADDR_W{1'b0}};
+      buf_rd_ptr_q   <= {ADDR_W{1'b0}};
+      buf_count_q    <= {COUNT_W{1'b0}};
+      buf_in_ready_o <= 1'b1;
+    end else begin
+      if (buf_write) begin
+        buf_wr_ptr_q             <= buf_wr_ptr_q + 1'b1;
+        buf_last_q[buf_wr_ptr_q] <= buf_in_last_i;
+      end
+      if (buf_issue) begin
+        buf_rd_ptr_q <= buf_rd_ptr_q + 1'b1;
+      end
+      buf_count_q    <= buf_count_d;
+      buf_in_ready_o <= (buf_count_d < FULL);
+    end
+  end
+
+  // ==========================================================================
+  // Mask queue
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    if (buf_mask_valid_i) begin
+      buf_mask_mem_q[buf_mask_wr_q] <= buf_mask_i;
+    end
+  end
+
+  assign buf_mask_head = buf_mask_mem_q[buf_mask_rd_q];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_mask_wr_q    <= {ADDR_W{1'b0}};
+      buf_mask_rd_q    <= {ADDR_W{1'b0}};
+      buf_mask_count_q <= {COUNT_W{1'b0}};
+    end else if (buf_flush_i) begin
+      buf_mask_wr_q    <= {ADDR_W{1'b0}};
+      buf_mask_rd_q    <= {ADDR_W{1'b0}};
+      buf_mask_count_q <= {COUNT_W{1'b0}};
+    end else begin
+      if (buf_mask_valid_i) begin
+        buf_mask_wr_q <= buf_mask_wr_q + 1'b1;
+      end
+      if (buf_issue && buf_start) begin
+        buf_mask_rd_q <= buf_mask_rd_q + 1'b1;
+      end
+      buf_mask_count_q <= buf_mask_count_q + {{(COUNT_W - 1) {1'b0}}, buf_mask_valid_i} -
+                          {{(COUNT_W - 1) {1'b0}}, buf_issue && buf_start};
+    end
+  end
+
+  // ==========================================================================
+  // LIKE results
+  // ==========================================================================
+
+  assign lk_ready_o  = buf_run_i && buf_like_job_i && !buf_flush_i &&
+                       (!buf_lk_valid_q || (buf_issue && buf_start));
+  assign buf_lk_push = lk_valid_i && lk_ready_o;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_lk_valid_q <= 1'b0;
+    end else if (buf_flush_i) begin
+      buf_lk_valid_q <= 1'b0;
+    end else if (buf_lk_push) begin
+      buf_lk_valid_q <= 1'b1;
+    end else if (buf_issue && buf_start) begin
+      buf_lk_valid_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (buf_lk_push) begin
+      buf_lk_true_q <= lk_true_i;
+      buf_lk_null_q <= lk_null_i;
+    end
+  end
+
+  // ==========================================================================
+  // Read issue
+  // ==========================================================================
+
+  // A batch may start once its mask is queued and, for a LIKE job, its LIKE
+  // result is held.
+  assign buf_start = !buf_in_batch_q;
+  assign buf_batch_ready = (buf_mask_count_q != {COUNT_W{1'b0}}) &&
+                           (!buf_like_job_i || buf_lk_valid_q);
+  assign buf_pop = buf_main_valid_q && buf_out_ready_i;
+  assign buf_held        = {1'b0, buf_main_valid_q} + {1'b0, buf_skid_valid_q} +
+                           {1'b0, buf_rd_valid_q} - {1'b0, buf_pop};
+  assign buf_out_space = (buf_held <= 2'd1);
+  assign buf_issue       = !buf_flush_i && (buf_count_q != {COUNT_W{1'b0}}) &&
+                           (buf_in_batch_q || buf_batch_ready) && buf_out_space;
+
+  // Mask of a starting batch
+  always @(*) begin
+    for (lane = 0; lane < OMQ_LANES; lane = lane + 1) begin
+      if (!buf_like_job_i || (!buf_lk_null_q[lane] && buf_lk_true_q[lane])) begin
+        buf_start_mask[lane] = buf_mask_head[lane];
+      end else if (!buf_lk_null_q[lane]) begin
+        buf_start_mask[lane] = buf_mask_head[OMQ_LANES+lane];
+      end else begin
+        buf_start_mask[lane] = buf_mask_head[2*OMQ_LANES+lane];
+      end
+    end
+  end
+
+  assign buf_rd_mask_d = buf_start ? buf_start_mask : buf_cur_mask_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_in_batch_q <= 1'b0;
+      buf_rd_valid_q <= 1'b0;
+    end else if (buf_flush_i) begin
+      buf_in_batch_q <= 1'b0;
+      buf_rd_valid_q <= 1'b0;
+    end else begin
+      if (buf_issue) begin
+        buf_in_batch_q <= !buf_last_q[buf_rd_ptr_q];
+      end
+      buf_rd_valid_q <= buf_issue;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (buf_issue) begin
+      buf_cur_mask_q <= buf_rd_mask_d;
+      buf_rd_mask_q  <= buf_rd_mask_d;
+    end
+  end
+
+  // ==========================================================================
+  // Output
+  // ==========================================================================
+
+  assign buf_main_free = !buf_main_valid_q || buf_out_ready_i;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_main_valid_q <= 1'b0;
+      buf_skid_valid_q <= 1'b0;
+    end else if (buf_flush_i) begin
+      buf_main_valid_q <= 1'b0;
+      buf_skid_valid_q <= 1'b0;
+    end else if (buf_main_free) begin
+      buf_main_valid_q <= buf_skid_valid_q || buf_rd_valid_q;
+      buf_skid_valid_q <= buf_skid_valid_q && buf_rd_valid_q;
+    end else if (buf_rd_valid_q) begin
+      buf_skid_valid_q <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (buf_main_free) begin
+      if (buf_skid_valid_q) begin
+        buf_main_q <= buf_skid_q;
+      end else if (buf_rd_valid_q) begin
+        buf_main_q <= {buf_rd_mask_q, buf_rd_data};
+      end
+    end
+    if (buf_rd_valid_q && (buf_skid_valid_q || !buf_main_free)) begin
+      buf_skid_q <= {buf_rd_mask_q, buf_rd_data};
+    end
+  end
+
+  assign buf_out_valid_o = buf_main_valid_q;
+  assign buf_out_data_o  = buf_main_q[PAY_W-1:0];
+  assign buf_out_mask_o  = buf_main_q[OUT_W-1:PAY_W];
+
+endmodule
