@@ -449,7 +449,7 @@ omq_ram_1r1w, which map arrays over 4,096 bits to ASAP7 macros.
 Memory             Organization            Macros
 ================== ======================= ============================
 Read ROB           256 x 256, 1R1W         8 x fakeregfile_128x64
-Write combining    324 x 256               fakeram7_256x256
+Write combining    324 x 256, 1R1W         12 x fakeregfile_128x64
 Job-block staging  32 x 256, single port   fakeram7_256x256
 Hash table         8 banks of 2,048 x 256  64 x fakeram7_256x256
 Occupancy, parked  2 x 16,384 bits, 1R1W   4 x fakeregfile_128x64

@@ -95,7 +95,9 @@ return in any order across IDs and may interleave by beat.
 
 Writes are issued as bursts of one to four beats inside one aligned 128-byte
 block. At most 32 write bursts are outstanding. W beats follow the order of
-AW. The engine accepts B responses in any order and keeps BREADY high.
+AW, and the beats of a burst can be sent as soon as its AW is valid, before
+the AW handshake. The engine accepts B responses in any order and keeps
+BREADY high.
 
 2.3 AXI4-Lite slave
 -------------------

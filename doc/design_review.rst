@@ -1,0 +1,151 @@
+==========================
+Omey-QPE Design Review
+==========================
+
+1. Findings
+===========
+
+The architecture was reviewed before design work by reviewers who had only the
+requirements and the plan. Each finding below was shown with a failing case
+and the plan was changed. The last column names the test or run that covers
+the finding in this repository, or states that the part is not built yet.
+
+.. list-table:: Review findings
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Equal tag quotas per context: one nullable int64 column splits the tags
+       evenly between values and bitmap, so the values stream reaches about 62
+       percent of the port. Eight nullable columns and merges of equal keys
+       starve the same way.
+     - high
+     - Two reserved tags per active context and a shared pool granted to the
+       context whose next byte belongs to the lowest row. 25 contexts.
+     - COVER_1
+   * - 2
+     - Reorder buffer in single-port banks: a scan of eight int32 columns reads
+       the bank being written one time in four and caps near 83 percent.
+     - high
+     - Reorder buffer in 1R1W register files.
+     - COVER_2
+   * - 3
+     - One column per batch beat moves 8 B a cycle for int8 and 16 B for
+       int16, so narrow scans reach 25 to 50 percent of the port.
+     - high
+     - Narrow columns of the same eight rows share a beat, and leaves compare
+       masked fields in place.
+     - COVER_3
+   * - 4
+     - Abort or error leaves units holding the old job, and the next
+       configuration waits forever or merges stale columns.
+     - high
+     - Flush on the phase interface with an acknowledgement from every unit
+       before the next configuration.
+     - COVER_4
+   * - 5
+     - An abort between the completion record's AW and B writes a second
+       record, and a failed completion write loops through the abort path.
+     - high
+     - The job commits at the record's AW. A failed record write is never
+       retried and sets the ring's error status.
+     - COVER_5
+   * - 6
+     - A single key-null flag makes every null-key row of a group-by its own
+       group, and a spilled join matches a null probe key with a zero key.
+     - high
+     - One null bit per key column, dropped or bypassed in joins, compared in
+       group-by, carried in partition records.
+     - Not built yet (JOIN, GROUPBY). Cases are in the test plan.
+   * - 7
+     - Rows in flight on one home slot (both lanes, or consecutive cycles)
+       lose rows, links or directory pointers.
+     - high
+     - In-flight table in omq_tbl with forwarding.
+     - Not built yet (JOIN, GROUPBY). Cases are in the test plan.
+   * - 8
+     - The power unit accepts a Q-channel request in the cycle a tail write is
+       accepted, and a disabled ring with descriptors counts as work.
+     - high
+     - Fence the register slave and freeze the arbiter before deciding; count
+       only enabled rings.
+     - Not built yet (omq_pwr). This release denies every request.
+   * - 9
+     - Two probes a cycle need two validity reads from one-read-port bitmaps,
+       about 1.5 probes a cycle.
+     - high
+     - Four-bit job epoch in every entry.
+     - Not built yet (JOIN).
+   * - 10
+     - Group-by on single-port banks collides reads with older writes and
+       reaches about 0.68 rows a cycle.
+     - medium
+     - Write-back buffer in flops that is also the forwarding store.
+     - Not built yet (GROUPBY).
+
+2. Second review
+================
+
+A second reading of the plan and the requirements gave the cases below.
+
+.. list-table:: Second review
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 11
+     - A multiplicative hash of the low eight key bytes ignores the high
+       eight, and the home slot bits see only the low 14 key bits, so two
+       column keys with a constant low column, or strided int64 keys, share
+       one home or one partition.
+     - high
+     - Each key half multiplied by its own odd constant to a full product,
+       both folded and XORed (Microarchitecture, section 8.2).
+     - Not built yet (omq_hsh). Two-column and strided keys are in the test
+       plan.
+   * - 12
+     - Null sort keys ordered by the value stored under the null, so two
+       nulls do not tie and the next key is ignored.
+     - high
+     - The value of a null key column is forced to zero after encoding
+       (Microarchitecture, section 8.5).
+     - Not built yet (omq_srt). Random data under nulls is in the test plan.
+   * - 13
+     - Table entries of a job cut off by reset carry a valid epoch for the
+       next job, which then matches stale keys.
+     - high
+     - Epoch 0 is never used by a job, and a sweep after every reset writes
+       it everywhere and clears the bitmaps (Microarchitecture, section 8.3).
+     - Not built yet (omq_tbl). Join, reset in mid-probe, join is in the test
+       plan.
+   * - 14
+     - Four aggregates leave 13 guard bits per SUM, so 65,536 rows of -2^63
+       wrap to zero with the overflow flag clear.
+     - high
+     - Three aggregates of 96 bits per slot (Interface Specification, section
+       6.5, and Microarchitecture, section 8.4).
+     - Not built yet (omq_agg). One group of 65,536 extreme values is in the
+       test plan.
+   * - 15
+     - Reset drove QACCEPTn high while the Q-channel was stopped.
+     - high
+     - QACCEPTn and QDENY reset low, and the block enters the run state only
+       after the synchronized QREQn is high (Interface Specification, section
+       9).
+     - COVER_15
+   * - 16
+     - One stream index per write transfer limits eight projected int8
+       columns at 25 percent selectivity to about a quarter of the port.
+     - high
+     - A 32-byte packing register per output stream ahead of the combining
+       buffer, so only whole beats are written.
+     - COVER_16

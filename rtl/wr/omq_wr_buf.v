@@ -1,0 +1,542 @@
+// ============================================================================
+// omq_wr_buf.v : write combining buffer and burst issue
+// ============================================================================
+
+module omq_wr_buf (
+  input wire clk,
+  input wire rst_n,
+
+  // Beats from the FILTER packing registers (streams 64 to 80)
+  input  wire [  16:0] buf_hold_valid_i,
+  input  wire [4351:0] buf_hold_data_i,
+  input  wire [ 101:0] buf_hold_bytes_i,
+  input  wire [  16:0] buf_hold_final_i,
+  input  wire [  16:0] buf_hold_urgent_i,
+  output wire [  16:0] buf_hold_take_o,
+
+  // Stream addresses
+  input wire        buf_ld_a_valid_i,
+  input wire [ 6:0] buf_ld_a_stream_i,
+  input wire [40:0] buf_ld_a_addr_i,
+  input wire        buf_ld_b_valid_i,
+  input wire [ 6:0] buf_ld_b_stream_i,
+  input wire [40:0] buf_ld_b_addr_i,
+
+  // Control
+  input  wire buf_run_i,
+  input  wire buf_walk_i,
+  input  wire buf_clear_i,
+  output wire buf_pending_o,
+  output wire buf_busy_o,
+  output wire buf_rd_idle_o,
+
+  // Bursts waiting for AW
+  output wire        buf_aq_valid_o,
+  input  wire        buf_aq_ready_i,
+  output wire [40:0] buf_aq_addr_o,
+  output wire [ 1:0] buf_aq_len_o,
+
+  // W beats
+  output wire         buf_w_valid_o,
+  input  wire         buf_w_ready_i,
+  output wire [255:0] buf_w_data_o,
+  output wire [ 31:0] buf_w_strb_o,
+  output wire         buf_w_last_o,
+
+  // Completion record data
+  input wire         buf_rec_push_i,
+  input wire [255:0] buf_rec_data_i
+);
+
+  `include "omq_cfg.vh"
+  `include "omq_stream.vh"
+
+  localparam integer STREAMS = OMQ_WR_STREAMS;
+  localparam integer STREAM_W = OMQ_WR_STREAM_W;
+  localparam integer SOURCES = 17;
+  localparam integer SOURCE_W = 5;
+  localparam integer FIRST_SOURCE = 64;
+  localparam integer BLOCK_W = OMQ_ADDR_W - 7;
+  localparam integer COUNT_W = 3;
+  localparam integer RAM_DEPTH = OMQ_WR_STREAMS * OMQ_BURST_BEATS;
+  localparam integer RAM_ADDR_W = 9;
+  localparam integer QUEUE_DEPTH = 16;
+  localparam integer QUEUE_LEVEL_W = 5;
+  localparam integer AQ_W = BLOCK_W + 2;
+  localparam integer WBUF_DEPTH = 10;
+  localparam integer WBUF_LEVEL_W = 4;
+  localparam integer WBUF_W = OMQ_DATA_W + OMQ_STRB_W + 1;
+
+  localparam [COUNT_W-1:0] COUNT_LAST = 3'd3;
+  localparam [5:0] BEAT_BYTES = 6'd32;
+  localparam integer LOAD_LIMIT = WBUF_DEPTH - OMQ_BURST_BEATS - 1;
+  localparam [WBUF_LEVEL_W-1:0] WBUF_LOAD = LOAD_LIMIT[WBUF_LEVEL_W-1:0];
+
+  // ==========================================================================
+  // Slot state
+  // ==========================================================================
+
+  // A slot is busy from the moment it is queued for issue until the reader
+  // takes its first beat. The reader starts a slot only when the W buffer
+  // has room for the whole burst and then reads one beat a cycle, so a new
+  // beat written behind it never overtakes the read. Queued slots have no
+  // AW yet.
+  reg  [ COUNT_W-1:0] buf_count_q      [0:STREAMS-1];
+  reg  [         1:0] buf_len_q        [0:STREAMS-1];
+  reg  [         5:0] buf_bytes_q      [0:STREAMS-1];
+  reg  [ BLOCK_W-1:0] buf_addr_q       [0:STREAMS-1];
+  reg  [ STREAMS-1:0] buf_slot_busy_q;
+  reg  [ STREAMS-1:0] buf_queued_q;
+
+  // Grant of a packed beat, chosen one cycle ahead of its execution. Urgent
+  // sources go ahead of the round-robin order. The source being executed is
+  // left out of the choice, since its holding register is being emptied.
+  reg  [ SOURCES-1:0] buf_sel_q;
+  reg  [SOURCE_W-1:0] buf_sel_idx_q;
+  reg                 buf_sel_valid_q;
+  wire [ SOURCES-1:0] grant_req;
+  wire [ SOURCES-1:0] grant_urgent;
+  wire [ SOURCES-1:0] rr_grant_onehot;
+  wire [SOURCE_W-1:0] rr_grant_idx;
+  wire [SOURCE_W-1:0] urgent_grant_idx;
+  wire                urgent_grant_any;
+  reg  [ SOURCES-1:0] grant_onehot;
+  wire [SOURCE_W-1:0] grant_idx;
+  wire                grant_valid;
+
+  assign grant_req    = buf_hold_valid_i & ~buf_slot_busy_q[STREAMS-1:FIRST_SOURCE] &
+                        ~buf_sel_q & {SOURCES{buf_run_i}};
+  assign grant_urgent = grant_req & buf_hold_urgent_i;
+
+  omq_rr_arb #(
+    .N    (SOURCES),
+    .IDX_W(SOURCE_W)
+  ) u_grant_arb (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .req_i        (grant_req),
+    .advance_i    (grant_valid && !urgent_grant_any),
+    .grant_o      (rr_grant_onehot),
+    .grant_idx_o  (rr_grant_idx),
+    .grant_valid_o(grant_valid)
+  );
+
+  omq_prio_enc #(
+    .N    (SOURCES),
+    .IDX_W(SOURCE_W)
+  ) u_grant_enc (
+    .req_i  (grant_urgent),
+    .idx_o  (urgent_grant_idx),
+    .valid_o(urgent_grant_any)
+  );
+
+  assign grant_idx = urgent_grant_any ? urgent_grant_idx : rr_grant_idx;
+
+  always @(*) begin : grant_decode
+    integer source;
+
+    for (source = 0; source < SOURCES; source = source + 1) begin
+      grant_onehot[source] = urgent_grant_any ? (urgent_grant_idx == source[SOURCE_W-1:0]) :
+                                                rr_grant_onehot[source];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_sel_q       <= {SOURCES{1'b0}};
+      buf_sel_idx_q   <= {SOURCE_W{1'b0}};
+      buf_sel_valid_q <= 1'b0;
+    end else if (!buf_run_i || !grant_valid) begin
+      buf_sel_q       <= {SOURCES{1'b0}};
+      buf_sel_valid_q <= 1'b0;
+    end else begin
+      buf_sel_q       <= grant_onehot;
+      buf_sel_idx_q   <= grant_idx;
+      buf_sel_valid_q <= 1'b1;
+    end
+  end
+
+  // Execution of the chosen grant
+  wire exec_valid;
+
+  assign exec_valid = buf_sel_valid_q && buf_run_i;
+
+  reg [   COUNT_W-1:0] grant_count;
+  reg [OMQ_DATA_W-1:0] grant_data;
+  reg [           5:0] grant_bytes;
+  reg                  grant_final;
+
+  always @(*) begin : grant_mux
+    integer source;
+
+    grant_count = {COUNT_W{1'b0}};
+    grant_data  = {OMQ_DATA_W{1'b0}};
+    grant_bytes = 6'd0;
+    grant_final = 1'b0;
+    for (source = 0; source < SOURCES; source = source + 1) begin
+      if (buf_sel_q[source]) begin
+        grant_count = grant_count | buf_count_q[FIRST_SOURCE+source];
+        grant_data  = grant_data | buf_hold_data_i[source*OMQ_DATA_W+:OMQ_DATA_W];
+        grant_bytes = grant_bytes | buf_hold_bytes_i[source*6+:6];
+        grant_final = grant_final | buf_hold_final_i[source];
+      end
+    end
+  end
+
+  wire                grant_issue;
+  wire [STREAM_W-1:0] grant_stream;
+
+  assign grant_issue     = exec_valid && (grant_final || (grant_count == COUNT_LAST));
+  assign grant_stream    = FIRST_SOURCE[STREAM_W-1:0] + {2'b00, buf_sel_idx_q};
+  assign buf_hold_take_o = buf_sel_q & {SOURCES{exec_valid}};
+
+  // Slot picker. A queued slot whose stream already has its next beat
+  // waiting and an urgent packing register goes first, because that stream
+  // can stall the whole compaction pipeline. Other slots are taken
+  // round-robin. AW order follows the picks, and a picked slot has no AW
+  // until the reader loads it, so an urgent slot may displace it. A slot
+  // stays queued until it is loaded and is kept out of the next choice.
+  reg                 buf_pick_valid_q;
+  reg                 buf_pick_urgent_q;
+  reg  [STREAM_W-1:0] buf_pick_stream_q;
+  wire [ SOURCES-1:0] pick_urgent;
+  wire [SOURCE_W-1:0] urgent_idx;
+  wire                urgent_any;
+  wire [ STREAMS-1:0] rr_onehot;
+  wire [STREAM_W-1:0] rr_idx;
+  wire                rr_any;
+  wire                pick_en;
+  wire                pick_swap;
+  wire                rd_load;
+  reg  [ STREAMS-1:0] pick_mask;
+  wire [ STREAMS-1:0] pick_req;
+
+  always @(*) begin : pick_decode
+    integer stream;
+
+    for (stream = 0; stream < STREAMS; stream = stream + 1) begin
+      pick_mask[stream] = buf_pick_valid_q && (buf_pick_stream_q == stream[STREAM_W-1:0]);
+    end
+  end
+
+  assign pick_req    = buf_queued_q & ~pick_mask;
+  assign pick_urgent = pick_req[STREAMS-1:FIRST_SOURCE] & buf_hold_valid_i & buf_hold_urgent_i;
+  assign pick_swap   = buf_pick_valid_q && !buf_pick_urgent_q && urgent_any && !rd_load;
+  assign pick_en     = buf_run_i && (!buf_pick_valid_q || rd_load || pick_swap);
+
+  omq_prio_enc #(
+    .N    (SOURCES),
+    .IDX_W(SOURCE_W)
+  ) u_urgent_enc (
+    .req_i  (pick_urgent),
+    .idx_o  (urgent_idx),
+    .valid_o(urgent_any)
+  );
+
+  omq_rr_arb #(
+    .N    (STREAMS),
+    .IDX_W(STREAM_W)
+  ) u_pick_arb (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .req_i        (pick_req),
+    .advance_i    (pick_en && rr_any && !urgent_any),
+    .grant_o      (rr_onehot),
+    .grant_idx_o  (rr_idx),
+    .grant_valid_o(rr_any)
+  );
+
+  wire [STREAM_W-1:0] pick_idx;
+
+  assign pick_idx = urgent_any ? (FIRST_SOURCE[STREAM_W-1:0] + {2'b00, urgent_idx}) : rr_idx;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_pick_valid_q  <= 1'b0;
+      buf_pick_urgent_q <= 1'b0;
+      buf_pick_stream_q <= {STREAM_W{1'b0}};
+    end else if (!buf_run_i) begin
+      buf_pick_valid_q <= 1'b0;
+    end else if (pick_en) begin
+      buf_pick_valid_q  <= rr_any;
+      buf_pick_urgent_q <= urgent_any;
+      buf_pick_stream_q <= pick_idx;
+    end
+  end
+
+  // Slot reader
+  reg                     buf_rd_valid_q;
+  reg  [    STREAM_W-1:0] buf_rd_stream_q;
+  reg  [             1:0] buf_rd_len_q;
+  reg  [             5:0] buf_rd_bytes_q;
+  reg  [             1:0] buf_rd_beat_q;
+  reg  [WBUF_LEVEL_W-1:0] buf_wcredit_q;
+  wire                    rd_go;
+  wire                    rd_last;
+  wire                    aq_in_ready;
+
+  assign rd_go = buf_rd_valid_q;
+  assign rd_last = (buf_rd_beat_q == buf_rd_len_q);
+  assign rd_load = buf_pick_valid_q && aq_in_ready && (buf_wcredit_q <= WBUF_LOAD) &&
+                   (!buf_rd_valid_q || rd_last);
+
+  // Slot state updates
+  always @(posedge clk or negedge rst_n) begin : slot_update
+    integer stream;
+
+    if (!rst_n) begin
+      for (stream = 0; stream < STREAMS; stream = stream + 1) begin
+        buf_count_q[stream] <= {COUNT_W{1'b0}};
+      end
+      buf_slot_busy_q <= {STREAMS{1'b0}};
+      buf_queued_q    <= {STREAMS{1'b0}};
+    end else if (buf_clear_i) begin
+      for (stream = 0; stream < STREAMS; stream = stream + 1) begin
+        buf_count_q[stream] <= {COUNT_W{1'b0}};
+      end
+      buf_slot_busy_q <= {STREAMS{1'b0}};
+      buf_queued_q    <= {STREAMS{1'b0}};
+    end else begin
+      for (stream = 0; stream < STREAMS; stream = stream + 1) begin
+        if (exec_valid && (grant_stream == stream[STREAM_W-1:0])) begin
+          buf_count_q[stream] <= grant_issue ? {COUNT_W{1'b0}} : grant_count + 3'd1;
+          if (grant_issue) begin
+            buf_slot_busy_q[stream] <= 1'b1;
+            buf_queued_q[stream]    <= 1'b1;
+          end
+        end else if (buf_walk_i && (buf_count_q[stream] != {COUNT_W{1'b0}})) begin
+          buf_count_q[stream]     <= {COUNT_W{1'b0}};
+          buf_slot_busy_q[stream] <= 1'b1;
+          buf_queued_q[stream]    <= 1'b1;
+        end else begin
+          if (rd_load && (buf_pick_stream_q == stream[STREAM_W-1:0])) begin
+            buf_queued_q[stream] <= 1'b0;
+          end
+          if (rd_go && (buf_rd_beat_q == 2'd0) && (buf_rd_stream_q == stream[STREAM_W-1:0])) begin
+            buf_slot_busy_q[stream] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin : slot_issue
+    integer stream;
+
+    for (stream = 0; stream < STREAMS; stream = stream + 1) begin
+      if (grant_issue && (grant_stream == stream[STREAM_W-1:0])) begin
+        buf_len_q[stream]   <= grant_count[1:0];
+        buf_bytes_q[stream] <= grant_bytes;
+      end else if (buf_walk_i && (buf_count_q[stream] != {COUNT_W{1'b0}})) begin
+        buf_len_q[stream]   <= buf_count_q[stream][1:0] - 2'd1;
+        buf_bytes_q[stream] <= BEAT_BYTES;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Combining RAM
+  // ==========================================================================
+
+  reg                  buf_ram_we_q;
+  reg [RAM_ADDR_W-1:0] buf_ram_waddr_q;
+  reg [OMQ_DATA_W-1:0] buf_ram_wdata_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_ram_we_q <= 1'b0;
+    end else begin
+      buf_ram_we_q <= exec_valid;
+    end
+  end
+
+  // Every grant writes, because a final beat with no bytes is never formed
+  always @(posedge clk) begin
+    if (exec_valid) begin
+      buf_ram_waddr_q <= {grant_stream, grant_count[1:0]};
+      buf_ram_wdata_q <= grant_data;
+    end
+  end
+
+  wire [OMQ_DATA_W-1:0] ram_rdata;
+
+  omq_ram_1r1w #(
+    .WIDTH (OMQ_DATA_W),
+    .DEPTH (RAM_DEPTH),
+    .ADDR_W(RAM_ADDR_W)
+  ) u_comb_ram (
+    .clk      (clk),
+    .wr_en_i  (buf_ram_we_q),
+    .wr_addr_i(buf_ram_waddr_q),
+    .wr_data_i(buf_ram_wdata_q),
+    .rd_en_i  (rd_go),
+    .rd_addr_i({buf_rd_stream_q, buf_rd_beat_q}),
+    .rd_data_o(ram_rdata)
+  );
+
+  // ==========================================================================
+  // Burst issue
+  // ==========================================================================
+
+  wire [BLOCK_W-1:0] pick_addr;
+  wire [        1:0] pick_len;
+
+  assign pick_addr = buf_addr_q[buf_pick_stream_q];
+  assign pick_len  = buf_len_q[buf_pick_stream_q];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_rd_valid_q <= 1'b0;
+      buf_rd_beat_q  <= 2'd0;
+    end else begin
+      if (rd_load) begin
+        buf_rd_valid_q <= 1'b1;
+        buf_rd_beat_q  <= 2'd0;
+      end else if (rd_go) begin
+        buf_rd_valid_q <= !rd_last;
+        buf_rd_beat_q  <= buf_rd_beat_q + 2'd1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rd_load) begin
+      buf_rd_stream_q <= buf_pick_stream_q;
+      buf_rd_len_q    <= pick_len;
+      buf_rd_bytes_q  <= buf_bytes_q[buf_pick_stream_q];
+    end
+  end
+
+  // Block address update, one cycle after the issue. The same stream cannot
+  // issue again within three cycles because its slot must first be granted,
+  // queued and picked.
+  reg                buf_inc_valid_q;
+  reg [STREAM_W-1:0] buf_inc_stream_q;
+  reg [ BLOCK_W-1:0] buf_inc_addr_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_inc_valid_q <= 1'b0;
+    end else begin
+      buf_inc_valid_q <= rd_load;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rd_load) begin
+      buf_inc_stream_q <= buf_pick_stream_q;
+      buf_inc_addr_q   <= pick_addr;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin : addr_update
+    integer stream;
+
+    if (!rst_n) begin
+      for (stream = 0; stream < STREAMS; stream = stream + 1) begin
+        buf_addr_q[stream] <= {BLOCK_W{1'b0}};
+      end
+    end else begin
+      if (buf_inc_valid_q) begin
+        buf_addr_q[buf_inc_stream_q] <= buf_inc_addr_q + {{(BLOCK_W - 1) {1'b0}}, 1'b1};
+      end
+      if (buf_ld_a_valid_i) begin
+        buf_addr_q[buf_ld_a_stream_i] <= buf_ld_a_addr_i;
+      end
+      if (buf_ld_b_valid_i) begin
+        buf_addr_q[buf_ld_b_stream_i] <= buf_ld_b_addr_i;
+      end
+    end
+  end
+
+  // Bursts waiting for AW, in reader order
+  wire [QUEUE_LEVEL_W-1:0] aq_level;
+
+  omq_fifo #(
+    .WIDTH  (AQ_W),
+    .DEPTH  (QUEUE_DEPTH),
+    .LEVEL_W(QUEUE_LEVEL_W)
+  ) u_aw_queue (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .in_valid_i (rd_load),
+    .in_ready_o (aq_in_ready),
+    .in_data_i  ({pick_addr, pick_len}),
+    .out_valid_o(buf_aq_valid_o),
+    .out_ready_i(buf_aq_ready_i),
+    .out_data_o ({buf_aq_addr_o, buf_aq_len_o}),
+    .level_o    (aq_level)
+  );
+
+  // ==========================================================================
+  // W buffer
+  // ==========================================================================
+
+  reg                     buf_rd1_valid_q;
+  reg  [  OMQ_STRB_W-1:0] buf_rd1_strb_q;
+  reg                     buf_rd1_last_q;
+  wire                    wbuf_pop;
+  wire                    wbuf_valid;
+  wire [      WBUF_W-1:0] wbuf_out;
+  wire [WBUF_LEVEL_W-1:0] wbuf_level;
+  wire                    wbuf_in_ready;
+  wire [  OMQ_STRB_W-1:0] last_strb;
+
+  assign last_strb = ~({OMQ_STRB_W{1'b1}} << buf_rd_bytes_q);
+  assign wbuf_pop  = wbuf_valid && buf_w_ready_i;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_rd1_valid_q <= 1'b0;
+      buf_wcredit_q   <= {WBUF_LEVEL_W{1'b0}};
+    end else begin
+      buf_rd1_valid_q <= rd_go;
+      buf_wcredit_q   <= buf_wcredit_q + {3'd0, rd_go || buf_rec_push_i} - {3'd0, wbuf_pop};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rd_go) begin
+      buf_rd1_strb_q <= rd_last ? last_strb : {OMQ_STRB_W{1'b1}};
+      buf_rd1_last_q <= rd_last;
+    end
+  end
+
+  omq_fifo #(
+    .WIDTH  (WBUF_W),
+    .DEPTH  (WBUF_DEPTH),
+    .LEVEL_W(WBUF_LEVEL_W)
+  ) u_w_buffer (
+    .clk(clk),
+    .rst_n(rst_n),
+    .in_valid_i(buf_rd1_valid_q || buf_rec_push_i),
+    .in_ready_o(wbuf_in_ready),
+    .in_data_i  (buf_rec_push_i ? {buf_rec_data_i, {OMQ_STRB_W{1'b1}}, 1'b1} :
+                                  {ram_rdata, buf_rd1_strb_q, buf_rd1_last_q}),
+    .out_valid_o(wbuf_valid),
+    .out_ready_i(buf_w_ready_i),
+    .out_data_o(wbuf_out),
+    .level_o(wbuf_level)
+  );
+
+  assign buf_w_valid_o = wbuf_valid;
+  assign {buf_w_data_o, buf_w_strb_o, buf_w_last_o} = wbuf_out;
+
+  // ==========================================================================
+  // Status
+  // ==========================================================================
+
+  assign buf_pending_o = |buf_queued_q;
+  assign buf_busy_o = buf_sel_valid_q || buf_ram_we_q || buf_inc_valid_q;
+  assign buf_rd_idle_o = !buf_pick_valid_q && !buf_rd_valid_q && !buf_rd1_valid_q &&
+                         (buf_wcredit_q == {WBUF_LEVEL_W{1'b0}});
+
+  // Levels are implied by the credit count. Partition streams have no
+  // producer in this release, and their pick urgency is never raised.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_signals;
+  assign unused_signals = ^{aq_level, wbuf_level, wbuf_in_ready, rr_onehot,
+                            buf_slot_busy_q[FIRST_SOURCE-1:0]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
