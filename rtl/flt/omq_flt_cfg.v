@@ -106,7 +106,7 @@ module omq_flt_cfg (
   integer        node;
   integer        col;
 
-  function [7:0] flt_width_bytes;
+  function automatic [7:0] flt_width_bytes;
     input [1:0] wclass;
     begin
       case (wclass)

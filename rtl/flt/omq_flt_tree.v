@@ -47,7 +47,7 @@ module omq_flt_tree (
   wire [      LEVELS*LEAVES_W-1:0] tree_leaves_w;
   wire [LEVELS*COPIES*NODES_W-1:0] tree_nodes_w;
 
-  function [VAL_W-1:0] flt_not;
+  function automatic [VAL_W-1:0] flt_not;
     input [VAL_W-1:0] value;
     input invert;
     begin
@@ -55,7 +55,7 @@ module omq_flt_tree (
     end
   endfunction
 
-  function [VAL_W-1:0] flt_pick_leaf;
+  function automatic [VAL_W-1:0] flt_pick_leaf;
     input [LEAVES_W-1:0] leaves;
     input [OMQ_LEAF_W-1:0] index;
     begin
@@ -64,7 +64,7 @@ module omq_flt_tree (
   endfunction
 
   // Entry 15 of the node list does not exist and reads as unknown
-  function [VAL_W-1:0] flt_pick_node;
+  function automatic [VAL_W-1:0] flt_pick_node;
     input [NODES_W-1:0] nodes;
     input [OMQ_LEAF_W-1:0] index;
     reg [NODES_W+VAL_W-1:0] padded;
@@ -75,7 +75,7 @@ module omq_flt_tree (
   endfunction
 
   // Operand of one copy: a node of that copy, the forced LIKE value or a leaf
-  function [VAL_W-1:0] flt_operand;
+  function automatic [VAL_W-1:0] flt_operand;
     input [OMQ_REF_W-1:0] ref_idx;
     input invert;
     input [VAL_W-1:0] leaf;
@@ -93,7 +93,7 @@ module omq_flt_tree (
     end
   endfunction
 
-  function [VAL_W-1:0] flt_eval;
+  function automatic [VAL_W-1:0] flt_eval;
     input [VAL_W-1:0] left;
     input [VAL_W-1:0] right;
     input is_or;
@@ -115,7 +115,7 @@ module omq_flt_tree (
   endfunction
 
   // Three-way select on the value of an earlier node, lane by lane
-  function [VAL_W-1:0] flt_select;
+  function automatic [VAL_W-1:0] flt_select;
     input [VAL_W-1:0] node;
     input [VAL_W-1:0] if_true;
     input [VAL_W-1:0] if_false;
