@@ -205,6 +205,43 @@ unp_flush_ack       1     Pulse: unpacker state cleared after a flush
 Between phases the engine owns the buffer read port for the control context,
 and during a phase the unpacker owns it.
 
+The unpacker reads only the oldest tag of a context, and only while its
+eng_ctx_avail bit is high. It pulses unp_ctx_pop in the cycle in which it
+reads the last beat it needs from that tag, or in any cycle while the tag is
+shown if it needs no beat of it. The buffer is read in that same cycle, so
+the engine may reuse the tag from the next cycle on. In the cycle after a
+pop, eng_ctx_avail and eng_ctx_tag must describe the next tag of the context
+or show it as not available. unp_rob_rd_en, unp_rob_rd_addr and unp_ctx_pop
+are combinational from eng_ctx_avail and eng_ctx_tag, which must therefore
+come from registers.
+
+Each context must be read over exactly the range below. A phase with ROWS_A
+= 0 reads no context.
+
+=================== =====================================================
+Context             Range
+=================== =====================================================
+Values c            ROWS_A x w bytes, where w is the width of the column
+Offsets c           (ROWS_A + 1) x 4 bytes, whether the column is
+                    streamed or not
+Bitmap 8 + c        ROWS_A / 8 bytes rounded up, when the column is
+                    nullable
+String bytes 16 + c The aligned blocks that cover unp_str_first to
+                    unp_str_limit - 1, for the streamed column only
+=================== =====================================================
+
+The string-bytes context must hold its reserve of two tags from the phase
+start. The offsets and bitmap tags of the streamed column are read by both
+the batch side and the string side, and are popped only when both are done
+with them, so the batch side can wait on string bytes.
+
+unp_done pulses in the cycle after the phase start when ROWS_A is zero or
+the mode is not SCAN. Otherwise it pulses once every tag of the phase has
+been popped and the last batch beat and the last string slot have been
+accepted. unp_flush_ack pulses in the cycle after cmd_phase_flush. No buffer
+read and no pop is issued in the flush cycle or later, and the read data of
+the two cycles before it is dropped.
+
 4.4 Batch stream
 ----------------
 
@@ -259,6 +296,11 @@ rd_str_null         16    The row ending at slot s is null
 
 Used slots are contiguous from slot 0. A null row is one end slot with no
 byte, whatever its offsets say.
+
+The stream is sent only when one of the first NLEAVES leaves is LIKE or
+ILIKE, and it carries the column that leaf names. Data bits of slots without
+a byte are zero. A row whose offset[r + 1] is below offset[r] is sent as an
+empty row, and the next row starts at the larger of the two offsets.
 
 5. Filter
 =========

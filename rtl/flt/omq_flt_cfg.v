@@ -104,7 +104,6 @@ module omq_flt_cfg (
   reg     [ 7:0] cfg_beat_double_d;
   integer        leaf;
   integer        node;
-  integer        col;
 
   function automatic [7:0] flt_width_bytes;
     input [1:0] wclass;
@@ -132,7 +131,8 @@ module omq_flt_cfg (
   // Header and beat plan
   // ==========================================================================
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : col_loop_1
+    integer col;
     if (!rst_n) begin
       cfg_ncols_q    <= 4'd0;
       cfg_nleaves_q  <= 5'd0;
@@ -304,7 +304,8 @@ module omq_flt_cfg (
   // ==========================================================================
 
   // LIKE leaf and per-beat encoding
-  always @(*) begin
+  always @(*) begin : col_loop_2
+    integer col;
     cfg_like_leaf_d   = 16'd0;
     cfg_beat_flip_d   = 64'd0;
     cfg_beat_double_d = 8'd0;
