@@ -1,0 +1,418 @@
+// ============================================================================
+// omq_top.v : Omey-QPE top level
+// ============================================================================
+
+module omq_top (
+  input  wire         clk,
+  input  wire         rst_n,
+
+  // AXI4 master
+  output wire [  5:0] m_axi_awid,
+  output wire [ 47:0] m_axi_awaddr,
+  output wire [  7:0] m_axi_awlen,
+  output wire [  2:0] m_axi_awsize,
+  output wire [  1:0] m_axi_awburst,
+  output wire [  3:0] m_axi_awcache,
+  output wire [  2:0] m_axi_awprot,
+  output wire         m_axi_awvalid,
+  input  wire         m_axi_awready,
+  output wire [255:0] m_axi_wdata,
+  output wire [ 31:0] m_axi_wstrb,
+  output wire         m_axi_wlast,
+  output wire         m_axi_wvalid,
+  input  wire         m_axi_wready,
+  input  wire [  5:0] m_axi_bid,
+  input  wire [  1:0] m_axi_bresp,
+  input  wire         m_axi_bvalid,
+  output wire         m_axi_bready,
+  output wire [  5:0] m_axi_arid,
+  output wire [ 47:0] m_axi_araddr,
+  output wire [  7:0] m_axi_arlen,
+  output wire [  2:0] m_axi_arsize,
+  output wire [  1:0] m_axi_arburst,
+  output wire [  3:0] m_axi_arcache,
+  output wire [  2:0] m_axi_arprot,
+  output wire         m_axi_arvalid,
+  input  wire         m_axi_arready,
+  input  wire [  5:0] m_axi_rid,
+  input  wire [255:0] m_axi_rdata,
+  input  wire [  1:0] m_axi_rresp,
+  input  wire         m_axi_rlast,
+  input  wire         m_axi_rvalid,
+  output wire         m_axi_rready,
+
+  // AXI4-Lite slave
+  input  wire [ 11:0] s_axil_awaddr,
+  input  wire [  2:0] s_axil_awprot,
+  input  wire         s_axil_awvalid,
+  output wire         s_axil_awready,
+  input  wire [ 31:0] s_axil_wdata,
+  input  wire [  3:0] s_axil_wstrb,
+  input  wire         s_axil_wvalid,
+  output wire         s_axil_wready,
+  output wire [  1:0] s_axil_bresp,
+  output wire         s_axil_bvalid,
+  input  wire         s_axil_bready,
+  input  wire [ 11:0] s_axil_araddr,
+  input  wire [  2:0] s_axil_arprot,
+  input  wire         s_axil_arvalid,
+  output wire         s_axil_arready,
+  output wire [ 31:0] s_axil_rdata,
+  output wire [  1:0] s_axil_rresp,
+  output wire         s_axil_rvalid,
+  input  wire         s_axil_rready,
+
+  // Interrupt and Q-channel
+  output wire         irq,
+  input  wire         qreqn,
+  output wire         qacceptn,
+  output wire         qdeny,
+  output wire         qactive
+);
+
+`include "omq_cfg.vh"
+`include "omq_job.vh"
+`include "omq_stream.vh"
+
+  // ==========================================================================
+  // Reset and Q-channel
+  // ==========================================================================
+
+  wire top_rst_n;
+  wire top_qch_run;
+  wire top_cmd_busy;
+  reg  top_qactive_q;
+
+  omq_rst_sync u_rst_sync (
+    .clk     (clk),
+    .rst_n_i (rst_n),
+    .rst_n_o (top_rst_n)
+  );
+
+  // No power control in this release, so every request is denied
+  omq_qch u_qch (
+    .clk         (clk),
+    .rst_n       (top_rst_n),
+    .qreqn_i     (qreqn),
+    .accept_ok_i (1'b0),
+    .qacceptn_o  (qacceptn),
+    .qdeny_o     (qdeny),
+    .qch_run_o   (top_qch_run)
+  );
+
+  always @(posedge clk or negedge top_rst_n) begin
+    if (!top_rst_n) begin
+      top_qactive_q <= 1'b0;
+    end else begin
+      top_qactive_q <= top_cmd_busy;
+    end
+  end
+
+  assign qactive = top_qactive_q;
+
+  // ==========================================================================
+  // Internal streams
+  // ==========================================================================
+
+  // Control read port
+  wire                    cmd_ctl_req_valid;
+  wire                    cmd_ctl_req_ready;
+  wire [  OMQ_ADDR_W-1:0] cmd_ctl_req_addr;
+  wire [OMQ_CTL_BYTES_W-1:0] cmd_ctl_req_bytes;
+  wire                    rd_ctl_valid;
+  wire                    rd_ctl_ready;
+  wire [  OMQ_DATA_W-1:0] rd_ctl_data;
+  wire                    rd_ctl_last;
+  wire [  OMQ_RESP_W-1:0] rd_ctl_resp;
+
+  // Configuration and phases
+  wire                       cmd_cfg_valid;
+  wire [OMQ_CFG_INDEX_W-1:0] cmd_cfg_index;
+  wire [     OMQ_DATA_W-1:0] cmd_cfg_data;
+  wire                       cmd_phase_start;
+  wire [     OMQ_MODE_W-1:0] cmd_phase_mode;
+  wire                       cmd_phase_drain;
+  wire                       cmd_phase_flush;
+  wire                       cmd_wr_flush;
+  wire [      OMQ_UNITS-1:0] unit_done;
+  wire [      OMQ_UNITS-1:0] unit_ack;
+  wire [      OMQ_UNITS-1:0] unit_err;
+  wire [    OMQ_UNITS*8-1:0] unit_err_code;
+
+  // Completion record
+  wire                   cmd_cmpl_valid;
+  wire                   cmd_cmpl_ready;
+  wire [ OMQ_ADDR_W-1:0] cmd_cmpl_addr;
+  wire [ OMQ_DATA_W-1:0] cmd_cmpl_data;
+  wire                   wr_cmpl_done;
+  wire [ OMQ_RESP_W-1:0] wr_cmpl_resp;
+  wire [OMQ_COUNT_W-1:0] wr_rows_out;
+
+  // Batch stream
+  wire                   rd_bat_valid;
+  wire                   rd_bat_ready;
+  wire [OMQ_BATCH_W-1:0] rd_bat_data;
+  wire [ OMQ_NULL_W-1:0] rd_bat_null;
+  wire [  OMQ_LANES-1:0] rd_bat_lanes;
+  wire [  OMQ_ROW_W-1:0] rd_bat_row;
+  wire [OMQ_BEAT_IDX_W-1:0] rd_bat_beat;
+  wire                   rd_bat_last_beat;
+  wire                   rd_bat_last_batch;
+
+  // String stream and LIKE results have no consumer or producer until the LIKE
+  // unit is present
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                     flt_lk_ready;
+  wire                     rd_str_valid;
+  wire                     rd_str_ready;
+  wire [OMQ_STR_BYTES*8-1:0] rd_str_data;
+  wire [  OMQ_STR_BYTES-1:0] rd_str_byte;
+  wire [  OMQ_STR_BYTES-1:0] rd_str_end;
+  wire [  OMQ_STR_BYTES-1:0] rd_str_null;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Selected batch stream
+  wire                   flt_sel_valid;
+  wire                   flt_sel_ready;
+  wire [OMQ_BATCH_W-1:0] flt_sel_data;
+  wire [ OMQ_NULL_W-1:0] flt_sel_null;
+  wire [  OMQ_LANES-1:0] flt_sel_lanes;
+  wire [  OMQ_LANES-1:0] flt_sel_mask;
+  wire [  OMQ_ROW_W-1:0] flt_sel_row;
+  wire [OMQ_BEAT_IDX_W-1:0] flt_sel_beat;
+  wire                   flt_sel_last_beat;
+  wire                   flt_sel_last_batch;
+
+  // Unit status
+  wire       rd_done;
+  wire       rd_ack;
+  wire       rd_err;
+  wire [7:0] rd_err_code;
+  wire       flt_done;
+  wire       flt_ack;
+  wire       wr_done;
+  wire       wr_ack;
+  wire       wr_err;
+  wire [7:0] wr_err_code;
+
+  // Units of later releases acknowledge at once
+  assign unit_done = {6'b111111, wr_done, flt_done, rd_done};
+  assign unit_ack  = {6'b111111, wr_ack, flt_ack, rd_ack};
+  assign unit_err  = {6'b000000, wr_err, 1'b0, rd_err};
+  assign unit_err_code = {48'd0, wr_err_code, 8'd0, rd_err_code};
+
+  assign rd_str_ready = 1'b1;
+
+  // ==========================================================================
+  // Command unit
+  // ==========================================================================
+
+  omq_cmd u_cmd (
+    .clk                 (clk),
+    .rst_n               (top_rst_n),
+    .s_axil_awaddr       (s_axil_awaddr),
+    .s_axil_awprot       (s_axil_awprot),
+    .s_axil_awvalid      (s_axil_awvalid),
+    .s_axil_awready      (s_axil_awready),
+    .s_axil_wdata        (s_axil_wdata),
+    .s_axil_wstrb        (s_axil_wstrb),
+    .s_axil_wvalid       (s_axil_wvalid),
+    .s_axil_wready       (s_axil_wready),
+    .s_axil_bresp        (s_axil_bresp),
+    .s_axil_bvalid       (s_axil_bvalid),
+    .s_axil_bready       (s_axil_bready),
+    .s_axil_araddr       (s_axil_araddr),
+    .s_axil_arprot       (s_axil_arprot),
+    .s_axil_arvalid      (s_axil_arvalid),
+    .s_axil_arready      (s_axil_arready),
+    .s_axil_rdata        (s_axil_rdata),
+    .s_axil_rresp        (s_axil_rresp),
+    .s_axil_rvalid       (s_axil_rvalid),
+    .s_axil_rready       (s_axil_rready),
+    .irq                 (irq),
+    .qch_run_i           (top_qch_run),
+    .cmd_busy_o          (top_cmd_busy),
+    .cmd_ctl_req_valid_o (cmd_ctl_req_valid),
+    .cmd_ctl_req_ready_i (cmd_ctl_req_ready),
+    .cmd_ctl_req_addr_o  (cmd_ctl_req_addr),
+    .cmd_ctl_req_bytes_o (cmd_ctl_req_bytes),
+    .rd_ctl_valid_i      (rd_ctl_valid),
+    .rd_ctl_ready_o      (rd_ctl_ready),
+    .rd_ctl_data_i       (rd_ctl_data),
+    .rd_ctl_last_i       (rd_ctl_last),
+    .rd_ctl_resp_i       (rd_ctl_resp),
+    .cmd_cfg_valid_o     (cmd_cfg_valid),
+    .cmd_cfg_index_o     (cmd_cfg_index),
+    .cmd_cfg_data_o      (cmd_cfg_data),
+    .cmd_phase_start_o   (cmd_phase_start),
+    .cmd_phase_mode_o    (cmd_phase_mode),
+    .cmd_phase_drain_o   (cmd_phase_drain),
+    .cmd_phase_flush_o   (cmd_phase_flush),
+    .cmd_wr_flush_o      (cmd_wr_flush),
+    .unit_done_i         (unit_done),
+    .unit_ack_i          (unit_ack),
+    .unit_err_i          (unit_err),
+    .unit_err_code_i     (unit_err_code),
+    .cmd_cmpl_valid_o    (cmd_cmpl_valid),
+    .cmd_cmpl_ready_i    (cmd_cmpl_ready),
+    .cmd_cmpl_addr_o     (cmd_cmpl_addr),
+    .cmd_cmpl_data_o     (cmd_cmpl_data),
+    .wr_cmpl_done_i      (wr_cmpl_done),
+    .wr_cmpl_resp_i      (wr_cmpl_resp),
+    .wr_rows_out_i       (wr_rows_out)
+  );
+
+  // ==========================================================================
+  // Read DMA
+  // ==========================================================================
+
+  omq_rd u_rd (
+    .clk                 (clk),
+    .rst_n               (top_rst_n),
+    .m_axi_arid          (m_axi_arid),
+    .m_axi_araddr        (m_axi_araddr),
+    .m_axi_arlen         (m_axi_arlen),
+    .m_axi_arsize        (m_axi_arsize),
+    .m_axi_arburst       (m_axi_arburst),
+    .m_axi_arcache       (m_axi_arcache),
+    .m_axi_arprot        (m_axi_arprot),
+    .m_axi_arvalid       (m_axi_arvalid),
+    .m_axi_arready       (m_axi_arready),
+    .m_axi_rid           (m_axi_rid),
+    .m_axi_rdata         (m_axi_rdata),
+    .m_axi_rresp         (m_axi_rresp),
+    .m_axi_rlast         (m_axi_rlast),
+    .m_axi_rvalid        (m_axi_rvalid),
+    .m_axi_rready        (m_axi_rready),
+    .cmd_cfg_valid_i     (cmd_cfg_valid),
+    .cmd_cfg_index_i     (cmd_cfg_index),
+    .cmd_cfg_data_i      (cmd_cfg_data),
+    .cmd_phase_start_i   (cmd_phase_start),
+    .cmd_phase_mode_i    (cmd_phase_mode),
+    .cmd_phase_flush_i   (cmd_phase_flush),
+    .rd_done_o           (rd_done),
+    .rd_ack_o            (rd_ack),
+    .rd_err_o            (rd_err),
+    .rd_err_code_o       (rd_err_code),
+    .cmd_ctl_req_valid_i (cmd_ctl_req_valid),
+    .cmd_ctl_req_ready_o (cmd_ctl_req_ready),
+    .cmd_ctl_req_addr_i  (cmd_ctl_req_addr),
+    .cmd_ctl_req_bytes_i (cmd_ctl_req_bytes),
+    .rd_ctl_valid_o      (rd_ctl_valid),
+    .rd_ctl_ready_i      (rd_ctl_ready),
+    .rd_ctl_data_o       (rd_ctl_data),
+    .rd_ctl_last_o       (rd_ctl_last),
+    .rd_ctl_resp_o       (rd_ctl_resp),
+    .rd_bat_valid_o      (rd_bat_valid),
+    .rd_bat_ready_i      (rd_bat_ready),
+    .rd_bat_data_o       (rd_bat_data),
+    .rd_bat_null_o       (rd_bat_null),
+    .rd_bat_lanes_o      (rd_bat_lanes),
+    .rd_bat_row_o        (rd_bat_row),
+    .rd_bat_beat_o       (rd_bat_beat),
+    .rd_bat_last_beat_o  (rd_bat_last_beat),
+    .rd_bat_last_batch_o (rd_bat_last_batch),
+    .rd_str_valid_o      (rd_str_valid),
+    .rd_str_ready_i      (rd_str_ready),
+    .rd_str_data_o       (rd_str_data),
+    .rd_str_byte_o       (rd_str_byte),
+    .rd_str_end_o        (rd_str_end),
+    .rd_str_null_o       (rd_str_null)
+  );
+
+  // ==========================================================================
+  // Filter
+  // ==========================================================================
+
+  omq_flt u_flt (
+    .clk                  (clk),
+    .rst_n                (top_rst_n),
+    .cmd_cfg_valid_i      (cmd_cfg_valid),
+    .cmd_cfg_index_i      (cmd_cfg_index),
+    .cmd_cfg_data_i       (cmd_cfg_data),
+    .cmd_phase_start_i    (cmd_phase_start),
+    .cmd_phase_mode_i     (cmd_phase_mode),
+    .cmd_phase_flush_i    (cmd_phase_flush),
+    .flt_done_o           (flt_done),
+    .flt_ack_o            (flt_ack),
+    .rd_bat_valid_i       (rd_bat_valid),
+    .rd_bat_ready_o       (rd_bat_ready),
+    .rd_bat_data_i        (rd_bat_data),
+    .rd_bat_null_i        (rd_bat_null),
+    .rd_bat_lanes_i       (rd_bat_lanes),
+    .rd_bat_row_i         (rd_bat_row),
+    .rd_bat_beat_i        (rd_bat_beat),
+    .rd_bat_last_beat_i   (rd_bat_last_beat),
+    .rd_bat_last_batch_i  (rd_bat_last_batch),
+    .lk_valid_i           (1'b0),
+    .lk_ready_o           (flt_lk_ready),
+    .lk_true_i            (8'd0),
+    .lk_null_i            (8'd0),
+    .flt_sel_valid_o      (flt_sel_valid),
+    .flt_sel_ready_i      (flt_sel_ready),
+    .flt_sel_data_o       (flt_sel_data),
+    .flt_sel_null_o       (flt_sel_null),
+    .flt_sel_lanes_o      (flt_sel_lanes),
+    .flt_sel_mask_o       (flt_sel_mask),
+    .flt_sel_row_o        (flt_sel_row),
+    .flt_sel_beat_o       (flt_sel_beat),
+    .flt_sel_last_beat_o  (flt_sel_last_beat),
+    .flt_sel_last_batch_o (flt_sel_last_batch)
+  );
+
+  // ==========================================================================
+  // Write DMA
+  // ==========================================================================
+
+  omq_wr u_wr (
+    .clk                  (clk),
+    .rst_n                (top_rst_n),
+    .m_axi_awid           (m_axi_awid),
+    .m_axi_awaddr         (m_axi_awaddr),
+    .m_axi_awlen          (m_axi_awlen),
+    .m_axi_awsize         (m_axi_awsize),
+    .m_axi_awburst        (m_axi_awburst),
+    .m_axi_awcache        (m_axi_awcache),
+    .m_axi_awprot         (m_axi_awprot),
+    .m_axi_awvalid        (m_axi_awvalid),
+    .m_axi_awready        (m_axi_awready),
+    .m_axi_wdata          (m_axi_wdata),
+    .m_axi_wstrb          (m_axi_wstrb),
+    .m_axi_wlast          (m_axi_wlast),
+    .m_axi_wvalid         (m_axi_wvalid),
+    .m_axi_wready         (m_axi_wready),
+    .m_axi_bid            (m_axi_bid),
+    .m_axi_bresp          (m_axi_bresp),
+    .m_axi_bvalid         (m_axi_bvalid),
+    .m_axi_bready         (m_axi_bready),
+    .cmd_cfg_valid_i      (cmd_cfg_valid),
+    .cmd_cfg_index_i      (cmd_cfg_index),
+    .cmd_cfg_data_i       (cmd_cfg_data),
+    .cmd_phase_start_i    (cmd_phase_start),
+    .cmd_phase_mode_i     (cmd_phase_mode),
+    .cmd_phase_drain_i    (cmd_phase_drain),
+    .cmd_wr_flush_i       (cmd_wr_flush),
+    .wr_done_o            (wr_done),
+    .wr_ack_o             (wr_ack),
+    .wr_err_o             (wr_err),
+    .wr_err_code_o        (wr_err_code),
+    .flt_sel_valid_i      (flt_sel_valid),
+    .flt_sel_ready_o      (flt_sel_ready),
+    .flt_sel_data_i       (flt_sel_data),
+    .flt_sel_null_i       (flt_sel_null),
+    .flt_sel_lanes_i      (flt_sel_lanes),
+    .flt_sel_mask_i       (flt_sel_mask),
+    .flt_sel_row_i        (flt_sel_row),
+    .flt_sel_beat_i       (flt_sel_beat),
+    .flt_sel_last_beat_i  (flt_sel_last_beat),
+    .flt_sel_last_batch_i (flt_sel_last_batch),
+    .cmd_cmpl_valid_i     (cmd_cmpl_valid),
+    .cmd_cmpl_ready_o     (cmd_cmpl_ready),
+    .cmd_cmpl_addr_i      (cmd_cmpl_addr),
+    .cmd_cmpl_data_i      (cmd_cmpl_data),
+    .wr_cmpl_done_o       (wr_cmpl_done),
+    .wr_cmpl_resp_o       (wr_cmpl_resp),
+    .wr_rows_out_o        (wr_rows_out)
+  );
+
+endmodule
