@@ -202,10 +202,12 @@ Offset Name         Type Description
                          clears the register.
 ====== ============ ==== =================================================
 
-Every register resets to zero except ID, VERSION and CAPS. STATUS reads
+Every register resets to zero except ID, VERSION and CAPS. Reserved bits
+read zero and ignore writes. STATUS reads
 zero in bits 15:8 while no job runs. A write to ERR without bit 31 set has
-no effect. BASE, SIZE and CMPL are captured when a job starts, and HEAD is
-set to the job's index plus one when its record completes. HEAD and TAIL are
+no effect. BASE, SIZE and CMPL are captured when a job starts. When a
+job's record completes, HEAD is set to the job's index plus one, modulo
+2^LOG2. The INDEX field of ERR holds the index modulo 2^LOG2. HEAD and TAIL are
 masked to LOG2 bits when used as indices. The ring holds work while ENABLE is
 set and HEAD differs from TAIL after masking.
 
@@ -220,6 +222,7 @@ Software writes a descriptor at BASE + 64 x index, then writes TAIL with the
 next index. The arbiter picks a job when CTRL.RUN is set and no job runs. Of
 the enabled rings that hold work, the highest PRIORITY wins and rings of equal
 priority are served round-robin, starting after the ring that last ran a job.
+After reset the round-robin order starts at ring 0.
 A running job is never preempted.
 
 When a job ends, the engine writes its completion record at CMPL + 32 x index

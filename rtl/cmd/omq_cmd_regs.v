@@ -3,48 +3,48 @@
 // ============================================================================
 
 module omq_cmd_regs (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire [ 11:0] s_axil_awaddr,
-    input  wire [  2:0] s_axil_awprot,
-    input  wire         s_axil_awvalid,
-    output wire         s_axil_awready,
-    input  wire [ 31:0] s_axil_wdata,
-    input  wire [  3:0] s_axil_wstrb,
-    input  wire         s_axil_wvalid,
-    output wire         s_axil_wready,
-    output wire [  1:0] s_axil_bresp,
-    output wire         s_axil_bvalid,
-    input  wire         s_axil_bready,
-    input  wire [ 11:0] s_axil_araddr,
-    input  wire [  2:0] s_axil_arprot,
-    input  wire         s_axil_arvalid,
-    output wire         s_axil_arready,
-    output wire [ 31:0] s_axil_rdata,
-    output wire [  1:0] s_axil_rresp,
-    output wire         s_axil_rvalid,
-    input  wire         s_axil_rready,
-    input  wire         qch_run_i,
-    output wire         regs_irq_o,
-    output wire         regs_lite_busy_o,
-    output wire         regs_run_o,
-    output wire [  3:0] regs_enable_o,
-    output wire [  7:0] regs_prio_o,
-    output wire [ 15:0] regs_log2_o,
-    output wire [ 63:0] regs_head_o,
-    output wire [ 63:0] regs_tail_o,
-    output wire [167:0] regs_base_o,
-    output wire [171:0] regs_cmpl_o,
-    output wire [  3:0] regs_abort_o,
-    input  wire         seq_active_i,
-    input  wire [  1:0] seq_ring_i,
-    input  wire [  7:0] seq_opcode_i,
-    input  wire         arb_pending_i,
-    input  wire         seq_end_i,
-    input  wire         seq_end_ok_i,
-    input  wire [  1:0] seq_end_ring_i,
-    input  wire [ 15:0] seq_end_index_i,
-    input  wire [  7:0] seq_end_code_i
+  input  wire         clk,
+  input  wire         rst_n,
+  input  wire [ 11:0] s_axil_awaddr,
+  input  wire [  2:0] s_axil_awprot,
+  input  wire         s_axil_awvalid,
+  output wire         s_axil_awready,
+  input  wire [ 31:0] s_axil_wdata,
+  input  wire [  3:0] s_axil_wstrb,
+  input  wire         s_axil_wvalid,
+  output wire         s_axil_wready,
+  output wire [  1:0] s_axil_bresp,
+  output wire         s_axil_bvalid,
+  input  wire         s_axil_bready,
+  input  wire [ 11:0] s_axil_araddr,
+  input  wire [  2:0] s_axil_arprot,
+  input  wire         s_axil_arvalid,
+  output wire         s_axil_arready,
+  output wire [ 31:0] s_axil_rdata,
+  output wire [  1:0] s_axil_rresp,
+  output wire         s_axil_rvalid,
+  input  wire         s_axil_rready,
+  input  wire         qch_run_i,
+  output wire         regs_irq_o,
+  output wire         regs_lite_busy_o,
+  output wire         regs_run_o,
+  output wire [  3:0] regs_enable_o,
+  output wire [  7:0] regs_prio_o,
+  output wire [ 15:0] regs_log2_o,
+  output wire [ 63:0] regs_head_o,
+  output wire [ 63:0] regs_tail_o,
+  output wire [167:0] regs_base_o,
+  output wire [171:0] regs_cmpl_o,
+  output wire [  3:0] regs_abort_o,
+  input  wire         seq_active_i,
+  input  wire [  1:0] seq_ring_i,
+  input  wire [  7:0] seq_opcode_i,
+  input  wire         arb_pending_i,
+  input  wire         seq_end_i,
+  input  wire         seq_end_ok_i,
+  input  wire [  1:0] seq_end_ring_i,
+  input  wire [ 15:0] seq_end_index_i,
+  input  wire [  7:0] seq_end_code_i
 );
 
   `include "omq_cfg.vh"
@@ -289,7 +289,9 @@ module omq_cmd_regs (
       wire [OMQ_RING_IDX_W-1:0] ring_head_word;
       wire [OMQ_RING_IDX_W-1:0] ring_tail_word;
       wire [        LOG2_W-1:0] ring_size_word;
+      wire [OMQ_RING_IDX_W-1:0] ring_size_mask;
 
+      assign ring_size_mask = ~({OMQ_RING_IDX_W{1'b1}} << ring_log2_q);
       assign ring_wr = wr_ring_area && (wr_ring == ring);
       assign ring_locked = ring_enable_q;
       assign ring_end = seq_end_i && (seq_end_ring_i == ring);
@@ -336,7 +338,7 @@ module omq_cmd_regs (
           ring_tail_q <= {OMQ_RING_IDX_W{1'b0}};
         end else begin
           if (ring_end && seq_end_ok_i) begin
-            ring_head_q <= seq_end_index_i + 16'd1;
+            ring_head_q <= (seq_end_index_i + 16'd1) & ring_size_mask;
           end else if (ring_wr && !ring_locked && (wr_sel == SEL_HEAD)) begin
             ring_head_q <= ring_head_word;
           end

@@ -166,7 +166,7 @@ module omq_cmd_seq (
         job_ring_q <= arb_grant_ring_i;
       end
       if (seq_state_q == S_LOAD) begin
-        job_index_q <= job_head;
+        job_index_q <= job_head & job_mask;
       end
     end
   end
