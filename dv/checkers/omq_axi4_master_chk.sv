@@ -66,6 +66,8 @@ module omq_axi4_master_chk #(
   int          aw_head_len_q;
   logic        w_has_burst;
   int          w_burst_len;
+  int          w_ahead_q;
+  logic        w_done_ahead;
 
   task automatic report(input string rule);
     fail_count++;
@@ -89,10 +91,13 @@ module omq_axi4_master_chk #(
   assign r_hs        = m_axi_rvalid && m_axi_rready;
   assign any_valid   = m_axi_awvalid || m_axi_wvalid || m_axi_arvalid;
 
-  // W beats belong to the oldest open AW, which may be accepted in the same
-  // cycle. The queue head is copied to static variables for the assertions.
-  assign w_has_burst = (aw_open_q > 0) || aw_hs;
+  // W beats belong to the oldest open AW. The engine may send the beats of a
+  // burst once its AW is valid, so with no open AW they belong to the AW on
+  // the bus, unless a burst already written ahead of its handshake claims it.
+  // The queue head is copied to static variables for the assertions.
+  assign w_has_burst = (aw_open_q > 0) || (m_axi_awvalid && (w_ahead_q == 0));
   assign w_burst_len = (aw_open_q > 0) ? aw_head_len_q : int'(m_axi_awlen);
+  assign w_done_ahead = w_hs && w_has_burst && (aw_open_q == 0) && (w_beat_q >= w_burst_len);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -101,19 +106,27 @@ module omq_axi4_master_chk #(
       w_beat_q      <= 0;
       aw_open_q     <= 0;
       aw_head_len_q <= 0;
+      w_ahead_q     <= 0;
       aw_lens.delete();
     end else begin
       if (r_hs && m_axi_rlast) read_busy_q[m_axi_rid] <= 1'b0;
       if (ar_hs) read_busy_q[m_axi_arid] <= 1'b1;
       writes_open_q <= writes_open_q + int'(aw_hs) - int'(b_hs);
-      if (aw_hs) aw_lens.push_back(int'(m_axi_awlen));
       if (w_hs && w_has_burst) begin
         if (w_beat_q >= w_burst_len) begin
           w_beat_q <= 0;
-          void'(aw_lens.pop_front());
+          if (aw_lens.size() > 0) void'(aw_lens.pop_front());
         end else begin
           w_beat_q <= w_beat_q + 1;
         end
+      end
+
+      // An AW whose beats were all sent ahead of it opens nothing
+      if (aw_hs && ((w_ahead_q > 0) || w_done_ahead)) begin
+        w_ahead_q <= w_ahead_q + int'(w_done_ahead) - 1;
+      end else begin
+        if (aw_hs) aw_lens.push_back(int'(m_axi_awlen));
+        w_ahead_q <= w_ahead_q + int'(w_done_ahead);
       end
       aw_open_q     <= aw_lens.size();
       aw_head_len_q <= (aw_lens.size() > 0) ? aw_lens[0] : 0;
