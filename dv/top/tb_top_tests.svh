@@ -1,0 +1,1011 @@
+// ============================================================================
+// tb_top_tests.svh : top-level test bodies
+// ============================================================================
+
+// ==========================================================================
+// Registers
+// ==========================================================================
+
+typedef struct {
+  bit [11:0] offset;
+  bit [31:0] mask;
+  bit        locked;
+} ring_reg_t;
+
+task automatic test_registers();
+  bit [11:0] unmapped[] = '{
+      12'h01c,
+      12'h020,
+      12'h0fc,
+      12'h124,
+      12'h13c,
+      12'h1fc,
+      12'h200,
+      12'h400,
+      12'hffc
+  };
+  ring_reg_t regs[$];
+  bit [31:0] data;
+  bit [31:0] value;
+  bit ok;
+
+  // Access in the first cycle after reset, held until the Q-channel runs
+  u_host.max_delay = 0;
+  rst_n <= 1'b0;
+  repeat (10) @(posedge clk);
+  rst_n <= 1'b1;
+  fork
+    u_host.write32(u_host.ring_reg(1, OMQ_RING_BASE_LO), 32'h1234_5640);
+    begin
+      repeat (30) @(posedge clk);
+      if (qacceptn) tb_error("Q-channel left the stopped state with QREQn low");
+      u_qch.to_run(ok);
+    end
+  join
+  u_host.expect32(u_host.ring_reg(1, OMQ_RING_BASE_LO), 32'h1234_5640);
+  u_host.max_delay = 3;
+
+  // Read in the first cycle after a second reset, QREQn already high
+  rst_n <= 1'b0;
+  repeat (5) @(posedge clk);
+  u_host.max_delay = 0;
+  rst_n <= 1'b1;
+  u_host.read32(OMQ_REG_ID, data);
+  if (data != OMQ_ID_VALUE) tb_error($sformatf("ID after reset read 0x%08h", data));
+  u_host.max_delay = 3;
+
+  // Reset values
+  u_host.expect32(OMQ_REG_ID, OMQ_ID_VALUE);
+  u_host.expect32(OMQ_REG_VERSION, OMQ_VERSION_VALUE);
+  u_host.expect32(OMQ_REG_CTRL, 32'h0);
+  u_host.expect32(OMQ_REG_STATUS, 32'h0);
+  u_host.expect32(OMQ_REG_INT_STATUS, 32'h0);
+  u_host.expect32(OMQ_REG_INT_ENABLE, 32'h0);
+  u_host.expect32(OMQ_REG_CAPS, CAPS);
+  for (int r = 0; r < 4; r++)
+    for (int o = 0; o <= 12'h20; o += 4) u_host.expect32(u_host.ring_reg(r, 12'(o)), 32'h0);
+
+  // Word addressing
+  u_host.expect32(OMQ_REG_ID | 12'h1, OMQ_ID_VALUE);
+  u_host.expect32(OMQ_REG_VERSION | 12'h3, OMQ_VERSION_VALUE);
+
+  // Read-only registers ignore writes
+  u_host.write32(OMQ_REG_ID, 32'hffff_ffff);
+  u_host.write32(OMQ_REG_VERSION, 32'h0);
+  u_host.write32(OMQ_REG_STATUS, 32'hffff_ffff);
+  u_host.write32(OMQ_REG_CAPS, 32'hffff_ffff);
+  u_host.expect32(OMQ_REG_ID, OMQ_ID_VALUE);
+  u_host.expect32(OMQ_REG_VERSION, OMQ_VERSION_VALUE);
+  u_host.expect32(OMQ_REG_STATUS, 32'h0);
+  u_host.expect32(OMQ_REG_CAPS, CAPS);
+
+  // Global read-write fields
+  for (int i = 0; i < 8; i++) begin
+    value = $urandom;
+    u_host.write32(OMQ_REG_INT_ENABLE, value);
+    u_host.expect32(OMQ_REG_INT_ENABLE, value, 32'hff);
+    value = $urandom & 32'hfffffffe;
+    u_host.write32(OMQ_REG_CTRL, value);
+    u_host.expect32(OMQ_REG_CTRL, 32'h0, 32'h1);
+  end
+  u_host.write32(OMQ_REG_INT_ENABLE, 32'h0);
+
+  // INT_STATUS cannot be set from the bus
+  u_host.write32(OMQ_REG_INT_STATUS, 32'hff);
+  u_host.expect32(OMQ_REG_INT_STATUS, 32'h0, 32'hff);
+  u_host.write32(OMQ_REG_INT_ENABLE, 32'hff);
+  u_host.wait_cycles(5);
+  if (irq) tb_error("irq high with INT_STATUS clear");
+  u_host.write32(OMQ_REG_INT_ENABLE, 32'h0);
+
+  // Ring fields
+  regs.push_back('{OMQ_RING_BASE_LO, 32'hffff_ffc0, 1'b1});
+  regs.push_back('{OMQ_RING_BASE_HI, 32'h0000_ffff, 1'b1});
+  regs.push_back('{OMQ_RING_SIZE, 32'h0000_000f, 1'b1});
+  regs.push_back('{OMQ_RING_HEAD, 32'h0000_ffff, 1'b1});
+  regs.push_back('{OMQ_RING_TAIL, 32'h0000_ffff, 1'b0});
+  regs.push_back('{OMQ_RING_CMPL_LO, 32'hffff_ffe0, 1'b1});
+  regs.push_back('{OMQ_RING_CMPL_HI, 32'h0000_ffff, 1'b1});
+  for (int r = 0; r < 4; r++) begin
+    foreach (regs[i]) begin
+      for (int k = 0; k < 3; k++) begin
+        value = k == 0 ? 32'hffff_ffff : $urandom;
+        u_host.write32(u_host.ring_reg(r, regs[i].offset), value);
+        u_host.read32(u_host.ring_reg(r, regs[i].offset), data);
+        if (data != (value & regs[i].mask))
+          tb_error($sformatf(
+                   "ring %0d reg 0x%02h wrote 0x%08h read 0x%08h, expected 0x%08h",
+                   r,
+                   regs[i].offset,
+                   value,
+                   data,
+                   value & regs[i].mask
+                   ));
+      end
+    end
+
+    // Byte strobes
+    u_host.write32(u_host.ring_reg(r, OMQ_RING_BASE_LO), 32'h0);
+    u_host.write32(u_host.ring_reg(r, OMQ_RING_BASE_LO), 32'haabb_ccc0, 4'b1010);
+    u_host.expect32(u_host.ring_reg(r, OMQ_RING_BASE_LO), 32'haa00_cc00);
+
+    // CTRL: priority and enable, ABORT reads zero, ACTIVE idle
+    u_host.write32(u_host.ring_reg(r, OMQ_RING_CTRL), 32'h6);
+    u_host.expect32(u_host.ring_reg(r, OMQ_RING_CTRL), 32'h6, 32'h1f);
+    u_host.write32(u_host.ring_reg(r, OMQ_RING_CTRL), 32'h9);
+    u_host.expect32(u_host.ring_reg(r, OMQ_RING_CTRL), 32'h0, 32'h19);
+    u_host.write32(u_host.ring_reg(r, OMQ_RING_CTRL), 32'h3);
+    u_host.expect32(u_host.ring_reg(r, OMQ_RING_CTRL), 32'h3, 32'h1f);
+
+    // Locked fields while enabled, TAIL still open
+    foreach (regs[i]) begin
+      u_host.read32(u_host.ring_reg(r, regs[i].offset), data);
+      value = ~data;
+      u_host.write32(u_host.ring_reg(r, regs[i].offset), value);
+      u_host.expect32(u_host.ring_reg(r, regs[i].offset),
+                      regs[i].locked ? data : value & regs[i].mask, regs[i].mask);
+    end
+
+    // Work pending on an enabled ring with RUN clear
+    u_host.write32(u_host.ring_reg(r, OMQ_RING_TAIL), 32'h0);
+    u_host.read32(u_host.ring_reg(r, OMQ_RING_HEAD), data);
+    u_host.write32(u_host.ring_reg(r, OMQ_RING_TAIL), data + 1);
+    u_host.read32(u_host.ring_reg(r, OMQ_RING_SIZE), value);
+    u_host.expect32(OMQ_REG_STATUS, (value[3:0] != 0) ? 32'h8 : 32'h0, 32'h9);
+    if (value[3:0] != 0 && !qactive) tb_error("qactive low with an enabled ring holding work");
+    u_host.write32(u_host.ring_reg(r, OMQ_RING_CTRL), 32'h8);
+    u_host.expect32(u_host.ring_reg(r, OMQ_RING_CTRL), 32'h0, 32'h1f);
+    u_host.expect32(OMQ_REG_STATUS, 32'h0, 32'h9);
+
+    // Unlocked again
+    u_host.write32(u_host.ring_reg(r, OMQ_RING_HEAD), 32'h5);
+    u_host.expect32(u_host.ring_reg(r, OMQ_RING_HEAD), 32'h5, 32'hffff);
+
+    // ERR clears on a write of bit 31
+    u_host.write32(u_host.ring_reg(r, OMQ_RING_ERR), 32'h8000_0000);
+    u_host.expect32(u_host.ring_reg(r, OMQ_RING_ERR), 32'h0);
+  end
+
+  // Unmapped addresses read zero and ignore writes
+  foreach (unmapped[i]) begin
+    bit [11:0] addr;
+    addr = unmapped[i];
+    u_host.write32(addr, 32'hdead_beef);
+    u_host.expect32(addr, 32'h0);
+  end
+  u_host.expect32(OMQ_REG_ID, OMQ_ID_VALUE);
+  u_host.expect32(OMQ_REG_CTRL, 32'h0, 32'h1);
+  u_host.expect32(OMQ_REG_INT_ENABLE, 32'h0, 32'hff);
+
+  // Back-to-back traffic with reads and writes overlapping
+  u_host.max_delay = 0;
+  fork
+    for (int i = 0; i < 50; i++) u_host.write32(u_host.ring_reg(i % 4, OMQ_RING_CMPL_HI), 32'(i));
+    for (int i = 0; i < 50; i++) u_host.expect32(OMQ_REG_ID, OMQ_ID_VALUE);
+  join
+  for (int r = 0; r < 4; r++)
+    u_host.expect32(u_host.ring_reg(r, OMQ_RING_CMPL_HI), 32'(r < 2 ? 48 + r : 44 + r));
+endtask
+
+// ==========================================================================
+// FILTER, directed
+// ==========================================================================
+
+// Post one generated job on a ring and record its expectation
+task automatic post_job(input int ring, input omq_gen_info_t info, input bit write_tail = 1'b1);
+  job_t job;
+  expect_job(ring, info.text, job);
+  if (write_tail) u_host.write_tail(ring);
+endtask
+
+function automatic longint unsigned pick_const(input byte unsigned type_code);
+  int  step;
+  real value;
+  if (type_code != OMQ_TYPE_DOUBLE)
+    return omq_gen_const_of(type_code, omq_gen_value(type_code, $urandom_range(2)));
+  if (omq_gen_chance(50)) return omq_gen_special_double();
+  step  = $urandom_range(80);
+  value = (step - 40) / 4.0;
+  return $realtobits(value);
+endfunction
+
+// Post a batch on ring 0 up to its capacity, then run it and check it
+task automatic flush_batch(input string tag, input bit force_run = 1'b0);
+  int unsigned pending;
+  pending = (u_host.ring_tail[0] - head_seen) & 16'hffff;
+  if (!force_run && pending < (1 << u_host.ring_log2[0]) - 2) return;
+  u_host.write_tail(0);
+  wait_drain();
+  head_seen = u_host.ring_tail[0];
+  void'(check_jobs(tag));
+  expect_clear();
+  jobs.delete();
+  mem_clear_data();
+endtask
+
+function automatic void mem_clear_data();
+  tb_mem.delete();
+  used.delete();
+endfunction
+
+task automatic add_job(input string tag, input omq_gen_info_t info);
+  job_t job;
+  expect_job(0, {tag, " ", info.text}, job);
+  flush_batch(tag);
+endtask
+
+task automatic test_filter_directed();
+  int unsigned   edge_rows[] = '{0, 1, 2, 7, 8, 9, 31, 32, 33, 63, 65, 127, 129, 255, 257};
+  omq_gen_info_t info;
+  bring_up(5);
+  expect_clear();
+  head_seen = 0;
+
+  // Every type with every operator
+  for (int t = OMQ_TYPE_INT8; t <= OMQ_TYPE_DOUBLE; t++)
+    for (int n = 0; n < 2; n++)
+      for (int op = OMQ_CMP_EQ; op <= OMQ_CMP_NOT_NULL; op++) begin
+        longint unsigned a;
+        longint unsigned b;
+        a = pick_const(t);
+        b = pick_const(t);
+        omq_gen_single_leaf(tb_mem, used, knobs, next_desc(0), omq_gen_range(1, 300), t, n, op, a,
+                            b, info);
+        add_job($sformatf("type %0d nullable %0d oper %0d", t, n, op), info);
+      end
+
+  // NOT on edges and root, full chains over 16 leaves
+  knobs.not_pct = 60;
+  for (int i = 0; i < 12; i++) begin
+    omq_gen_chain(tb_mem, used, knobs, next_desc(0), omq_gen_range(1, 600), info);
+    add_job("chain", info);
+  end
+  for (int i = 0; i < 20; i++) begin
+    omq_gen_filter(tb_mem, used, knobs, next_desc(0), info);
+    add_job("tree", info);
+  end
+  knobs_default();
+
+  // Eight columns and packed narrow columns
+  for (int t = OMQ_TYPE_INT8; t <= OMQ_TYPE_DOUBLE; t++) begin
+    omq_gen_uniform(tb_mem, used, knobs, next_desc(0), omq_gen_range(100, 700), 8, t, t % 2, 1'b1,
+                    info);
+    add_job("eight columns", info);
+  end
+  omq_gen_uniform(tb_mem, used, knobs, next_desc(0), 999, 4, OMQ_TYPE_INT16, 1'b1, 1'b1, info);
+  add_job("four int16", info);
+  omq_gen_uniform(tb_mem, used, knobs, next_desc(0), 1000, 2, OMQ_TYPE_INT32, 1'b0, 1'b1, info);
+  add_job("two int32", info);
+  knobs.max_cols = 8;
+  for (int i = 0; i < 10; i++) begin
+    knobs.string_pct = 0;
+    omq_gen_filter(tb_mem, used, knobs, next_desc(0), info);
+    add_job("mixed", info);
+  end
+  knobs_default();
+
+  // Row counts around batch and beat edges
+  foreach (edge_rows[i]) begin
+    int unsigned rows;
+    rows = edge_rows[i];
+    omq_gen_uniform(tb_mem, used, knobs, next_desc(0), rows, 1 + i % 8, i % 4, i % 2, 1'b1, info);
+    add_job($sformatf("rows %0d", rows), info);
+  end
+
+  // Capacity overflow
+  for (int i = 0; i < 4; i++) begin
+    omq_gen_capacity(tb_mem, used, knobs, next_desc(0), info);
+    add_job("capacity", info);
+  end
+
+  // Malformed descriptors and unsupported operators
+  omq_gen_bad_opcode(tb_mem, used, knobs, next_desc(0), info);
+  add_job("bad opcode", info);
+  for (int v = 0; v < 5; v++) begin
+    omq_gen_bad_block(tb_mem, used, knobs, next_desc(0), v, info);
+    add_job($sformatf("bad block %0d", v), info);
+  end
+  omq_gen_too_many_cols(tb_mem, used, knobs, next_desc(0), info);
+  add_job("too many cols", info);
+  omq_gen_too_many_leaves(tb_mem, used, knobs, next_desc(0), info);
+  add_job("too many leaves", info);
+  omq_gen_pattern_long(tb_mem, used, knobs, next_desc(0), info);
+  add_job("pattern long", info);
+  for (int v = 0; v < 2; v++) begin
+    omq_gen_key_wide(tb_mem, used, knobs, next_desc(0), v, info);
+    add_job("key wide", info);
+  end
+  omq_gen_sort_key_wide(tb_mem, used, knobs, next_desc(0), info);
+  add_job("sort key wide", info);
+  omq_gen_sum_on_double(tb_mem, used, knobs, next_desc(0), info);
+  add_job("sum on double", info);
+  for (int v = 0; v < 4; v++) begin
+    omq_gen_unsupported(tb_mem, used, knobs, next_desc(0), v, info);
+    add_job($sformatf("unsupported %0d", v), info);
+  end
+  for (int v = 0; v < OMQ_GEN_BAD_FIELDS; v++) begin
+    omq_gen_bad_field(tb_mem, used, knobs, next_desc(0), v, info);
+    add_job($sformatf("bad field %0d", v), info);
+  end
+  flush_batch("directed", 1'b1);
+endtask
+
+// ==========================================================================
+// FILTER, random
+// ==========================================================================
+
+task automatic test_filter_random();
+  omq_gen_info_t info;
+  int unsigned   njobs;
+  bring_up(4);
+  memory_stress(15);
+  u_mem.rd_latency = 60;
+  knobs.max_rows   = 1500;
+  njobs            = 120;
+  for (int batch = 0; batch < njobs / 12; batch++) begin
+    expect_clear();
+    mem_clear_data();
+    jobs.delete();
+    for (int i = 0; i < 12; i++) begin
+      int ring;
+      ring = $urandom_range(3);
+      omq_gen_filter(tb_mem, used, knobs, next_desc(ring), info);
+      post_job(ring, info, 1'b0);
+    end
+    for (int r = 0; r < 4; r++) u_host.write_tail(r);
+    u_mem.rd_latency = $urandom_range(1, 250);
+    wait_drain();
+    void'(check_jobs($sformatf("random batch %0d", batch)));
+  end
+endtask
+
+// ==========================================================================
+// Rings
+// ==========================================================================
+
+// Expected order of ring service from the arbitration rules
+function automatic void arb_order(input int unsigned prio[4], input int unsigned count[4],
+                                  input int last, ref int order[$]);
+  int unsigned left[4];
+  left = count;
+  order.delete();
+  forever begin
+    int best = -1;
+    for (int k = 1; k <= 4; k++) begin
+      int r;
+      r = (last + k) % 4;
+      if (left[r] == 0) continue;
+      if (best < 0 || prio[r] > prio[best]) best = r;
+    end
+    if (best < 0) break;
+    order.push_back(best);
+    left[best]--;
+    last = best;
+  end
+endfunction
+
+task automatic run_order_case(input string tag, input int unsigned prio[4],
+                              input int unsigned count[4]);
+  omq_gen_info_t info;
+  int            order[$];
+  int            last;
+  knobs.max_rows = 64;
+
+  // Ring 3 runs alone first so that the round-robin start is known
+  expect_clear();
+  jobs.delete();
+  u_host.write32(OMQ_REG_CTRL, 32'h0);
+  for (int r = 0; r < 4; r++) u_host.ring_ctrl(r, prio[r], 1'b1);
+  omq_gen_uniform(tb_mem, used, knobs, next_desc(3), 16, 1, OMQ_TYPE_INT32, 1'b0, 1'b1, info);
+  post_job(3, info);
+  u_host.write32(OMQ_REG_CTRL, 32'h1);
+  wait_drain();
+  last = 3;
+  record_events.delete();
+
+  // Every ring loaded while RUN is clear, then released
+  u_host.write32(OMQ_REG_CTRL, 32'h0);
+  for (int r = 0; r < 4; r++)
+    for (int i = 0; i < count[r]; i++) begin
+      omq_gen_uniform(tb_mem, used, knobs, next_desc(r), omq_gen_range(1, 64), 1, OMQ_TYPE_INT32,
+                      1'b0, 1'b1, info);
+      post_job(r, info, 1'b0);
+    end
+  for (int r = 0; r < 4; r++) u_host.write_tail(r);
+  u_host.write32(OMQ_REG_CTRL, 32'h1);
+  wait_drain();
+  arb_order(prio, count, last, order);
+  if (record_events.size() != order.size())
+    tb_error($sformatf(
+             "%s: %0d completion records, expected %0d", tag, record_events.size(), order.size()));
+  foreach (order[i]) begin
+    if (i >= record_events.size()) break;
+    if (record_events[i].ring != order[i])
+      tb_error($sformatf(
+               "%s: completion %0d from ring %0d, expected ring %0d",
+               tag,
+               i,
+               record_events[i].ring,
+               order[i]
+               ));
+  end
+  void'(check_jobs(tag));
+endtask
+
+task automatic test_rings();
+  omq_gen_info_t        info;
+  bit            [31:0] data;
+  bring_up(3);
+
+  run_order_case("equal priorities", '{0, 0, 0, 0}, '{3, 3, 3, 3});
+  run_order_case("mixed priorities", '{1, 3, 3, 0}, '{2, 2, 2, 2});
+  run_order_case("one high ring", '{2, 2, 3, 2}, '{3, 1, 3, 2});
+  run_order_case("uneven counts", '{1, 1, 1, 1}, '{1, 4, 0, 2});
+
+  // Wrap: 20 jobs through a ring of 4 entries, 3 at a time
+  expect_clear();
+  jobs.delete();
+  u_host.write32(u_host.ring_reg(2, OMQ_RING_CTRL), 32'h0);
+  u_host.ring_setup(2, ring_base_addr(2), 2, ring_cmpl_addr(2), 0, 16'hfff8);
+  for (int i = 0; i < 20; i++) begin
+    omq_gen_uniform(tb_mem, used, knobs, next_desc(2), omq_gen_range(1, 100), 2, OMQ_TYPE_INT16,
+                    1'b1, 1'b1, info);
+    post_job(2, info, 1'b0);
+    if (i % 3 == 2 || i == 19) begin
+      u_host.write_tail(2);
+      wait_drain();
+      u_host.read32(u_host.ring_reg(2, OMQ_RING_HEAD), data);
+      if ((data & 3) != (u_host.ring_tail[2] & 3))
+        tb_error($sformatf("wrap: HEAD 0x%04h, tail 0x%04h", data, u_host.ring_tail[2]));
+      foreach (jobs[j]) check_record(jobs[j]);
+      jobs.delete();
+    end
+  end
+  void'(check_jobs("wrap"));
+
+  // DONE bits and the interrupt line
+  u_host.read32(OMQ_REG_INT_STATUS, data);
+  if (data[7:0] != 8'h0f) tb_error($sformatf("INT_STATUS 0x%02h, expected 0x0f", data[7:0]));
+  if (!irq) tb_error("irq low with DONE bits set and enabled");
+  u_host.write32(OMQ_REG_INT_ENABLE, 32'h0);
+  u_host.wait_cycles(3);
+  if (irq) tb_error("irq high with every enable clear");
+  u_host.write32(OMQ_REG_INT_ENABLE, 32'h4);
+  u_host.write32(OMQ_REG_INT_STATUS, 32'h4);
+  u_host.wait_cycles(3);
+  if (irq) tb_error("irq high after its only enabled bit was cleared");
+  u_host.expect32(OMQ_REG_INT_STATUS, 32'h0b, 32'hff);
+  u_host.write32(OMQ_REG_INT_STATUS, 32'h0b);
+  u_host.expect32(OMQ_REG_INT_STATUS, 32'h0, 32'hff);
+endtask
+
+// ==========================================================================
+// Abort
+// ==========================================================================
+
+// Wait until a ring reports ACTIVE
+task automatic wait_active(input int ring, output bit seen);
+  bit [31:0] data;
+  seen = 1'b0;
+  for (int i = 0; i < 2000 && !seen; i++) begin
+    u_host.read32(u_host.ring_reg(ring, OMQ_RING_CTRL), data);
+    seen = data[OMQ_RCTRL_ACTIVE];
+  end
+  if (!seen) tb_error($sformatf("ring %0d never became ACTIVE", ring));
+endtask
+
+// Expectation for a job that may end ABORTED or with its own status
+function automatic void settle_abort(input string tag, input job_t job, input omq_mem_t own,
+                                     input omq_mask_t own_mask);
+  longint unsigned         key;
+  bit              [255:0] seen;
+  key  = (u_host.ring_cmpl[job.ring] + 32 * job.slot) >> 5;
+  seen = tb_mem.exists(key) ? tb_mem[key] : '0;
+  if (seen[8*OMQ_CMPL_STATUS+:8] == OMQ_ST_ABORTED && job.status != OMQ_ST_ABORTED) begin
+    foreach (own_mask[k]) if (k != key) exp_mask.delete(k);
+    omq_ref_out_regions(tb_mem, job.desc_addr, dontcare);
+    omq_ref_record(tb_mem, job.desc_addr, job.ring, job.slot, u_host.ring_cmpl[job.ring],
+                   OMQ_ST_ABORTED, 0, 1'b1, exp_data, exp_mask);
+    $display("%s: ring %0d index %0d ended ABORTED", tag, job.ring, job.index);
+  end else begin
+    $display("%s: ring %0d index %0d ended with status 0x%02h", tag, job.ring, job.index,
+             seen[8*OMQ_CMPL_STATUS+:8]);
+  end
+endfunction
+
+task automatic test_abort();
+  omq_gen_info_t        info;
+  job_t                 job;
+  bit                   seen;
+  bit            [31:0] data;
+  bring_up(4);
+  check_reads_drained = 1'b1;
+  for (int n = 0; n < 12; n++) begin
+    int ring;
+    int other;
+    ring  = $urandom_range(3);
+    other = (ring + 1 + $urandom_range(2)) % 4;
+    expect_clear();
+    mem_clear_data();
+    jobs.delete();
+    memory_stress(n % 3 == 0 ? 0 : 10);
+    u_mem.rd_latency = n % 2 ? 200 : 40;
+
+    // Long job, aborted after a random delay
+    omq_gen_uniform(tb_mem, used, knobs, next_desc(ring), omq_gen_range(3000, 20000), 4,
+                    $urandom_range(6), 1'b1, 1'b1, info);
+    exp_data.delete();
+    exp_mask.delete();
+    expect_job(ring, info.text, job);
+    u_host.write_tail(ring);
+    wait_active(ring, seen);
+    u_host.wait_cycles($urandom_range(0, 3000));
+    u_host.ring_abort(ring);
+    u_host.expect32(u_host.ring_reg(ring, OMQ_RING_CTRL), 32'h0, 32'h9);
+    wait_drain();
+    u_host.expect32(u_host.ring_reg(ring, OMQ_RING_HEAD), (job.index + 1) & 16'hffff, 32'hffff);
+    settle_abort($sformatf("abort %0d", n), job, exp_data, exp_mask);
+
+    // Next job on another ring
+    omq_gen_filter(tb_mem, used, knobs, next_desc(other), info);
+    post_job(other, info);
+    wait_drain();
+    void'(check_jobs($sformatf("abort %0d", n)));
+    if (record_events.size() != 2)
+      tb_error($sformatf("abort %0d: %0d completion records, expected 2", n, record_events.size()));
+    u_host.ring_ctrl(ring, 0, 1'b1);
+  end
+
+  // Abort of an idle ring and of a ring holding work with RUN clear
+  u_host.write32(OMQ_REG_CTRL, 32'h0);
+  expect_clear();
+  omq_gen_uniform(tb_mem, used, knobs, next_desc(1), 50, 1, OMQ_TYPE_INT64, 1'b0, 1'b1, info);
+  u_host.ring_tail[1]++;
+  u_host.write_tail(1);
+  u_host.ring_abort(0);
+  u_host.ring_abort(1);
+  u_host.write32(OMQ_REG_CTRL, 32'h1);
+  u_host.wait_cycles(2000);
+  if (tb_wr_log.size() != 0) tb_error("abort of an idle ring wrote memory");
+  u_host.expect32(u_host.ring_reg(1, OMQ_RING_HEAD), (u_host.ring_tail[1] - 1) & 16'hffff,
+                  32'hffff);
+  u_host.expect32(OMQ_REG_STATUS, 32'h0, 32'h9);
+endtask
+
+// Abort in each cycle around the completion record AW and B
+task automatic test_abort_commit();
+  omq_gen_info_t   info;
+  job_t            job;
+  longint unsigned t_tail;
+  longint unsigned t_aw;
+  longint unsigned t_b;
+  int              aborted = 0;
+  int              own = 0;
+  bring_up(8);
+  check_reads_drained = 1'b1;
+  knobs.max_rows      = 200;
+  u_host.max_delay    = 0;
+
+  // Reference run for the timing of the record
+  expect_clear();
+  omq_gen_uniform(tb_mem, used, knobs, next_desc(0), 150, 2, OMQ_TYPE_INT32, 1'b0, 1'b1, info);
+  expect_job(0, info.text, job);
+  u_host.write_tail(0);
+  t_tail = cycle;
+  wait_drain();
+  void'(check_jobs("abort commit reference"));
+  if (record_events.size() != 1) begin
+    tb_error("abort commit: reference job wrote no record");
+    return;
+  end
+  t_aw = record_events[0].aw_cycle - t_tail;
+  t_b  = record_events[0].b_cycle - t_tail;
+  $display("abort commit: record AW at +%0d, B at +%0d", t_aw, t_b);
+
+  for (longint offset = longint'(t_aw) - 12; offset <= longint'(t_b) + 6; offset++) begin
+    longint unsigned         t_abort;
+    longint unsigned         t_done;
+    bit              [ 31:0] head;
+    bit              [255:0] seen;
+    longint unsigned         key;
+    omq_mem_t                own_data;
+    omq_mask_t               own_mask;
+    expect_clear();
+    mem_clear_data();
+    jobs.delete();
+    u_host.ring_ctrl(0, 0, 1'b1);
+    omq_gen_uniform(tb_mem, used, knobs, next_desc(0), 150, 2, OMQ_TYPE_INT32, 1'b0, 1'b1, info);
+    expect_job(0, info.text, job);
+    u_host.write_tail(0);
+    t_tail = cycle;
+    while (cycle < t_tail + offset) @(posedge clk);
+    t_abort = cycle;
+    u_host.ring_abort(0);
+    t_done = cycle;
+    wait_drain();
+    u_host.read32(u_host.ring_reg(0, OMQ_RING_HEAD), head);
+    if (head[15:0] != ((job.index + 1) & 16'hffff))
+      tb_error($sformatf(
+               "abort at +%0d: HEAD 0x%04h, expected 0x%04h",
+               offset,
+               head[15:0],
+               (job.index + 1) & 16'hffff
+               ));
+    if (record_events.size() != 1)
+      tb_error($sformatf("abort at +%0d: %0d records written", offset, record_events.size()));
+    key  = (u_host.ring_cmpl[0] + 32 * job.slot) >> 5;
+    seen = tb_mem.exists(key) ? tb_mem[key] : '0;
+    if (seen[8*OMQ_CMPL_STATUS+:8] == OMQ_ST_ABORTED) begin
+      aborted++;
+      if (record_events.size() > 0 && record_events[0].aw_cycle < t_abort)
+        tb_error($sformatf("abort at +%0d: ABORTED record though its AW preceded the abort", offset
+                 ));
+    end else begin
+      own++;
+      if (record_events.size() > 0 && record_events[0].aw_cycle > t_done)
+        tb_error($sformatf("abort at +%0d: own status though the abort completed first", offset));
+    end
+    settle_abort($sformatf("abort at +%0d", offset), job, exp_data, exp_mask);
+    void'(check_jobs($sformatf("abort at +%0d", offset)));
+  end
+  $display("abort commit: %0d ABORTED, %0d own status", aborted, own);
+  if (aborted == 0 || own == 0) tb_error("abort commit: the sweep did not reach both outcomes");
+endtask
+
+// ==========================================================================
+// Completion record write error
+// ==========================================================================
+
+task automatic test_cmpl_error();
+  omq_gen_info_t        info;
+  job_t                 job;
+  bit            [31:0] data;
+  bring_up(4);
+  for (int n = 0; n < 4; n++) begin
+    int                    ring;
+    bit              [1:0] resp;
+    bit              [7:0] code;
+    longint unsigned       record_addr;
+    ring = n;
+    resp = n % 2 ? 2'b11 : 2'b10;
+    code = n % 2 ? OMQ_ST_WRITE_DECERR : OMQ_ST_WRITE_SLVERR;
+    expect_clear();
+    mem_clear_data();
+    jobs.delete();
+    clear_done();
+
+    omq_gen_uniform(tb_mem, used, knobs, next_desc(ring), omq_gen_range(10, 500), 2, OMQ_TYPE_INT64,
+                    1'b1, 1'b1, info);
+    expect_job(ring, info.text, job);
+    record_addr = u_host.ring_cmpl[ring] + 32 * job.slot;
+    err_add(record_addr, 32, resp, 1'b1);
+    exp_data.delete(record_addr >> 5);
+    exp_mask.delete(record_addr >> 5);
+    dontcare.push_back('{record_addr, 32});
+    u_host.write_tail(ring);
+    u_host.wait_irq(200000, data[0]);
+    if (!data[0]) tb_error("no interrupt after a failed record write");
+    u_host.wait_cycles(50);
+
+    u_host.expect32(u_host.ring_reg(ring, OMQ_RING_ERR), {1'b1, 7'd0, code, 16'(job.index)});
+    u_host.expect32(OMQ_REG_INT_STATUS, 32'h10 << ring, 32'hff);
+    u_host.expect32(u_host.ring_reg(ring, OMQ_RING_CTRL), 32'h0, 32'h11);
+    u_host.expect32(u_host.ring_reg(ring, OMQ_RING_HEAD), job.index, 32'hffff);
+    void'(check_jobs($sformatf("record error %0d", n)));
+
+    // Clear the error and run the same descriptor again
+    err_clear();
+    u_host.write32(u_host.ring_reg(ring, OMQ_RING_ERR), 32'h8000_0000);
+    u_host.expect32(u_host.ring_reg(ring, OMQ_RING_ERR), 32'h0);
+    u_host.write32(OMQ_REG_INT_STATUS, 32'h10 << ring);
+    if (irq) tb_error("irq still high after ERR was cleared");
+    expect_clear();
+    u_host.ring_tail[ring] = job.index;
+    expect_job(ring, info.text, job);
+    u_host.ring_ctrl(ring, 0, 1'b1);
+    wait_drain();
+    void'(check_jobs($sformatf("rerun after record error %0d", n)));
+    u_host.expect32(OMQ_REG_INT_STATUS, 32'h1 << ring, 32'hff);
+  end
+endtask
+
+// ==========================================================================
+// Read and write errors in mid-burst
+// ==========================================================================
+
+task automatic test_rw_errors();
+  omq_gen_info_t info;
+  job_t          job;
+  bring_up(4);
+  memory_stress(5);
+  for (int n = 0; n < 14; n++) begin
+    int                    kind;
+    longint unsigned       addr;
+    bit              [1:0] resp;
+    byte unsigned          status;
+    bit                    desc_read;
+    kind = n % 7;
+    expect_clear();
+    mem_clear_data();
+    jobs.delete();
+    err_clear();
+    knobs.sel_pct = 60;
+    omq_gen_uniform(tb_mem, used, knobs, next_desc(0), omq_gen_range(2000, 6000), 3, OMQ_TYPE_INT32,
+                    1'b1, 1'b1, info);
+    knobs_default();
+    desc_read = 1'b1;
+    case (kind)
+      0: begin
+        addr = info.values_addr[1] + 128 * omq_gen_range(2, 40) + 64;
+        resp = 2'b10;
+      end
+      1: begin
+        addr = info.nulls_addr[0] + 128 * omq_gen_range(0, 1) + 32;
+        resp = 2'b11;
+      end
+      2: begin
+        addr = info.values_addr[2] + 128 * omq_gen_range(2, 40);
+        resp = 2'b11;
+      end
+      3: begin
+        addr = info.out_addr + 128 * omq_gen_range(1, 10) + 32;
+        resp = 2'b10;
+      end
+      4: begin
+        addr = info.out_values_addr[1] + 128 * omq_gen_range(1, 10);
+        resp = 2'b11;
+      end
+      5: begin
+        addr      = next_desc(0) + 32;
+        resp      = 2'b10;
+        desc_read = 1'b0;
+      end
+      default: begin
+        addr = info.job_addr + 64;
+        resp = 2'b11;
+      end
+    endcase
+    status = (kind == 3 || kind == 4) ? (resp == 2'b10 ? OMQ_ST_WRITE_SLVERR :
+                                                            OMQ_ST_WRITE_DECERR) :
+                                          (resp == 2'b10 ? OMQ_ST_READ_SLVERR :
+                                                            OMQ_ST_READ_DECERR);
+    err_add(addr, 32, resp, kind == 3 || kind == 4);
+
+    // Record with the injected status, outputs undefined
+    job.ring      = 0;
+    job.index     = u_host.ring_tail[0];
+    job.slot      = u_host.ring_slot(0, job.index);
+    job.desc_addr = next_desc(0);
+    job.status    = status;
+    job.rows_out  = 0;
+    job.text      = $sformatf("error kind %0d at 0x%0h: %s", kind, addr, info.text);
+    omq_ref_out_regions(tb_mem, job.desc_addr, dontcare);
+    omq_ref_record(tb_mem, job.desc_addr, 0, job.slot, u_host.ring_cmpl[0], status, 0, desc_read,
+                   exp_data, exp_mask);
+    jobs.push_back(job);
+    u_host.ring_tail[0]++;
+    u_host.write_tail(0);
+    wait_drain();
+    void'(check_jobs(job.text));
+
+    // Clean job afterwards
+    err_clear();
+    omq_gen_filter(tb_mem, used, knobs, next_desc(0), info);
+    post_job(0, info);
+    wait_drain();
+    void'(check_jobs($sformatf("job after error kind %0d", kind)));
+  end
+endtask
+
+// ==========================================================================
+// Reset in mid-job
+// ==========================================================================
+
+task automatic test_reset();
+  omq_gen_info_t info;
+  job_t          job;
+  bit            ok;
+  bit            seen;
+  bring_up(4);
+  for (int n = 0; n < 6; n++) begin
+    expect_clear();
+    mem_clear_data();
+    jobs.delete();
+    memory_stress(n % 2 ? 10 : 0);
+    omq_gen_uniform(tb_mem, used, knobs, next_desc(n % 4), omq_gen_range(4000, 20000), 3,
+                    $urandom_range(6), 1'b1, 1'b1, info);
+    expect_job(n % 4, info.text, job);
+    u_host.write_tail(n % 4);
+    wait_active(n % 4, seen);
+    u_host.wait_cycles($urandom_range(10, 2000));
+
+    // Reset with QREQn high on even passes, low on odd ones
+    rst_n <= 1'b0;
+    u_host.wait_cycles($urandom_range(1, 5));
+    if (n % 2) u_qch.qreqn <= 1'b0;
+    u_host.wait_cycles(5);
+    if (!u_mem.idle()) tb_error("memory model still busy in reset");
+    rst_n <= 1'b1;
+    if (n % 2) begin
+      u_host.wait_cycles(20);
+      if (qacceptn) tb_error("Q-channel left stopped with QREQn low");
+    end
+    u_qch.to_run(ok);
+
+    // Registers back at reset values
+    u_host.expect32(OMQ_REG_CTRL, 32'h0);
+    u_host.expect32(OMQ_REG_INT_STATUS, 32'h0);
+    u_host.expect32(u_host.ring_reg(n % 4, OMQ_RING_HEAD), 32'h0);
+    u_host.expect32(u_host.ring_reg(n % 4, OMQ_RING_TAIL), 32'h0);
+
+    // Fresh job on a fresh setup
+    expect_clear();
+    mem_clear_data();
+    jobs.delete();
+    for (int r = 0; r < 4; r++) u_host.ring_setup(r, ring_base_addr(r), 4, ring_cmpl_addr(r));
+    u_host.write32(OMQ_REG_INT_ENABLE, 32'hff);
+    u_host.write32(OMQ_REG_CTRL, 32'h1);
+    omq_gen_filter(tb_mem, used, knobs, next_desc((n + 1) % 4), info);
+    post_job((n + 1) % 4, info);
+    wait_drain();
+    void'(check_jobs($sformatf("job after reset %0d", n)));
+  end
+endtask
+
+// ==========================================================================
+// Q-channel
+// ==========================================================================
+
+task automatic test_qchannel();
+  omq_gen_info_t info;
+  bit            denied;
+  bit            seen;
+  bring_up(4);
+
+  // Idle: deny, and quiet when idle
+  u_host.wait_cycles(20);
+  if (qactive) tb_error("qactive high while idle");
+  repeat (3) begin
+    u_qch.request_deny(denied);
+  end
+
+  // During register traffic
+  fork
+    for (int i = 0; i < 100; i++) begin
+      u_host.write32(OMQ_REG_INT_ENABLE, 32'(i));
+      u_host.expect32(OMQ_REG_INT_ENABLE, 32'(i), 32'hff);
+    end
+    repeat (10) begin
+      u_host.wait_cycles($urandom_range(0, 30));
+      u_qch.request_deny(denied);
+    end
+  join
+  u_host.write32(OMQ_REG_INT_ENABLE, 32'hff);
+
+  // While a job runs and while its writes are in flight
+  for (int n = 0; n < 4; n++) begin
+    expect_clear();
+    mem_clear_data();
+    jobs.delete();
+    knobs.sel_pct    = 50;
+    u_mem.wr_latency = 60;
+    omq_gen_uniform(tb_mem, used, knobs, next_desc(n), omq_gen_range(5000, 15000), 4,
+                    OMQ_TYPE_INT64, 1'b1, 1'b1, info);
+    knobs_default();
+    post_job(n, info);
+    wait_active(n, seen);
+    if (!qactive) tb_error("qactive low while a job runs");
+    repeat (4) begin
+      u_host.wait_cycles($urandom_range(0, 200));
+      u_qch.request_deny(denied);
+    end
+    begin
+      int waited = 0;
+      while (u_mem.wr_outstanding == 0 && waited < 100000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (u_mem.wr_outstanding == 0) tb_error("no writes in flight were seen");
+      else u_qch.request_deny(denied);
+    end
+    wait_drain();
+    void'(check_jobs($sformatf("job under Q-channel requests %0d", n)));
+  end
+  u_host.wait_cycles(50);
+  if (qactive) tb_error("qactive high after every job ended");
+  if (u_qch.accepts != 0) tb_error("Q-channel accepted a request");
+  $display("Q-channel: %0d requests denied", u_qch.denies);
+endtask
+
+// ==========================================================================
+// Acceptance and bandwidth
+// ==========================================================================
+
+task automatic test_acceptance();
+  omq_gen_info_t   info;
+  job_t            job;
+  longint unsigned total = 0;
+  int              part = 0;
+  string           dir;
+  int              rc;
+  max_cycles = 20_000_000;
+  bring_up(4);
+  memory_stress(5);
+  u_mem.rd_latency    = 200;
+  knobs.string_pct    = 0;
+  knobs.small_cap_pct = 0;
+  knobs.exact_cap_pct = 0;
+  knobs.max_cols      = 4;
+  while (total < 1_000_000) begin
+    int unsigned rows;
+    rows = total + 250_000 > 1_000_000 ? 1_000_000 - total : 250_000;
+    expect_clear();
+    mem_clear_data();
+    jobs.delete();
+    knobs.min_rows = rows;
+    knobs.max_rows = rows;
+    knobs.sel_pct  = 25;
+    case (part)
+      0:
+      omq_gen_uniform(tb_mem, used, knobs, next_desc(0), rows, 4, OMQ_TYPE_INT32, 1'b1, 1'b1, info);
+      1:
+      omq_gen_uniform(tb_mem, used, knobs, next_desc(0), rows, 3, OMQ_TYPE_DOUBLE, 1'b1, 1'b1,
+                      info);
+      2:
+      omq_gen_uniform(tb_mem, used, knobs, next_desc(0), rows, 2, OMQ_TYPE_INT64, 1'b0, 1'b1, info);
+      default: omq_gen_filter(tb_mem, used, knobs, next_desc(0), info);
+    endcase
+    if (info.rows != rows) tb_error($sformatf("acceptance: job has %0d rows", info.rows));
+    expect_job(0, info.text, job);
+    begin
+      omq_mem_t inputs;
+      inputs = tb_mem;
+      u_host.write_tail(0);
+      wait_drain(8_000_000);
+      void'(check_jobs($sformatf("acceptance part %0d", part)));
+      dir = $sformatf("%s/acceptance_%0d_%0d", dump_dir, seed, part);
+      if (!omq_dump_pkg::omq_dump_job(
+              dir, inputs, tb_mem, job.desc_addr, 0, job.slot, u_host.ring_cmpl[0], CAPS
+          ))
+        tb_error("acceptance: job could not be dumped for the NumPy checker");
+      rc = $system({"python3 ", numpy_check, " ", dir});
+      if (rc != 0) tb_error($sformatf("NumPy checker failed on %s (status %0d)", dir, rc));
+    end
+    $display("acceptance part %0d: %0d rows, %0d selected, status %02h", part, info.rows,
+             job.rows_out, job.status);
+    total += info.rows;
+    part++;
+  end
+endtask
+
+task automatic test_bandwidth(input string name, input int unsigned variant, input real bound);
+  omq_gen_info_t info;
+  job_t          job;
+  omq_region_t   data_regions[$];
+  real           pct;
+  real           target;
+  max_cycles = 4_000_000;
+  bring_up(4);
+  memory_stress(0);
+  u_mem.rd_latency = 200;
+  expect_clear();
+  knobs.sel_pct = 25;
+  omq_gen_bandwidth(tb_mem, used, knobs, next_desc(0), 65536, variant, info);
+  for (int c = 0; c < info.ncols; c++) begin
+    data_regions.push_back('{info.values_addr[c], 65536 * omq_ref_width(info.col_type[c])});
+    if (info.nullable[c]) data_regions.push_back('{info.nulls_addr[c], 65536 / 8});
+  end
+  bw_regions = data_regions;
+  u_mem.bw_start();
+  expect_job(0, info.text, job);
+  u_host.write_tail(0);
+  wait_drain(2_000_000);
+  void'(check_jobs({"bandwidth ", name}));
+  pct    = u_mem.bw_percent();
+  target = BW_TARGET * bound / 100.0;
+  $display("BANDWIDTH %s %0.1f", name, pct);
+  $display("bandwidth %s: %0d beats, first data AR at %0d, last data R at %0d, target %0.1f", name,
+           u_mem.bw_beats, u_mem.bw_first_ar, u_mem.bw_last_r, target);
+  if (pct < target)
+    tb_error($sformatf("bandwidth %s %0.1f percent, below the target of %0.1f", name, pct, target));
+endtask

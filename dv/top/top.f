@@ -1,0 +1,30 @@
+// ============================================================================
+// top.f : top-level testbench build
+// ============================================================================
+
++incdir+rtl/include
++incdir+dv/top
+
+// Model functions stay out of line, inlining them at every call site makes
+// the bench too large to compile
+-fno-inline-funcs-eager
+-f rtl/omq_top.f
+
+// Reference model and generator
+dv/model/omq_ref_pkg.sv
+dv/model/omq_gen_pkg.sv
+dv/model/omq_dump_pkg.sv
+
+// Bound checkers
+dv/checkers/omq_stream_chk.sv
+dv/checkers/omq_fifo_chk.sv
+dv/checkers/omq_axil_slave_chk.sv
+dv/checkers/omq_axi4_master_chk.sv
+dv/checkers/omq_binds.sv
+
+// Bus-functional models and bench
+dv/top/omq_tb_pkg.sv
+dv/top/omq_axi_mem_bfm.sv
+dv/top/omq_host_bfm.sv
+dv/top/omq_qch_bfm.sv
+dv/top/tb_top.sv
