@@ -1,0 +1,1411 @@
+// ============================================================================
+// tb_rd.sv : unit testbench of the read unit omq_rd
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_rd;
+
+  import omq_ref_pkg::*;
+  import omq_tb_pkg::*;
+
+  `include "omq_stream.vh"
+
+  // Bench constants
+  localparam int IDLE_LIMIT = 6000;
+  localparam int MAX_PRINTS = 40;
+  localparam int FLUSH_AR_CYCLES = 4;
+  localparam real BW_TARGET = 90.0;
+
+  // Clock and reset. Reset starts high and falls at time zero so that the
+  // asynchronous reset sees an edge before the first clock.
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+
+  always #1.25 clk = ~clk;
+
+  // ==========================================================================
+  // Design and models
+  // ==========================================================================
+
+  wire  [  5:0] m_axi_arid;
+  wire  [ 47:0] m_axi_araddr;
+  wire  [  7:0] m_axi_arlen;
+  wire  [  2:0] m_axi_arsize;
+  wire  [  1:0] m_axi_arburst;
+  wire  [  3:0] m_axi_arcache;
+  wire  [  2:0] m_axi_arprot;
+  wire          m_axi_arvalid;
+  wire          m_axi_arready;
+  wire  [  5:0] m_axi_rid;
+  wire  [255:0] m_axi_rdata;
+  wire  [  1:0] m_axi_rresp;
+  wire          m_axi_rlast;
+  wire          m_axi_rvalid;
+  wire          m_axi_rready;
+
+  logic         cfg_valid;
+  logic [  6:0] cfg_index;
+  logic [255:0] cfg_data;
+  logic         phase_start;
+  logic [  3:0] phase_mode;
+  logic         phase_flush;
+  wire          rd_done;
+  wire          rd_ack;
+  wire          rd_err;
+  wire  [  7:0] rd_err_code;
+
+  logic         ctl_req_valid;
+  wire          ctl_req_ready;
+  logic [ 47:0] ctl_req_addr;
+  logic [ 11:0] ctl_req_bytes;
+  wire          rd_ctl_valid;
+  logic         ctl_ready;
+  wire  [255:0] rd_ctl_data;
+  wire          rd_ctl_last;
+  wire  [  1:0] rd_ctl_resp;
+
+  wire          rd_bat_valid;
+  logic         bat_ready;
+  wire  [511:0] rd_bat_data;
+  wire  [ 63:0] rd_bat_null;
+  wire  [  7:0] rd_bat_lanes;
+  wire  [ 31:0] rd_bat_row;
+  wire  [  2:0] rd_bat_beat;
+  wire          rd_bat_last_beat;
+  wire          rd_bat_last_batch;
+
+  wire          rd_str_valid;
+  logic         str_ready;
+  wire  [127:0] rd_str_data;
+  wire  [ 15:0] rd_str_byte;
+  wire  [ 15:0] rd_str_end;
+  wire  [ 15:0] rd_str_null;
+
+  omq_rd u_dut (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .m_axi_arid         (m_axi_arid),
+    .m_axi_araddr       (m_axi_araddr),
+    .m_axi_arlen        (m_axi_arlen),
+    .m_axi_arsize       (m_axi_arsize),
+    .m_axi_arburst      (m_axi_arburst),
+    .m_axi_arcache      (m_axi_arcache),
+    .m_axi_arprot       (m_axi_arprot),
+    .m_axi_arvalid      (m_axi_arvalid),
+    .m_axi_arready      (m_axi_arready),
+    .m_axi_rid          (m_axi_rid),
+    .m_axi_rdata        (m_axi_rdata),
+    .m_axi_rresp        (m_axi_rresp),
+    .m_axi_rlast        (m_axi_rlast),
+    .m_axi_rvalid       (m_axi_rvalid),
+    .m_axi_rready       (m_axi_rready),
+    .cmd_cfg_valid_i    (cfg_valid),
+    .cmd_cfg_index_i    (cfg_index),
+    .cmd_cfg_data_i     (cfg_data),
+    .cmd_phase_start_i  (phase_start),
+    .cmd_phase_mode_i   (phase_mode),
+    .cmd_phase_flush_i  (phase_flush),
+    .rd_done_o          (rd_done),
+    .rd_ack_o           (rd_ack),
+    .rd_err_o           (rd_err),
+    .rd_err_code_o      (rd_err_code),
+    .cmd_ctl_req_valid_i(ctl_req_valid),
+    .cmd_ctl_req_ready_o(ctl_req_ready),
+    .cmd_ctl_req_addr_i (ctl_req_addr),
+    .cmd_ctl_req_bytes_i(ctl_req_bytes),
+    .rd_ctl_valid_o     (rd_ctl_valid),
+    .rd_ctl_ready_i     (ctl_ready),
+    .rd_ctl_data_o      (rd_ctl_data),
+    .rd_ctl_last_o      (rd_ctl_last),
+    .rd_ctl_resp_o      (rd_ctl_resp),
+    .rd_bat_valid_o     (rd_bat_valid),
+    .rd_bat_ready_i     (bat_ready),
+    .rd_bat_data_o      (rd_bat_data),
+    .rd_bat_null_o      (rd_bat_null),
+    .rd_bat_lanes_o     (rd_bat_lanes),
+    .rd_bat_row_o       (rd_bat_row),
+    .rd_bat_beat_o      (rd_bat_beat),
+    .rd_bat_last_beat_o (rd_bat_last_beat),
+    .rd_bat_last_batch_o(rd_bat_last_batch),
+    .rd_str_valid_o     (rd_str_valid),
+    .rd_str_ready_i     (str_ready),
+    .rd_str_data_o      (rd_str_data),
+    .rd_str_byte_o      (rd_str_byte),
+    .rd_str_end_o       (rd_str_end),
+    .rd_str_null_o      (rd_str_null)
+  );
+
+  // Memory, write side idle
+  omq_axi_mem_bfm u_mem (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .m_axi_awid   (6'd0),
+    .m_axi_awaddr (48'd0),
+    .m_axi_awlen  (8'd0),
+    .m_axi_awsize (3'd5),
+    .m_axi_awburst(2'b01),
+    .m_axi_awcache(4'b0011),
+    .m_axi_awprot (3'b000),
+    .m_axi_awvalid(1'b0),
+    .m_axi_awready(),
+    .m_axi_wdata  (256'd0),
+    .m_axi_wstrb  (32'd0),
+    .m_axi_wlast  (1'b0),
+    .m_axi_wvalid (1'b0),
+    .m_axi_wready (),
+    .m_axi_bid    (),
+    .m_axi_bresp  (),
+    .m_axi_bvalid (),
+    .m_axi_bready (1'b1),
+    .m_axi_arid   (m_axi_arid),
+    .m_axi_araddr (m_axi_araddr),
+    .m_axi_arlen  (m_axi_arlen),
+    .m_axi_arsize (m_axi_arsize),
+    .m_axi_arburst(m_axi_arburst),
+    .m_axi_arcache(m_axi_arcache),
+    .m_axi_arprot (m_axi_arprot),
+    .m_axi_arvalid(m_axi_arvalid),
+    .m_axi_arready(m_axi_arready),
+    .m_axi_rid    (m_axi_rid),
+    .m_axi_rdata  (m_axi_rdata),
+    .m_axi_rresp  (m_axi_rresp),
+    .m_axi_rlast  (m_axi_rlast),
+    .m_axi_rvalid (m_axi_rvalid),
+    .m_axi_rready (m_axi_rready)
+  );
+
+  // AXI4 master rules on the read channels
+  omq_axi4_master_chk u_axi_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .m_axi_awid   (6'd0),
+    .m_axi_awaddr (48'd0),
+    .m_axi_awlen  (8'd0),
+    .m_axi_awsize (3'd5),
+    .m_axi_awburst(2'b01),
+    .m_axi_awcache(4'b0011),
+    .m_axi_awprot (3'b000),
+    .m_axi_awvalid(1'b0),
+    .m_axi_awready(1'b0),
+    .m_axi_wdata  (256'd0),
+    .m_axi_wstrb  (32'd0),
+    .m_axi_wlast  (1'b0),
+    .m_axi_wvalid (1'b0),
+    .m_axi_wready (1'b0),
+    .m_axi_bid    (6'd0),
+    .m_axi_bresp  (2'd0),
+    .m_axi_bvalid (1'b0),
+    .m_axi_bready (1'b1),
+    .m_axi_arid   (m_axi_arid),
+    .m_axi_araddr (m_axi_araddr),
+    .m_axi_arlen  (m_axi_arlen),
+    .m_axi_arsize (m_axi_arsize),
+    .m_axi_arburst(m_axi_arburst),
+    .m_axi_arcache(m_axi_arcache),
+    .m_axi_arprot (m_axi_arprot),
+    .m_axi_arvalid(m_axi_arvalid),
+    .m_axi_arready(m_axi_arready),
+    .m_axi_rid    (m_axi_rid),
+    .m_axi_rdata  (m_axi_rdata),
+    .m_axi_rresp  (m_axi_rresp),
+    .m_axi_rlast  (m_axi_rlast),
+    .m_axi_rvalid (m_axi_rvalid),
+    .m_axi_rready (m_axi_rready)
+  );
+
+  // Output stream handshakes. A flush drops the streams, so the checks
+  // pause from the flush pulse to its ack.
+  logic flush_window_q;
+  logic bat_chk_ready;
+  logic str_chk_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) flush_window_q <= 1'b0;
+    else if (phase_flush) flush_window_q <= 1'b1;
+    else if (rd_ack) flush_window_q <= 1'b0;
+  end
+
+  assign bat_chk_ready = bat_ready || phase_flush || flush_window_q;
+  assign str_chk_ready = str_ready || phase_flush || flush_window_q;
+
+  omq_stream_chk #(
+    .WIDTH(621)
+  ) u_bat_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .valid_i(rd_bat_valid),
+    .ready_i(bat_chk_ready),
+    .data_i({
+      rd_bat_data,
+      rd_bat_null,
+      rd_bat_lanes,
+      rd_bat_row,
+      rd_bat_beat,
+      rd_bat_last_beat,
+      rd_bat_last_batch
+    })
+  );
+
+  omq_stream_chk #(
+    .WIDTH(176)
+  ) u_str_chk (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid_i(rd_str_valid),
+    .ready_i(str_chk_ready),
+    .data_i ({rd_str_data, rd_str_byte, rd_str_end, rd_str_null})
+  );
+
+  omq_stream_chk #(
+    .WIDTH(259)
+  ) u_ctl_chk (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid_i(rd_ctl_valid),
+    .ready_i(ctl_ready),
+    .data_i ({rd_ctl_data, rd_ctl_last, rd_ctl_resp})
+  );
+
+  // ==========================================================================
+  // Bench state
+  // ==========================================================================
+
+  // Stream knobs, chance of ready per cycle in percent
+  int unsigned           bat_ready_pct = 100;
+  int unsigned           str_ready_pct = 100;
+  int unsigned           ctl_ready_pct = 100;
+
+  // Job under test
+  int                    job_ncols;
+  bit              [3:0] job_type            [8];
+  bit                    job_nullable        [8];
+  int unsigned           job_rows;
+  longint unsigned       job_values          [8];
+  longint unsigned       job_nulls           [8];
+  longint unsigned       job_strings         [8];
+  int                    job_like_col;
+  bit              [3:0] job_like_oper;
+  longint unsigned       job_block_addr;
+  longint unsigned       alloc_next;
+
+  // Generator styles
+  int                    null_style          [8];
+  int                    str_style;
+  int                    str_first_max;
+
+  // Expected streams
+  typedef struct {
+    bit [511:0] data;
+    bit [63:0]  nulls;
+    bit [7:0]   lanes;
+    bit [31:0]  row;
+    bit [2:0]   beat;
+    bit         last_beat;
+    bit         last_batch;
+  } bat_beat_t;
+
+  typedef struct {
+    bit [7:0] value;
+    bit       is_byte;
+    bit       is_end;
+    bit       is_null;
+  } str_slot_t;
+
+  typedef struct {
+    bit [255:0] data;
+    bit [1:0]   resp;
+    bit         last;
+  } ctl_beat_t;
+
+  typedef struct {
+    longint unsigned first;
+    longint unsigned last;
+    longint unsigned next;
+    string           name;
+    bit              needed;
+  } ctx_region_t;
+
+  typedef struct {
+    longint unsigned lo;
+    longint unsigned hi;
+  } range_t;
+
+  bat_beat_t              exp_bat             [$];
+  str_slot_t              exp_str             [$];
+  ctl_beat_t              exp_ctl             [$];
+  ctx_region_t            regions             [$];
+  range_t                 ctl_ranges          [$];
+  int                     plan_beat           [8];
+  int                     plan_slot           [8];
+  int                     plan_beats;
+
+  // Phase and AXI bookkeeping
+  longint unsigned        cycle;
+  longint unsigned        progress;
+  bit                     in_phase;
+  bit                     flushing;
+  bit                     compare_on;
+  int                     done_count;
+  int                     ack_count;
+  int                     err_count;
+  bit              [ 7:0] err_code_seen;
+  bit                     ar_pending_at_flush;
+  longint unsigned        flush_cycle;
+  int                     ar_after_flush;
+  int                     outstanding;
+  int                     max_outstanding;
+  bit              [63:0] ids_used;
+  int                     errors;
+  int                     prints;
+  int                     ctl_req_count;
+  bit                     trace;
+
+  // Throughput counters
+  longint unsigned        bat_beats;
+  longint unsigned        bat_base;
+  bit                     fetch_block;
+  longint unsigned        bat_first;
+  longint unsigned        bat_last;
+  longint unsigned        str_slots;
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+
+  function automatic void fail(input string msg);
+    errors++;
+    if (prints < MAX_PRINTS) $display("ERROR %0t %s", $time, msg);
+    else if (prints == MAX_PRINTS) $display("ERROR %0t further errors not printed", $time);
+    prints++;
+  endfunction
+
+  function automatic bit chance(input int unsigned pct);
+    return $urandom_range(99) < pct;
+  endfunction
+
+  function automatic bit [255:0] rand256();
+    bit [255:0] word;
+    for (int i = 0; i < 8; i++) word[i*32+:32] = $urandom;
+    return word;
+  endfunction
+
+  function automatic longint unsigned round_up(input longint unsigned value,
+                                               input longint unsigned unit);
+    return (value + unit - 1) / unit * unit;
+  endfunction
+
+  function automatic int type_width(input bit [3:0] code);
+    case (code)
+      OMQ_TYPE_INT8:                                  return 1;
+      OMQ_TYPE_INT16:                                 return 2;
+      OMQ_TYPE_INT32, OMQ_TYPE_DATE, OMQ_TYPE_STRING: return 4;
+      default:                                        return 8;
+    endcase
+  endfunction
+
+  function automatic string type_name(input bit [3:0] code);
+    case (code)
+      OMQ_TYPE_INT8:      return "int8";
+      OMQ_TYPE_INT16:     return "int16";
+      OMQ_TYPE_INT32:     return "int32";
+      OMQ_TYPE_INT64:     return "int64";
+      OMQ_TYPE_DATE:      return "date";
+      OMQ_TYPE_DECIMAL64: return "decimal64";
+      OMQ_TYPE_DOUBLE:    return "double";
+      default:            return "string";
+    endcase
+  endfunction
+
+  function automatic string job_text();
+    string text;
+    text = $sformatf("rows %0d cols", job_rows);
+    for (int c = 0; c < job_ncols; c++)
+    text = {text, " ", type_name(job_type[c]), job_nullable[c] ? "?" : ""};
+    if (job_like_col >= 0) text = {text, $sformatf(" like on %0d", job_like_col)};
+    return text;
+  endfunction
+
+  // Byte access to the memory image
+  function automatic bit [7:0] mem_rd8(input longint unsigned addr);
+    if (!tb_mem.exists(addr >> 5)) return 8'h00;
+    return tb_mem[addr>>5][(addr&31)*8+:8];
+  endfunction
+
+  function automatic void mem_wr8(input longint unsigned addr, input bit [7:0] value);
+    bit [255:0] word;
+    word                 = tb_mem.exists(addr >> 5) ? tb_mem[addr>>5] : '0;
+    word[(addr&31)*8+:8] = value;
+    tb_mem[addr>>5]      = word;
+  endfunction
+
+  function automatic bit [63:0] mem_rd(input longint unsigned addr, input int bytes);
+    bit [63:0] value;
+    value = '0;
+    for (int i = 0; i < bytes; i++) value[i*8+:8] = mem_rd8(addr + i);
+    return value;
+  endfunction
+
+  function automatic void mem_wr(input longint unsigned addr, input bit [63:0] value,
+                                 input int bytes);
+    for (int i = 0; i < bytes; i++) mem_wr8(addr + i, value[i*8+:8]);
+  endfunction
+
+  // Random fill of whole 128-byte blocks
+  function automatic void fill_blocks(input longint unsigned addr, input longint unsigned bytes);
+    longint unsigned last;
+    last = round_up(addr + bytes, 128);
+    for (longint unsigned key = addr >> 5; key < (last >> 5); key++) tb_mem[key] = rand256();
+  endfunction
+
+  function automatic longint unsigned alloc(input longint unsigned bytes);
+    longint unsigned addr;
+    addr       = alloc_next;
+    alloc_next = round_up(alloc_next + (bytes == 0 ? 1 : bytes), 128) + 128 * $urandom_range(3);
+    return addr;
+  endfunction
+
+  function automatic bit row_null(input int c, input int unsigned row);
+    if (!job_nullable[c]) return 1'b0;
+    return !mem_rd8(job_nulls[c] + row / 8) [row%8];
+  endfunction
+
+  // ==========================================================================
+  // Job generation
+  // ==========================================================================
+
+  // Memory base, sometimes with the top address bits set
+  function automatic void alloc_reset();
+    case ($urandom_range(
+        3
+    ))
+      0:       alloc_next = 64'h0000_0010_0000;
+      1:       alloc_next = 64'h0000_A5C3_0000_0000;
+      2:       alloc_next = 64'h0000_FFF0_0000_0000;
+      default: alloc_next = 64'h0000_0123_4560_0000;
+    endcase
+  endfunction
+
+  function automatic int str_length();
+    int pick;
+    pick = $urandom_range(99);
+    case (str_style)
+      1: return 0;
+      2: return pick < 50 ? $urandom_range(129, 400) : $urandom_range(0, 3);
+      3: return $urandom_range(1, 3);
+      default: begin
+        if (pick < 20) return 0;
+        if (pick < 70) return $urandom_range(1, 16);
+        if (pick < 90) return $urandom_range(17, 80);
+        return $urandom_range(100, 400);
+      end
+    endcase
+  endfunction
+
+  // Memory of every column of the job
+  function automatic void gen_memory();
+    tb_mem.delete();
+    alloc_reset();
+    job_block_addr = alloc(1024);
+    for (int c = 0; c < 8; c++) begin
+      longint unsigned bytes;
+      bytes = job_type[c] == OMQ_TYPE_STRING ? 4 * (job_rows + 1) :
+          longint'(job_rows) * type_width(job_type[c]);
+      job_values[c] = alloc(bytes);
+      job_nulls[c] = alloc((job_rows + 7) / 8);
+      job_strings[c] = 0;
+      if (c >= job_ncols) continue;
+      fill_blocks(job_values[c], bytes);
+      fill_blocks(job_nulls[c], (job_rows + 7) / 8);
+
+      // Validity bitmap style
+      if (job_nullable[c]) begin
+        for (int unsigned b = 0; b < (job_rows + 7) / 8; b++) begin
+          bit [7:0] bits;
+          case (null_style[c])
+            1:       bits = 8'hFF;
+            2:       bits = 8'h00;
+            3:       for (int k = 0; k < 8; k++) bits[k] = $urandom_range(15) != 0;
+            default: bits = 8'($urandom);
+          endcase
+          mem_wr8(job_nulls[c] + b, bits);
+        end
+      end
+
+      // Offsets and string bytes
+      if (job_type[c] == OMQ_TYPE_STRING) begin
+        int unsigned offset;
+        offset = $urandom_range(3) == 0 ? 0 : $urandom_range(1, str_first_max);
+        for (int unsigned r = 0; r <= job_rows; r++) begin
+          mem_wr(job_values[c] + 4 * r, 64'(offset), 4);
+          if (r < job_rows) offset += str_length();
+        end
+        job_strings[c] = alloc(offset + 64);
+        fill_blocks(job_strings[c], offset + 64);
+      end
+    end
+  endfunction
+
+  // Sections 0 to 31 and the descriptor halves
+  function automatic void build_sections(output bit [255:0] sections[34]);
+    bit [255:0] header;
+    int         nleaves;
+    for (int i = 0; i < 34; i++) sections[i] = '0;
+    nleaves                        = job_like_col >= 0 ? 1 : 0;
+
+    // Header
+    header                         = '0;
+    header[OMQ_HDR_NCOLS*8+:8]     = 8'(job_ncols);
+    header[OMQ_HDR_NLEAVES*8+:8]   = 8'(nleaves);
+    header[OMQ_HDR_NNODES*8+:8]    = 8'd0;
+    header[OMQ_HDR_ROOT*8+:8]      = 8'd0;
+    header[OMQ_HDR_CAPACITY*8+:32] = 32'hFFFF_FFFF;
+    header[OMQ_HDR_OUT_ADDR*8+:64] = 64'(alloc(4 * (job_rows + 1)));
+    for (int c = 0; c < job_ncols; c++)
+    header[(OMQ_HDR_COL_TYPE+c)*8+:8] = {3'b000, job_nullable[c], job_type[c]};
+    for (int c = 0; c < job_ncols; c++)
+    header[(OMQ_HDR_COL_SCALE+c)*8+:8] = job_type[c] == OMQ_TYPE_DECIMAL64 ? 8'd2 : 8'd0;
+    sections[OMQ_SEC_HEADER] = header;
+
+    // Column table
+    for (int c = 0; c < job_ncols; c++) begin
+      bit [255:0] column;
+      column                          = '0;
+      column[OMQ_COL_VALUES*8+:64]    = 64'(job_values[c]);
+      column[OMQ_COL_NULLS*8+:64]     = 64'(job_nulls[c]);
+      column[OMQ_COL_STR_BYTES*8+:64] = 64'(job_strings[c]);
+      sections[OMQ_SEC_COL0+c]        = column;
+    end
+
+    // LIKE leaf with the pattern %a%
+    if (job_like_col >= 0) begin
+      sections[OMQ_SEC_LEAF0][OMQ_LEAF_COLUMN*8+:8] = 8'(job_like_col);
+      sections[OMQ_SEC_LEAF0][OMQ_LEAF_OPER*8+:8]   = {4'd0, job_like_oper};
+      sections[OMQ_SEC_PATTERN0][23:0]              = 24'h25_61_25;
+      sections[OMQ_SEC_LIKE][OMQ_LIKE_LENGTH*8+:8]  = 8'd3;
+      sections[OMQ_SEC_LIKE][OMQ_LIKE_CLASSES*8+:8] = 8'b00_10_00_10;
+    end
+
+    // Descriptor
+    sections[32][OMQ_DESC_OPCODE*8+:8]    = OMQ_OP_FILTER;
+    sections[32][OMQ_DESC_JOB_LEN*8+:32]  = 32'd1024;
+    sections[32][OMQ_DESC_JOB_ADDR*8+:64] = 64'(job_block_addr);
+    sections[32][OMQ_DESC_ROWS_A*8+:32]   = job_rows;
+    sections[33][(OMQ_DESC_TAG-32)*8+:64] = {$urandom, $urandom};
+  endfunction
+
+  // ==========================================================================
+  // Reference model
+  // ==========================================================================
+
+  // Beat plan: 8-byte columns one a beat, then 4, 2 and 1-byte columns
+  // packed in column order within each width
+  function automatic void build_plan();
+    int widths[4] = '{8, 4, 2, 1};
+    plan_beats = 0;
+    foreach (widths[i]) begin
+      int count;
+      int per_beat;
+      count    = 0;
+      per_beat = 8 / widths[i];
+      for (int c = 0; c < job_ncols; c++) begin
+        if (type_width(job_type[c]) != widths[i]) continue;
+        plan_beat[c] = plan_beats + count / per_beat;
+        plan_slot[c] = count % per_beat;
+        count++;
+      end
+      plan_beats += (count + per_beat - 1) / per_beat;
+    end
+  endfunction
+
+  function automatic void add_region(input string name, input longint unsigned addr,
+                                     input longint unsigned bytes, input bit needed);
+    ctx_region_t region;
+    region.name   = name;
+    region.first  = addr >> 7;
+    region.last   = (addr + (bytes == 0 ? 1 : bytes) + 127) >> 7;
+    region.next   = region.first;
+    region.needed = needed && bytes != 0;
+    regions.push_back(region);
+  endfunction
+
+  function automatic void build_expected();
+    exp_bat.delete();
+    exp_str.delete();
+    regions.delete();
+    build_plan();
+
+    // Batches
+    for (int unsigned first = 0; first < job_rows; first += 8) begin
+      bit [7:0] lanes;
+      for (int l = 0; l < 8; l++) lanes[l] = first + l < job_rows;
+      for (int b = 0; b < plan_beats; b++) begin
+        bat_beat_t beat;
+        beat.data       = '0;
+        beat.nulls      = '0;
+        beat.lanes      = lanes;
+        beat.row        = first;
+        beat.beat       = 3'(b);
+        beat.last_beat  = b == plan_beats - 1;
+        beat.last_batch = first + 8 >= job_rows;
+        for (int c = 0; c < job_ncols; c++) begin
+          int w;
+          if (plan_beat[c] != b) continue;
+          w = type_width(job_type[c]);
+          for (int l = 0; l < 8; l++) begin
+            if (!lanes[l]) continue;
+            for (int k = 0; k < w; k++)
+            beat.data[l*64+(plan_slot[c]*w+k)*8+:8] =
+                mem_rd8(job_values[c] + longint'(first + l) * w + k);
+            beat.nulls[l*8+plan_slot[c]] = row_null(c, first + l);
+          end
+        end
+        exp_bat.push_back(beat);
+      end
+    end
+
+    // String bytes of the LIKE column
+    if (job_like_col >= 0) begin
+      int c;
+      c = job_like_col;
+      for (int unsigned r = 0; r < job_rows; r++) begin
+        str_slot_t   slot;
+        int unsigned start;
+        int unsigned stop;
+        start = mem_rd(job_values[c] + 4 * r, 4);
+        stop  = mem_rd(job_values[c] + 4 * (r + 1), 4);
+        slot  = '{8'd0, 1'b0, 1'b1, 1'b1};
+        if (row_null(c, r)) begin
+          exp_str.push_back(slot);
+          continue;
+        end
+        slot.is_null = 1'b0;
+        if (stop == start) begin
+          exp_str.push_back(slot);
+          continue;
+        end
+        for (int unsigned o = start; o < stop; o++) begin
+          slot.value   = mem_rd8(job_strings[c] + o);
+          slot.is_byte = 1'b1;
+          slot.is_end  = o == stop - 1;
+          exp_str.push_back(slot);
+        end
+      end
+    end
+
+    // Address ranges the contexts may read
+    for (int c = 0; c < job_ncols; c++) begin
+      bit is_string;
+      is_string = job_type[c] == OMQ_TYPE_STRING;
+      add_region($sformatf("values %0d", c), job_values[c],
+                 is_string ? 4 * (job_rows + 1) : longint'(job_rows) * type_width(job_type[c]),
+                 job_rows != 0);
+      if (job_nullable[c])
+        add_region($sformatf("nulls %0d", c), job_nulls[c], (job_rows + 7) / 8, 1'b1);
+      if (c == job_like_col) begin
+        longint unsigned first_byte;
+        longint unsigned end_byte;
+        first_byte = job_strings[c] + mem_rd(job_values[c], 4);
+        end_byte   = job_strings[c] + mem_rd(job_values[c] + 4 * job_rows, 4);
+        add_region($sformatf("strings %0d", c), first_byte & ~64'h7F,
+                   end_byte - (first_byte & ~64'h7F), end_byte > first_byte && !job_nullable[c]);
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Monitors
+  // ==========================================================================
+
+  // Ready backpressure
+  always @(posedge clk) begin
+    bat_ready <= chance(bat_ready_pct);
+    str_ready <= chance(str_ready_pct);
+    ctl_ready <= chance(ctl_ready_pct);
+  end
+
+  // Batch beats
+  function automatic void check_bat();
+    bat_beat_t exp;
+    string     where;
+    if (bat_beats == bat_base) bat_first = cycle;
+    bat_beats++;
+    bat_last = cycle;
+    if (!compare_on) return;
+    if (!in_phase) begin
+      fail($sformatf("batch beat at row %0d outside a phase", rd_bat_row));
+      return;
+    end
+    if (exp_bat.size() == 0) begin
+      fail($sformatf("batch beat row %0d beat %0d with no beat expected", rd_bat_row, rd_bat_beat));
+      return;
+    end
+    exp   = exp_bat.pop_front();
+    where = $sformatf("batch row %0d beat %0d", exp.row, exp.beat);
+    if (rd_bat_row != exp.row || rd_bat_beat != exp.beat)
+      fail($sformatf("%s: seen row %0d beat %0d", where, rd_bat_row, rd_bat_beat));
+    if (rd_bat_lanes != exp.lanes)
+      fail($sformatf("%s: lanes expected %02h seen %02h", where, exp.lanes, rd_bat_lanes));
+    if (rd_bat_last_beat != exp.last_beat || rd_bat_last_batch != exp.last_batch)
+      fail($sformatf(
+           "%s: last beat/batch expected %0d/%0d seen %0d/%0d",
+           where,
+           exp.last_beat,
+           exp.last_batch,
+           rd_bat_last_beat,
+           rd_bat_last_batch
+           ));
+    for (int l = 0; l < 8; l++)
+    if (rd_bat_data[l*64+:64] != exp.data[l*64+:64])
+      fail($sformatf(
+           "%s: lane %0d expected %016h seen %016h",
+           where,
+           l,
+           exp.data[l*64+:64],
+           rd_bat_data[l*64+:64]
+           ));
+    if (rd_bat_null != exp.nulls)
+      fail($sformatf("%s: null bits expected %016h seen %016h", where, exp.nulls, rd_bat_null));
+  endfunction
+
+  // String transfers, compared slot by slot
+  function automatic void check_str();
+    bit [15:0] used;
+    used = rd_str_byte | rd_str_end;
+    if (used == 0 || (used & (used + 16'd1)) != 0)
+      fail($sformatf("string transfer slots %04h not contiguous from slot 0", used));
+    if ((rd_str_null & ~rd_str_end) != 0 || (rd_str_null & rd_str_byte) != 0)
+      fail($sformatf(
+           "string transfer null %04h on a slot that is no empty end (byte %04h end %04h)",
+           rd_str_null,
+           rd_str_byte,
+           rd_str_end
+           ));
+    if (!compare_on) return;
+    if (!in_phase) begin
+      fail("string transfer outside a phase");
+      return;
+    end
+    for (int s = 0; s < 16; s++) begin
+      str_slot_t exp;
+      if (!used[s]) continue;
+      str_slots++;
+      if (exp_str.size() == 0) begin
+        fail($sformatf("string slot %0d with no slot expected", s));
+        return;
+      end
+      exp = exp_str.pop_front();
+      if (rd_str_byte[s] != exp.is_byte || rd_str_end[s] != exp.is_end ||
+          rd_str_null[s] != exp.is_null || (exp.is_byte && rd_str_data[s*8+:8] != exp.value)) begin
+        fail($sformatf(
+             "string slot %0d (%0d left): expected byte %0d end %0d null %0d value %02h, seen byte %0d end %0d null %0d value %02h",
+             str_slots - 1,
+             exp_str.size(),
+             exp.is_byte,
+             exp.is_end,
+             exp.is_null,
+             exp.value,
+             rd_str_byte[s],
+             rd_str_end[s],
+             rd_str_null[s],
+             rd_str_data[s*8+:8]
+             ));
+        return;
+      end
+    end
+  endfunction
+
+  // Control beats
+  function automatic void check_ctl();
+    ctl_beat_t exp;
+    if (in_phase) fail("control beat during a phase");
+    if (exp_ctl.size() == 0) begin
+      fail("control beat with no request open");
+      return;
+    end
+    exp = exp_ctl.pop_front();
+    if (rd_ctl_data != exp.data)
+      fail($sformatf(
+           "control beat (%0d left): data expected %064h seen %064h",
+           exp_ctl.size(),
+           exp.data,
+           rd_ctl_data
+           ));
+    if (rd_ctl_resp != exp.resp || rd_ctl_last != exp.last)
+      fail($sformatf(
+           "control beat (%0d left): resp/last expected %0d/%0d seen %0d/%0d",
+           exp_ctl.size(),
+           exp.resp,
+           exp.last,
+           rd_ctl_resp,
+           rd_ctl_last
+           ));
+  endfunction
+
+  // Read addresses against the job's ranges
+  function automatic void check_ar();
+    longint unsigned block;
+    bit              found;
+    block                = longint'(m_axi_araddr) >> 7;
+    ids_used[m_axi_arid] = 1'b1;
+    // A read may still leave in the few cycles the flush takes to reach the
+    // request pipeline. Every one of them must be drained before the ack.
+    if (flushing) begin
+      ar_after_flush++;
+      if (cycle > flush_cycle + FLUSH_AR_CYCLES && ar_after_flush > int'(ar_pending_at_flush))
+        fail($sformatf(
+             "AR 0x%0h issued %0d cycles after the flush", m_axi_araddr, cycle - flush_cycle));
+    end
+    if (in_phase) begin
+      if (m_axi_araddr[6:0] != 0 || m_axi_arlen != 8'd3)
+        fail(
+            $sformatf(
+            "data AR 0x%0h len %0d is not a whole aligned 128-byte burst", m_axi_araddr, m_axi_arlen
+            ));
+      found = 1'b0;
+      foreach (regions[i]) begin
+        if (block < regions[i].first || block >= regions[i].last) continue;
+        found = 1'b1;
+        if (block != regions[i].next)
+          fail($sformatf(
+               "AR 0x%0h of %s out of walk order, block %0d expected",
+               m_axi_araddr,
+               regions[i].name,
+               regions[i].next - regions[i].first
+               ));
+        regions[i].next = block + 1;
+        break;
+      end
+      if (!found) fail($sformatf("AR 0x%0h outside every buffer of the job", m_axi_araddr));
+    end else if (!flushing) begin
+      found = 1'b0;
+      foreach (ctl_ranges[i])
+      if (longint'(m_axi_araddr) >= ctl_ranges[i].lo &&
+            longint'(m_axi_araddr) + (m_axi_arlen + 1) * 32 <= ctl_ranges[i].hi)
+        found = 1'b1;
+      if (!found)
+        fail($sformatf(
+             "AR 0x%0h len %0d outside a phase and outside every control request",
+             m_axi_araddr,
+             m_axi_arlen
+             ));
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_phase    = 1'b0;
+      flushing    = 1'b0;
+      outstanding = 0;
+      cycle       = 0;
+    end else begin
+      cycle++;
+
+      // Event trace
+      if (trace) begin
+        if (m_axi_arvalid && m_axi_arready)
+          $display(
+              "TRACE %0d AR id %0d addr %0h len %0d", cycle, m_axi_arid, m_axi_araddr, m_axi_arlen
+          );
+        if (m_axi_rvalid && m_axi_rready)
+          $display(
+              "TRACE %0d R id %0d last %0d resp %0d", cycle, m_axi_rid, m_axi_rlast, m_axi_rresp
+          );
+        if (ctl_req_valid && ctl_req_ready)
+          $display("TRACE %0d ctl request %0h bytes %0d", cycle, ctl_req_addr, ctl_req_bytes);
+        if (rd_ctl_valid && ctl_ready)
+          $display(
+              "TRACE %0d ctl beat last %0d resp %0d data %0h",
+              cycle,
+              rd_ctl_last,
+              rd_ctl_resp,
+              rd_ctl_data[63:0]
+          );
+        if (rd_bat_valid && bat_ready)
+          $display("TRACE %0d batch row %0d beat %0d", cycle, rd_bat_row, rd_bat_beat);
+        if (phase_start || phase_flush)
+          $display("TRACE %0d start %0d flush %0d", cycle, phase_start, phase_flush);
+        if (rd_bat_valid && !bat_ready)
+          $display("TRACE %0d batch row %0d beat %0d waiting", cycle, rd_bat_row, rd_bat_beat);
+        if (rd_done || rd_ack || rd_err)
+          $display("TRACE %0d done %0d ack %0d err %0d", cycle, rd_done, rd_ack, rd_err);
+        $fflush();
+      end
+
+      // AXI read channels
+      if (m_axi_arvalid && m_axi_arready) begin
+        check_ar();
+        outstanding++;
+        progress++;
+      end
+      if (m_axi_rvalid && m_axi_rready) begin
+        if (m_axi_rlast) outstanding--;
+        progress++;
+      end
+      if (outstanding > max_outstanding) max_outstanding = outstanding;
+
+      // Streams
+      if (rd_bat_valid && bat_ready) begin
+        check_bat();
+        progress++;
+      end
+      if (rd_str_valid && str_ready) begin
+        check_str();
+        progress++;
+      end
+      if (rd_ctl_valid && ctl_ready) begin
+        check_ctl();
+        progress++;
+      end
+      if (ctl_req_valid && ctl_req_ready) begin
+        ctl_accepted(ctl_req_addr, ctl_req_bytes == 0 ? 4096 : ctl_req_bytes);
+        progress++;
+      end
+      if (!in_phase && !flushing && (rd_bat_valid || rd_str_valid))
+        fail("batch or string valid outside a phase");
+
+      // Phase interface
+      if (rd_done) begin
+        if (!in_phase) fail("rd_done without a running phase");
+        else if (flushing) fail("rd_done after the flush");
+        else if (err_count != 0) fail("rd_done after rd_err");
+        else if (compare_on && (exp_bat.size() != 0 || exp_str.size() != 0))
+          fail($sformatf(
+               "rd_done with %0d batch beats and %0d string slots still expected",
+               exp_bat.size(),
+               exp_str.size()
+               ));
+        if (in_phase && !flushing && outstanding != 0)
+          fail($sformatf("rd_done with %0d reads outstanding", outstanding));
+        done_count++;
+        if (!flushing) in_phase = 1'b0;
+        progress++;
+      end
+      if (rd_err) begin
+        if (!in_phase) fail($sformatf("rd_err code %02h without a running phase", rd_err_code));
+        if (err_count != 0) fail("second rd_err in one phase");
+        err_count++;
+        err_code_seen = rd_err_code;
+        progress++;
+      end
+      if (rd_ack) begin
+        if (!flushing) fail("rd_ack without a flush");
+        if (outstanding != 0) fail($sformatf("rd_ack with %0d reads outstanding", outstanding));
+        if (m_axi_arvalid) fail("rd_ack with an AR still valid");
+        ack_count++;
+        flushing = 1'b0;
+        in_phase = 1'b0;
+        progress++;
+      end
+
+      // Bench drives, sampled as the design samples them
+      if (phase_start) begin
+        if (in_phase || flushing) fail("bench started a phase while one runs");
+        in_phase   = 1'b1;
+        done_count = 0;
+        err_count  = 0;
+      end
+      if (phase_flush) begin
+        flushing            = 1'b1;
+        ack_count           = 0;
+        ar_after_flush      = 0;
+        ar_pending_at_flush = m_axi_arvalid && !m_axi_arready;
+        flush_cycle         = cycle;
+      end
+      if (done_count > 1) fail("more than one rd_done in a phase");
+      if (ack_count > 1) fail("more than one rd_ack for one flush");
+    end
+  end
+
+  // ==========================================================================
+  // Drivers
+  // ==========================================================================
+
+  // Drivers resume just after the edge, once the monitors have run, so that
+  // the bench reads settled counters and outputs.
+  task automatic step(input int count);
+    repeat (count) @(posedge clk);
+    #0.01;
+  endtask
+
+  task automatic reset_release();
+    cfg_valid     <= 1'b0;
+    cfg_index     <= '0;
+    cfg_data      <= '0;
+    phase_start   <= 1'b0;
+    phase_mode    <= '0;
+    phase_flush   <= 1'b0;
+    ctl_req_valid <= 1'b0;
+    ctl_req_addr  <= '0;
+    ctl_req_bytes <= '0;
+    #0.1 rst_n <= 1'b0;
+    step(5);
+    rst_n <= 1'b1;
+    step(5);
+  endtask
+
+  // Every section, with an occasional idle cycle in between
+  task automatic send_config();
+    bit [255:0] sections[34];
+    build_sections(sections);
+    for (int i = 0; i < 34; i++) begin
+      cfg_valid <= 1'b1;
+      cfg_index <= i < 32 ? 7'(i) : (i == 32 ? OMQ_CFG_DESC_LO : OMQ_CFG_DESC_HI);
+      cfg_data  <= sections[i];
+      step(1);
+      if (chance(10)) begin
+        cfg_valid <= 1'b0;
+        cfg_data  <= rand256();
+        step($urandom_range(1, 3));
+      end
+    end
+    cfg_valid <= 1'b0;
+    cfg_index <= '0;
+    cfg_data  <= '0;
+  endtask
+
+  task automatic pulse_start(input bit [3:0] mode);
+    phase_start <= 1'b1;
+    phase_mode  <= mode;
+    step(1);
+    phase_start <= 1'b0;
+    phase_mode  <= 4'($urandom);
+  endtask
+
+  task automatic pulse_flush();
+    phase_flush <= 1'b1;
+    step(1);
+    phase_flush <= 1'b0;
+  endtask
+
+  // Control request, its beats are expected from the handshake on
+  task automatic ctl_request(input longint unsigned addr, input int bytes);
+    int count;
+    int waited;
+    count = ctl_req_count;
+    ctl_req_valid <= 1'b1;
+    ctl_req_addr  <= addr[47:0];
+    ctl_req_bytes <= 12'(bytes);
+    waited = 0;
+    do begin
+      step(1);
+      waited++;
+    end while (ctl_req_count == count && waited < IDLE_LIMIT);
+    if (ctl_req_count == count)
+      fail($sformatf(
+           "control request 0x%0h of %0d bytes not accepted in %0d cycles (%0d beats open)",
+           addr,
+           bytes,
+           IDLE_LIMIT,
+           exp_ctl.size()
+           ));
+    ctl_req_valid <= 1'b0;
+    ctl_req_addr  <= 48'(rand256());
+    ctl_req_bytes <= 12'($urandom);
+  endtask
+
+  function automatic void ctl_accepted(input longint unsigned addr, input int bytes);
+    ctl_req_count++;
+    ctl_ranges.push_back('{addr, addr + bytes});
+    for (int i = 0; i < bytes / 32; i++) begin
+      ctl_beat_t       beat;
+      longint unsigned beat_addr;
+      beat_addr = addr + 32 * i;
+      beat.data = tb_mem.exists(beat_addr >> 5) ? tb_mem[beat_addr>>5] : '0;
+      beat.resp = err_lookup(beat_addr, 32, 1'b0);
+      beat.last = i == bytes / 32 - 1;
+      exp_ctl.push_back(beat);
+    end
+  endfunction
+
+  // Wait for the phase to end (kind 0) or for the flush ack (kind 1). The
+  // watchdog fires when no handshake or pulse is seen for IDLE_LIMIT cycles.
+  function automatic bit phase_ended(input int kind);
+    if (kind == 0) return done_count != 0 || err_count != 0;
+    return ack_count != 0;
+  endfunction
+
+  task automatic wait_phase(input string what, input int kind);
+    longint unsigned seen;
+    longint unsigned since;
+    seen  = progress;
+    since = cycle;
+    do begin
+      step(1);
+      if (progress != seen) begin
+        seen  = progress;
+        since = cycle;
+      end else if (cycle - since > IDLE_LIMIT) begin
+        fail($sformatf(
+             "%s: no progress for %0d cycles, %0d batch beats and %0d string slots left, %0d reads outstanding (%s)",
+             what,
+             IDLE_LIMIT,
+             exp_bat.size(),
+             exp_str.size(),
+             outstanding,
+             job_text()
+             ));
+        return;
+      end
+    end while (!phase_ended(
+        kind
+    ));
+  endtask
+
+  task automatic wait_ctl_drained();
+    longint unsigned seen;
+    longint unsigned since;
+    seen  = progress;
+    since = cycle;
+    while (exp_ctl.size() != 0) begin
+      step(1);
+      if (progress != seen) begin
+        seen  = progress;
+        since = cycle;
+      end else if (cycle - since > IDLE_LIMIT) begin
+        fail($sformatf(
+             "control read: no progress for %0d cycles, %0d beats left", IDLE_LIMIT, exp_ctl.size()
+             ));
+        exp_ctl.delete();
+        return;
+      end
+    end
+  endtask
+
+  // Memory and stream conditions
+  task automatic set_knobs(input int style);
+    case (style)
+      0: begin
+        bat_ready_pct      = 100;
+        str_ready_pct      = 100;
+        ctl_ready_pct      = 100;
+        u_mem.rd_latency   = 200;
+        u_mem.reorder      = !$test$plusargs("INORDER");
+        u_mem.interleave   = !$test$plusargs("INORDER");
+        u_mem.ar_stall_pct = 0;
+        u_mem.r_gap_pct    = 0;
+      end
+      1: begin
+        bat_ready_pct      = 100;
+        str_ready_pct      = 100;
+        ctl_ready_pct      = 100;
+        u_mem.rd_latency   = 8;
+        u_mem.reorder      = 1'b0;
+        u_mem.interleave   = 1'b0;
+        u_mem.ar_stall_pct = 0;
+        u_mem.r_gap_pct    = 0;
+      end
+      default: begin
+        int pick[4] = '{100, 70, 35, 10};
+        bat_ready_pct      = pick[$urandom_range(3)];
+        str_ready_pct      = pick[$urandom_range(3)];
+        ctl_ready_pct      = pick[$urandom_range(3)];
+        u_mem.rd_latency   = $urandom_range(3) == 0 ? 200 : $urandom_range(1, 60);
+        u_mem.reorder      = $urandom_range(3) != 0;
+        u_mem.interleave   = $urandom_range(1);
+        u_mem.ar_stall_pct = $urandom_range(3) == 0 ? 0 : $urandom_range(60);
+        u_mem.r_gap_pct    = $urandom_range(1) == 0 ? 0 : $urandom_range(40);
+      end
+    endcase
+  endtask
+
+  // ==========================================================================
+  // Job runs
+  // ==========================================================================
+
+  // Job description from the test, memory from the generator
+  task automatic set_job(input int ncols, input int unsigned rows);
+    job_ncols     = ncols;
+    job_rows      = rows;
+    job_like_col  = -1;
+    job_like_oper = OMQ_CMP_LIKE;
+    str_style     = 0;
+    str_first_max = 600;
+    for (int c = 0; c < 8; c++) begin
+      job_type[c]     = OMQ_TYPE_INT64;
+      job_nullable[c] = 1'b0;
+      null_style[c]   = $urandom_range(3);
+    end
+  endtask
+
+  function automatic void random_types(input int ncols, input int null_pct);
+    for (int c = 0; c < ncols; c++) begin
+      job_type[c]     = 4'($urandom_range(7));
+      job_nullable[c] = chance(null_pct);
+    end
+  endfunction
+
+  // Job block into memory and read back through the control port
+  task automatic fetch_job_block();
+    bit [255:0] sections[34];
+    build_sections(sections);
+    for (int i = 0; i < 32; i++) tb_mem[(job_block_addr>>5)+i] = sections[i];
+    ctl_ranges.delete();
+    ctl_request(job_block_addr, 1024);
+    if (chance(50)) ctl_request(job_block_addr + 32 * $urandom_range(30), 64);
+    wait_ctl_drained();
+  endtask
+
+  // Configuration, scan and the checks at its end
+  task automatic do_scan(input string name, input bit keep_memory, input bit measure);
+    int              errors_at_start;
+    longint unsigned beats_base;
+    longint unsigned slots_base;
+    errors_at_start = errors;
+    if (!keep_memory) gen_memory();
+    build_expected();
+    if (fetch_block) fetch_job_block();
+    if (measure) begin
+      bw_regions.delete();
+      foreach (regions[i])
+      bw_regions.push_back('{regions[i].first << 7, (regions[i].last - regions[i].first) << 7});
+      u_mem.bw_start();
+    end
+    beats_base = bat_beats;
+    slots_base = str_slots;
+    bat_base   = bat_beats;
+    compare_on = 1'b1;
+    send_config();
+    step($urandom_range(1, 3));
+    pulse_start(OMQ_MODE_SCAN);
+    wait_phase({name, " scan"}, 0);
+    step(2);
+    if (done_count == 1) begin
+      foreach (regions[i])
+      if (regions[i].needed && regions[i].next != regions[i].last)
+        fail($sformatf(
+             "%s: %s read %0d of %0d blocks",
+             name,
+             regions[i].name,
+             regions[i].next - regions[i].first,
+             regions[i].last - regions[i].first
+             ));
+    end
+    if (exp_bat.size() != 0 || exp_str.size() != 0)
+      fail($sformatf(
+           "%s: %0d batch beats and %0d string slots never sent (%s)",
+           name,
+           exp_bat.size(),
+           exp_str.size(),
+           job_text()
+           ));
+    if (err_count != 0) fail($sformatf("%s: rd_err code %02h on a clean job", name, err_code_seen));
+    $display("%s %s: %0d batch beats, %0d string slots, %0s", name, job_text(),
+             bat_beats - beats_base, str_slots - slots_base,
+             errors == errors_at_start ? "ok" : "MISMATCH");
+
+    // A phase that never ended is flushed so that the next job can run
+    if (done_count == 0) do_flush({name, " recovery"});
+  endtask
+
+  // Flush, then check the drain
+  task automatic do_flush(input string name);
+    compare_on = 1'b0;
+    pulse_flush();
+    wait_phase({name, " flush"}, 1);
+    step(4);
+    if (ack_count != 1) fail($sformatf("%s: %0d acks for one flush", name, ack_count));
+    if (outstanding != 0)
+      fail($sformatf("%s: %0d reads outstanding after the ack", name, outstanding));
+    if (!u_mem.idle()) fail($sformatf("%s: memory still holds reads after the ack", name));
+    if (ar_after_flush != 0) $display("%s: %0d reads issued after the flush", name, ar_after_flush);
+    exp_bat.delete();
+    exp_str.delete();
+    compare_on = 1'b1;
+  endtask
+
+  // Every job step runs in one process, so that each step is elaborated
+  // once. Verilator inlines tasks at every call site otherwise.
+  localparam int RUN_SCAN = 1;
+  localparam int RUN_PREPARE = 2;
+  localparam int RUN_START = 3;
+  localparam int RUN_FLUSH = 4;
+
+  int    run_kind;
+  string run_name;
+  bit    run_keep;
+  bit    run_measure;
+  bit    run_go;
+
+  initial begin
+    run_go = 1'b0;
+    forever begin
+      wait (run_go);
+      case (run_kind)
+        RUN_SCAN:  do_scan(run_name, run_keep, run_measure);
+        RUN_PREPARE: begin
+          gen_memory();
+          build_expected();
+        end
+        RUN_START: begin
+          compare_on = 1'b1;
+          send_config();
+          step(2);
+          pulse_start(OMQ_MODE_SCAN);
+        end
+        RUN_FLUSH: do_flush(run_name);
+        default:   fail("unknown job step");
+      endcase
+      run_go = 1'b0;
+    end
+  end
+
+  task automatic run_step(input int kind, input string name, input bit keep, input bit measure);
+    run_kind    = kind;
+    run_name    = name;
+    run_keep    = keep;
+    run_measure = measure;
+    run_go      = 1'b1;
+    wait (!run_go);
+  endtask
+
+  task automatic run_scan(input string name, input bit keep_memory = 1'b0,
+                          input bit measure = 1'b0);
+    run_step(RUN_SCAN, name, keep_memory, measure);
+  endtask
+
+  task automatic prepare_job();
+    run_step(RUN_PREPARE, "", 1'b0, 1'b0);
+  endtask
+
+  task automatic start_scan();
+    run_step(RUN_START, "", 1'b0, 1'b0);
+  endtask
+
+  task automatic flush_and_check(input string name);
+    run_step(RUN_FLUSH, name, 1'b0, 1'b0);
+  endtask
+
+  `include "tb_rd_tests.svh"
+
+  // ==========================================================================
+  // Test selection
+  // ==========================================================================
+
+  initial begin
+    string test;
+    int    seed;
+    if (!$value$plusargs("TEST=%s", test)) test = "";
+    trace = $test$plusargs("TRACE");
+    if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
+    job_like_col = -1;
+    compare_on   = 1'b1;
+    fetch_block  = 1'b0;
+    reset_release();
+    run_test(test);
+    step(20);
+    if (!u_mem.idle()) fail("memory holds reads at the end of the test");
+    if (u_axi_chk.fail_count + u_bat_chk.fail_count + u_str_chk.fail_count +
+        u_ctl_chk.fail_count != 0)
+      fail("protocol checker failures");
+    errors += tb_errors;
+    if (errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("ERROR TEST FAILED: %0d errors", errors);
+      $fatal(1);
+    end
+  end
+
+endmodule
