@@ -5,7 +5,8 @@
 #
 # Usage: dv/run_tests.sh [list] (default dv/tests.list). TESTS=<regex>
 # limits the run to lines that match, TEST_TIMEOUT sets the seconds per test
-# and KNOWN_ISSUES the file that must name every xfail test.
+# KNOWN_ISSUES the file that must name every xfail test and SIM_DIR the
+# build folder.
 
 set -u
 cd "$(dirname "$0")/.."
@@ -14,7 +15,7 @@ list=${1:-dv/tests.list}
 filter=${TESTS:-}
 limit=${TEST_TIMEOUT:-600}
 known=${KNOWN_ISSUES:-doc/known_issues.rst}
-sim=build/sim
+sim=${SIM_DIR:-build/sim}
 verilator_flags=(--binary --timing --assert --x-assign unique --x-initial unique
   -Irtl/include -Wno-fatal -j 4)
 
