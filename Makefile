@@ -22,7 +22,7 @@ ELAB_SCRIPT = \
   select -assert-none t:$$*latch* t:$$_DLATCH*; \
   check -assert
 
-.PHONY: all lint elab test format clean
+.PHONY: all lint elab test mutants format clean
 
 all: lint test elab
 
@@ -52,6 +52,16 @@ elab:
 test:
 	python3 dv/header/check_header.py
 	dv/run_tests.sh
+
+# ----------------------------------------------------------------------------
+# Mutants
+# ----------------------------------------------------------------------------
+
+# Units whose share of the mutant table runs in CI
+MUTANT_UNITS ?= cmd flt wr
+
+mutants:
+	dv/mutants/run.sh $(MUTANT_UNITS)
 
 # ----------------------------------------------------------------------------
 # Formatting and cleanup

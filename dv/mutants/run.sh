@@ -1,0 +1,90 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run.sh : apply each mutant to a copy and run the test named for it
+# ============================================================================
+#
+# Usage: dv/mutants/run.sh [unit ...] (default: every unit in the table).
+# A mutant is killed when its test fails in simulation, including the cycle
+# watchdog. A build error or a wall-clock time-out is reported as such and
+# counts as not killed. Exits non-zero if any selected mutant is not killed
+# and not waived in the table.
+
+set -u
+cd "$(dirname "$0")/../.."
+
+table=dv/mutants/mutants.tsv
+work=${MUTANT_DIR:-build/mutants}
+jobs=${MUTANT_JOBS:-4}
+units=" $* "
+
+[[ -f $table ]] || { echo "mutants: $table not found"; exit 1; }
+mkdir -p "$work"
+
+run_one() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 bench=$6 test=$7
+  local copy=$work/$id
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  tar --exclude=./build --exclude=./.git -cf - . | tar -xf - -C "$copy"
+
+  # The table must still match the source
+  if [[ "$(sed -n "${line}p" "$copy/$file")" != "$old" ]]; then
+    echo "$id stale"
+    return
+  fi
+  awk -v n="$line" -v text="$new" 'NR == n { print text; next } { print }' \
+    "$copy/$file" >"$copy/$file.new" && mv "$copy/$file.new" "$copy/$file"
+
+  (cd "$copy" && SIM_DIR=build/sim TESTS="^$bench $test( |\$)" TEST_TIMEOUT=900 \
+    dv/run_tests.sh >run.log 2>&1)
+  local log=$copy/build/sim/$bench/$test.log
+  if grep -q 'Bench did not build' "$log" 2>/dev/null; then
+    echo "$id build-error"
+  elif grep -q 'Timed out' "$log" 2>/dev/null; then
+    echo "$id timeout"
+  elif grep -qE ' PASS$' "$copy/run.log"; then
+    echo "$id survived"
+  elif grep -qE ' FAIL$' "$copy/run.log"; then
+    echo "$id killed"
+    rm -rf "$copy"
+  else
+    echo "$id no-result"
+  fi
+}
+
+# Rows: id unit kind file line old new bench test waiver
+rows=()
+while IFS=$'\t' read -r id unit kind file line old new bench test waiver; do
+  [[ $id == id || -z $id || $id == \#* ]] && continue
+  [[ $units != "  " && $units != *" $unit "* ]] && continue
+  rows+=("$id"$'\t'"$file"$'\t'"$line"$'\t'"$old"$'\t'"$new"$'\t'"$bench"$'\t'"$test"$'\t'"$waiver")
+done <"$table"
+
+[[ ${#rows[@]} -gt 0 ]] || { echo "mutants: no rows selected"; exit 1; }
+
+results=$work/results.txt
+: >"$results"
+running=0
+for row in "${rows[@]}"; do
+  IFS=$'\t' read -r id file line old new bench test waiver <<<"$row"
+  run_one "$id" "$file" "$line" "$old" "$new" "$bench" "$test" >>"$results" &
+  running=$((running + 1))
+  if [[ $running -ge $jobs ]]; then
+    wait -n
+    running=$((running - 1))
+  fi
+done
+wait
+
+failed=0
+for row in "${rows[@]}"; do
+  IFS=$'\t' read -r id file line old new bench test waiver <<<"$row"
+  result=$(awk -v id="$id" '$1 == id { print $2 }' "$results")
+  if [[ $result != killed && -n $waiver ]]; then
+    result="$result (waived: $waiver)"
+  elif [[ $result != killed ]]; then
+    failed=1
+  fi
+  printf '%-6s %-40s %s\n' "$id" "$file:$line" "${result:-no-result}"
+done
+exit $failed
