@@ -106,7 +106,10 @@ ack of omq_wr. On flush, omq_rd stops issuing reads, drains every issued read
 and discards its data. omq_wr stops issuing new data bursts, sends the W beats
 of every issued AW, waits for every B response and drops combining data that
 has no AW. Abort uses the same flush. Every unit is back in its idle state
-after its ack, so the next job's configuration always finds idle units.
+after its ack, so the next job's configuration always finds idle units. A
+flush ends every stream between the units it reaches: valid may drop in the
+flush cycle without a transfer, and the receiver drops a transfer that was
+in progress.
 
 A FILTER job has one phase (mode SCAN): omq_rd, omq_flt and omq_wr take part.
 

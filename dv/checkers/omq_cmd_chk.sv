@@ -160,7 +160,7 @@ module omq_cmd_chk (
   always_ff @(posedge clk) begin
     if (seq_take) begin
       job_ring_q      <= arb_grant_ring;
-      job_index_q     <= take_head;
+      job_index_q     <= take_head & take_mask;
       job_cmpl_addr_q <= {take_cmpl, 5'd0} + {27'd0, take_head & take_mask, 5'd0};
     end
   end
@@ -182,7 +182,8 @@ module omq_cmd_chk (
     seq_end |-> seq_end_ring == job_ring_q && seq_end_index == job_index_q);
 
   for (genvar ring = 0; ring < 4; ring++) begin : g_ring
-    // HEAD moves by one past the finished job, or by software while disabled
+    // HEAD moves by one past the finished job, modulo the ring size, or by
+    // software while disabled
     a_head_moves :
     assert property (@(posedge clk) disable iff (!rst_n) regs_head[ring*16+:16] != $past(
         regs_head[ring*16+:16]
@@ -190,16 +191,16 @@ module omq_cmd_chk (
         regs_enable[ring]
     ) || ($past(
         seq_end && seq_end_ok && seq_end_ring == ring
-    ) && regs_head[ring*16+:16] == $past(
+    ) && regs_head[ring*16+:16] == (($past(
         seq_end_index
-    ) + 16'd1));
+    ) + 16'd1) & ~(16'hffff << regs_log2[ring*4+:4]))));
 
     a_end_advances :
     assert property (@(posedge clk) disable iff (!rst_n)
       seq_end && seq_end_ok && seq_end_ring == ring |=>
-        regs_head[ring*16+:16] == $past(
+        regs_head[ring*16+:16] == (($past(
         seq_end_index
-    ) + 16'd1);
+    ) + 16'd1) & ~(16'hffff << regs_log2[ring*4+:4])));
   end
 
 endmodule

@@ -99,14 +99,8 @@ module omq_wr_chk (
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_bready)
   else $error("omq_wr_chk: BREADY low");
 
-  a_sel_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    flt_sel_valid_i && !flt_sel_ready_o |=> flt_sel_valid_i &&
-      $stable(
-    {flt_sel_data_i, flt_sel_null_i, flt_sel_lanes_i, flt_sel_mask_i, flt_sel_row_i,
-               flt_sel_beat_i, flt_sel_last_beat_i, flt_sel_last_batch_i}
-  ))
-  else $error("omq_wr_chk: flt_sel payload changed or valid dropped before ready");
+  // The hold rule of flt_sel is checked in omq_flt_chk, which sees the flush
+  // that may end the stream without a transfer
 
   a_sel_mask :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -40,6 +40,10 @@ dv/checkers/omq_stream_chk.sv
 dv/checkers/omq_fifo_chk.sv
 dv/checkers/omq_axi4_master_chk.sv
 dv/rd/rd_binds.sv
+dv/checkers/omq_rd_chk.sv
+dv/checkers/omq_rd_bind.sv
+dv/checkers/omq_rd_unpack_chk.sv
+dv/checkers/omq_rd_unpack_bind.sv
 
 // Memory model and bench
 dv/model/omq_ref_pkg.sv

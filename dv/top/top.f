@@ -21,6 +21,16 @@ dv/checkers/omq_fifo_chk.sv
 dv/checkers/omq_axil_slave_chk.sv
 dv/checkers/omq_axi4_master_chk.sv
 dv/checkers/omq_binds.sv
+dv/checkers/omq_cmd_chk.sv
+dv/checkers/omq_cmd_bind.sv
+dv/checkers/omq_rd_chk.sv
+dv/checkers/omq_rd_bind.sv
+dv/checkers/omq_rd_unpack_chk.sv
+dv/checkers/omq_rd_unpack_bind.sv
+dv/checkers/omq_flt_chk.sv
+dv/checkers/omq_flt_bind.sv
+dv/checkers/omq_wr_chk.sv
+dv/checkers/omq_wr_bind.sv
 
 // Bus-functional models and bench
 dv/top/omq_tb_pkg.sv
