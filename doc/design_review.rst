@@ -27,34 +27,34 @@ the finding in this repository, or states that the part is not built yet.
      - high
      - Two reserved tags per active context and a shared pool granted to the
        context whose next byte belongs to the lowest row. 25 contexts.
-     - COVER_1
+     - rd bw_int64_null, rd reserve_x8, rd bw_null_x8, top bw_int64_null, top bw_eight_null
    * - 2
      - Reorder buffer in single-port banks: a scan of eight int32 columns reads
        the bank being written one time in four and caps near 83 percent.
      - high
      - Reorder buffer in 1R1W register files.
-     - COVER_2
+     - rd rob_order, rd bw_int32x8, top bw_eight_int32
    * - 3
      - One column per batch beat moves 8 B a cycle for int8 and 16 B for
        int16, so narrow scans reach 25 to 50 percent of the port.
      - high
      - Narrow columns of the same eight rows share a beat, and leaves compare
        masked fields in place.
-     - COVER_3
+     - rd pack_int8x8, rd pack_int16x4, top bw_four_int16, top bw_eight_int8, top bw_one_int8, top filter_directed
    * - 4
      - Abort or error leaves units holding the old job, and the next
        configuration waits forever or merges stale columns.
      - high
      - Flush on the phase interface with an acknowledgement from every unit
        before the next configuration.
-     - COVER_4
+     - top abort, top rw_errors, top reset, rd flush_random_1, rd flush_random_2
    * - 5
      - An abort between the completion record's AW and B writes a second
        record, and a failed completion write loops through the abort path.
      - high
      - The job commits at the record's AW. A failed record write is never
        retried and sets the ring's error status.
-     - COVER_5
+     - top abort_commit, top cmpl_error
    * - 6
      - A single key-null flag makes every null-key row of a group-by its own
        group, and a spilled join matches a null probe key with a zero key.
@@ -141,11 +141,11 @@ A second reading of the plan and the requirements gave the cases below.
      - QACCEPTn and QDENY reset low, and the block enters the run state only
        after the synchronized QREQn is high (Interface Specification, section
        9).
-     - COVER_15
+     - top reset, common qch
    * - 16
      - One stream index per write transfer limits eight projected int8
        columns at 25 percent selectivity to about a quarter of the port.
      - high
      - A 32-byte packing register per output stream ahead of the combining
        buffer, so only whole beats are written.
-     - COVER_16
+     - top bw_eight_int8
