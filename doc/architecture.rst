@@ -172,10 +172,20 @@ is the control context.
 Each read is a 128-byte burst aligned to 128 bytes, except control reads,
 which end at the request's end. ARID is the tag and names a 128-byte slot of
 the reorder buffer, so a tag is held from AR issue until the consumer has
-drained its slot. Every active context holds a reserve of two tags, and the
-rest form a shared pool. The pool goes to the context whose next unrequested
-byte belongs to the lowest row, so tags are shared in proportion to bytes per
-row. A string-bytes context ranks with the row of its offsets context.
+drained its slot.
+
+Every active values or string-bytes context holds a reserve of two tags, and
+the rest form a shared pool. The pool goes first to the context whose next
+unrequested byte belongs to the lowest row, so tags are shared in proportion
+to bytes per row. A string-bytes context ranks with the row of its offsets
+context. A bitmap context holds no reserve and requests a block only while
+its next block belongs to the lowest row, because one 128-byte block covers
+1,024 rows and would otherwise hold its tag for a long time. The pool size is
+computed every cycle as the free tags less the unused reserves.
+
+A flush stops AR issue in the cycle it arrives. An AR already valid on the bus
+stays until it is accepted, and requests queued behind it are dropped and
+their tags freed.
 
 The reorder buffer is 256 x 256 bits in 1R1W register files. Returns are
 written at tag x 4 + beat, so writes and reads never contend.

@@ -26,7 +26,10 @@ the finding in this repository, or states that the part is not built yet.
        starve the same way.
      - high
      - Two reserved tags per active context and a shared pool granted to the
-       context whose next byte belongs to the lowest row. 25 contexts.
+       context whose next byte belongs to the lowest row. 25 contexts. The
+       bandwidth runs showed bitmap contexts holding reserved tags for
+       hundreds of cycles, so bitmap contexts hold no reserve and request
+       only at the lowest row (Microarchitecture, section 4.2).
      - rd bw_int64_null, rd reserve_x8, rd bw_null_x8, top bw_int64_null, top bw_eight_null
    * - 2
      - Reorder buffer in single-port banks: a scan of eight int32 columns reads

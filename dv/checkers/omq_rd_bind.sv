@@ -52,7 +52,6 @@ bind omq_rd_eng omq_rd_chk u_omq_rd_chk (
     .rd_avail           (rd_avail),
     .rd_count           (rd_count),
     .rd_ctl_rob_en      (rd_ctl_rob_en),
-    .rd_spare           (u_req.rd_spare_q),
-    .rd_credit          (u_req.rd_credit_q),
+    .rd_drop            (rd_drop),
     .rd_active          (u_req.rd_active)
 );

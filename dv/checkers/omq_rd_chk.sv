@@ -60,8 +60,7 @@ module omq_rd_chk (
     input logic [ 17:0] rd_avail,
     input logic [125:0] rd_count,
     input logic         rd_ctl_rob_en,
-    input logic [  7:0] rd_spare,
-    input logic [ 17:0] rd_credit,
+    input logic [ 63:0] rd_drop,
     input logic [ 17:0] rd_active
 );
 
@@ -147,20 +146,13 @@ module omq_rd_chk (
   logic [TAGS-1:0] tag_held_q;
   logic [TAGS-1:0] tag_popped;
   logic [     6:0] count_sum;
-  logic [     7:0] reserve_sum;
-  logic [     4:0] credit_sum;
 
   always_comb begin
     tag_popped  = '0;
     count_sum   = '0;
-    reserve_sum = '0;
-    credit_sum  = '0;
     for (int walker = 0; walker < WALKERS; walker++) begin
       if (rd_pop[walker]) tag_popped[rd_head[walker*6+:6]] = 1'b1;
       count_sum = count_sum + rd_count[walker*7+:7];
-      if (rd_active[walker] && (rd_count[walker*7+:7] < 7'd2))
-        reserve_sum = reserve_sum + 8'd2 - {1'b0, rd_count[walker*7+:7]};
-      credit_sum = credit_sum + {4'd0, rd_credit[walker]};
     end
   end
 
@@ -177,6 +169,10 @@ module omq_rd_chk (
   a_tag_once :
   assert property (@(posedge clk) disable iff (!rst_n) rd_alloc |-> !tag_held_q[rd_alloc_tag]);
 
+  a_alloc_active :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rd_alloc |-> ((rd_alloc_walker[15:0] & ~rd_active[15:0]) == '0));
+
   a_alloc_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) rd_alloc |-> $onehot(rd_alloc_walker));
 
@@ -192,9 +188,14 @@ module omq_rd_chk (
   a_held_count :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(tag_held_q) == count_sum);
 
-  a_spare :
+  // Dropped reads belong to held tags, and after a flush only an AR left
+  // waiting on the bus may stay valid
+  a_drop_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (rd_drop & ~tag_held_q) == '0);
+
+  a_flush_ar :
   assert property (@(posedge clk) disable iff (!rst_n)
-    {1'b0, rd_spare} + {4'd0, credit_sum} == 9'd64 - {2'd0, count_sum} - {1'b0, reserve_sum});
+    (cmd_phase_flush_i || rd_flush_q) && !(m_axi_arvalid && !m_axi_arready) |=> !m_axi_arvalid);
 
   a_start_empty :
   assert property (@(posedge clk) disable iff (!rst_n) rd_start |-> (count_sum == '0));
@@ -291,11 +292,14 @@ module omq_rd_chk (
       ctl_seen_q <= '0;
     end else begin
       if (ctl_fire) begin
-        if (ctl_beats_q.size() == 0) begin
-          $error("omq_rd_chk: control beat without a request");
-        end else if (rd_ctl_last_o != (ctl_seen_q + 7'd1 == ctl_beats_q[0])) begin
-          $error("omq_rd_chk: control beat %0d of %0d has last %0b", ctl_seen_q + 7'd1,
-                 ctl_beats_q[0], rd_ctl_last_o);
+        a_ctl_open :
+        assert (ctl_beats_q.size() != 0)
+        else $error("omq_rd_chk: control beat without a request");
+        if (ctl_beats_q.size() != 0) begin
+          a_ctl_last :
+          assert (rd_ctl_last_o == (ctl_seen_q + 7'd1 == ctl_beats_q[0]))
+          else $error("omq_rd_chk: control beat %0d of %0d has last %0b", ctl_seen_q + 7'd1,
+                      ctl_beats_q[0], rd_ctl_last_o);
         end
         if (rd_ctl_last_o) begin
           if (ctl_beats_q.size() != 0) void'(ctl_beats_q.pop_front());

@@ -158,16 +158,20 @@ module omq_rd_unpack_chk (
         phase_open_q <= 1'b0;
       end
       if (bat_fire) begin
-        if (rd_bat_beat_o != bat_next_beat_q)
-          $error("%m: beat %0d, expected %0d", rd_bat_beat_o, bat_next_beat_q);
-        if (rd_bat_row_o != bat_next_row_q)
-          $error("%m: row %0d, expected %0d", rd_bat_row_o, bat_next_row_q);
-        if (bat_ended_q) $error("%m: batch beat after the last batch");
+        a_bat_beat :
+        assert (rd_bat_beat_o == bat_next_beat_q)
+        else $error("%m: beat %0d, expected %0d", rd_bat_beat_o, bat_next_beat_q);
+        a_bat_row :
+        assert (rd_bat_row_o == bat_next_row_q)
+        else $error("%m: row %0d, expected %0d", rd_bat_row_o, bat_next_row_q);
+        a_bat_after_last :
+        assert (!bat_ended_q)
+        else $error("%m: batch beat after the last batch");
         if (rd_bat_last_beat_o) begin
-          if (bat_beats_known_q && ({1'b0, rd_bat_beat_o} + 4'd1 != bat_beats_q)) begin
-            $error("%m: batch of %0d beats, earlier batches had %0d", rd_bat_beat_o + 1,
-                   bat_beats_q);
-          end
+          a_bat_beats :
+          assert (!bat_beats_known_q || ({1'b0, rd_bat_beat_o} + 4'd1 == bat_beats_q))
+          else $error("%m: batch of %0d beats, earlier batches had %0d", rd_bat_beat_o + 1,
+                      bat_beats_q);
           bat_beats_q       <= {1'b0, rd_bat_beat_o} + 4'd1;
           bat_beats_known_q <= 1'b1;
           bat_next_beat_q   <= '0;
@@ -177,9 +181,10 @@ module omq_rd_unpack_chk (
           bat_next_beat_q <= rd_bat_beat_o + 3'd1;
         end
       end
-      if (bat_beats_known_q && bat_fire && !rd_bat_last_beat_o && ({1'b0, rd_bat_beat_o} + 4'd1 >= bat_beats_q)) begin
-        $error("%m: batch runs past %0d beats", bat_beats_q);
-      end
+      a_bat_length :
+      assert (!(bat_beats_known_q && bat_fire && !rd_bat_last_beat_o &&
+                ({1'b0, rd_bat_beat_o} + 4'd1 >= bat_beats_q)))
+      else $error("%m: batch runs past %0d beats", bat_beats_q);
     end
   end
 

@@ -326,6 +326,7 @@ module omq_rd_eng (
   wire [              1:0] rd_alloc_len;
   wire                     rd_alloc_ctl;
   wire                     rd_alloc_last;
+  wire [             63:0] rd_drop;
   wire                     rd_ctl_want;
   wire [        BLK_W-1:0] rd_ctl_blk;
   wire [              1:0] rd_ctl_off;
@@ -373,6 +374,7 @@ module omq_rd_eng (
       .rd_start_i       (rd_start),
       .rd_clear_i       (rd_clear),
       .rd_stop_i        (rd_stop),
+      .rd_flush_i       (cmd_phase_flush_i),
       .rd_act_i         (rd_act),
       .rd_val_addr_i    (rd_val_addr_q),
       .rd_nul_addr_i    (rd_nul_addr_q),
@@ -392,13 +394,13 @@ module omq_rd_eng (
       .rd_ctl_apply_o   (rd_ctl_apply),
       .rd_count_i       (rd_count),
       .rd_freed_i       (rd_freed),
-      .rd_pop_i         (rd_pop),
       .rd_alloc_o       (rd_alloc),
       .rd_alloc_walker_o(rd_alloc_walker),
       .rd_alloc_tag_o   (rd_alloc_tag),
       .rd_alloc_len_o   (rd_alloc_len),
       .rd_alloc_ctl_o   (rd_alloc_ctl),
       .rd_alloc_last_o  (rd_alloc_last),
+      .rd_drop_o        (rd_drop),
       .rd_walk_done_o   (rd_walk_done),
       .rd_ar_idle_o     (rd_ar_idle),
       .rd_str_want_o    (rd_str_want),
@@ -422,6 +424,7 @@ module omq_rd_eng (
       .rd_alloc_len_i   (rd_alloc_len),
       .rd_alloc_ctl_i   (rd_alloc_ctl),
       .rd_alloc_last_i  (rd_alloc_last),
+      .rd_drop_i        (rd_drop),
       .rd_pop_i         (rd_pop),
       .rd_clear_i       (rd_flush_end),
       .m_axi_rid        (m_axi_rid),

@@ -10,6 +10,7 @@ module omq_rd_req (
     input wire         rd_start_i,
     input wire         rd_clear_i,
     input wire         rd_stop_i,
+    input wire         rd_flush_i,
     input wire [ 16:0] rd_act_i,
     input wire [327:0] rd_val_addr_i,
     input wire [327:0] rd_nul_addr_i,
@@ -35,13 +36,13 @@ module omq_rd_req (
     // Tag lists
     input  wire [125:0] rd_count_i,
     input  wire [ 63:0] rd_freed_i,
-    input  wire [ 17:0] rd_pop_i,
     output wire         rd_alloc_o,
     output wire [ 17:0] rd_alloc_walker_o,
     output wire [  5:0] rd_alloc_tag_o,
     output wire [  1:0] rd_alloc_len_o,
     output wire         rd_alloc_ctl_o,
     output wire         rd_alloc_last_o,
+    output wire [ 63:0] rd_drop_o,
 
     // Status
     output wire rd_walk_done_o,
@@ -74,11 +75,14 @@ module omq_rd_req (
   localparam integer KEY_W = 29;
   localparam integer SBLK_W = 26;
   localparam integer COUNT_W = 7;
-  localparam integer SPARE_W = 8;
-  localparam integer REQ_W = 2 * WALKERS;
+  localparam integer POOL_W = 8;
+  localparam integer REQ_W = 3 * WALKERS - 1;
   localparam integer AR_W = TAG_W + OMQ_ADDR_W + OMQ_LEN_W;
+  localparam integer AR_DEPTH = 4;
 
-  localparam [SPARE_W-1:0] SPARE_ALL = 8'd64;
+  localparam [POOL_W-1:0] POOL_ALL = 8'd64;
+  localparam [POOL_W-1:0] POOL_ONE = 8'd1;
+  localparam [POOL_W-1:0] POOL_TWO = 8'd2;
   localparam [COUNT_W-1:0] COUNT_TWO = 7'd2;
   localparam [CNT_W-1:0] CNT_ONE = 1;
   localparam [KEY_W-1:0] KEY_BITMAP_STEP = 29'd64;
@@ -123,12 +127,11 @@ module omq_rd_req (
   reg  [  TAG_W-1:0] rd_grant_tag_q;
   wire [WALKERS-1:0] rd_apply;
   wire [WALKERS-1:0] rd_count_lt2;
-  wire [WALKERS-1:0] rd_count_le2;
   wire [WALKERS-1:0] rd_count_zero;
   wire [WALKERS-1:0] rd_want;
   wire [WALKERS-1:0] rd_active;
-  wire [WALKERS-1:0] rd_last_blk;
   wire [WALKERS-1:0] rd_eligible;
+  wire [WALKERS-1:0] rd_claim;
 
   assign rd_apply = rd_grant_valid_q ? rd_grant_q : {WALKERS{1'b0}};
 
@@ -139,7 +142,6 @@ module omq_rd_req (
 
       assign count                 = rd_count_i[walker*COUNT_W+:COUNT_W];
       assign rd_count_lt2[walker]  = (count < COUNT_TWO);
-      assign rd_count_le2[walker]  = (count <= COUNT_TWO);
       assign rd_count_zero[walker] = (count == 7'd0);
     end
   endgenerate
@@ -204,7 +206,6 @@ module omq_rd_req (
 
       assign rd_want[walker]                   = active_q;
       assign rd_active[walker]                 = active_q;
-      assign rd_last_blk[walker]               = (left_q == CNT_ONE);
       assign rd_walk_addr[walker*BLK_W+:BLK_W] = addr_q;
       assign rd_walk_key[walker*KEY_W+:KEY_W]  = key_q;
       assign rd_walk_class_sel[walker]         = (IS_BITMAP != 0);
@@ -270,13 +271,11 @@ module omq_rd_req (
     end
   end
 
-  assign rd_want[STR_WALKER]     = rd_str_want_q;
-  assign rd_active[STR_WALKER]   = rd_str_active_q;
-  assign rd_last_blk[STR_WALKER] = 1'b0;
-  assign rd_want[CTL_WALKER]     = rd_ctl_want_i;
-  assign rd_active[CTL_WALKER]   = 1'b0;
-  assign rd_last_blk[CTL_WALKER] = rd_ctl_last_i;
-  assign rd_str_want_o           = rd_str_want_q;
+  assign rd_want[STR_WALKER]   = rd_str_want_q;
+  assign rd_active[STR_WALKER] = rd_str_active_q;
+  assign rd_want[CTL_WALKER]   = rd_ctl_want_i;
+  assign rd_active[CTL_WALKER] = 1'b0;
+  assign rd_str_want_o         = rd_str_want_q;
 
   // --------------------------------------------------------------------------
   // Lowest row: pipelined minimum of the column walker keys
@@ -291,9 +290,12 @@ module omq_rd_req (
   reg     [  KEY_W-1:0] rd_min_key_q;
   reg                   rd_min_valid_q;
   reg     [5*KEY_W-1:0] rd_bound_q;
+  reg     [  KEY_W-1:0] rd_lowest_q;
   reg                   rd_bound_valid_q;
   reg     [       15:0] rd_elig_q;
+  reg     [       15:0] rd_urgent_q;
   wire    [       15:0] rd_elig_next;
+  wire    [       15:0] rd_urgent_next;
   wire    [        7:0] rd_min1_valid_d;
   wire    [        3:0] rd_min2_valid_d;
   wire    [        1:0] rd_min3_valid_d;
@@ -319,6 +321,8 @@ module omq_rd_req (
       assign rd_elig_next[walker] = !rd_bound_valid_q ||
                                     (rd_walk_key[walker*KEY_W+:KEY_W] <=
                                      rd_bound_q[bound_sel*KEY_W+:KEY_W]);
+      assign rd_urgent_next[walker] = !rd_bound_valid_q ||
+                                      (rd_walk_key[walker*KEY_W+:KEY_W] <= rd_lowest_q);
     end
   endgenerate
 
@@ -330,6 +334,7 @@ module omq_rd_req (
       rd_min_valid_q   <= 1'b0;
       rd_bound_valid_q <= 1'b0;
       rd_elig_q        <= 16'd0;
+      rd_urgent_q      <= 16'd0;
     end else begin
       rd_min1_valid_q  <= rd_min1_valid_d;
       rd_min2_valid_q  <= rd_min2_valid_d;
@@ -337,6 +342,7 @@ module omq_rd_req (
       rd_min_valid_q   <= rd_min3_valid_q[0] || rd_min3_valid_q[1];
       rd_bound_valid_q <= rd_min_valid_q;
       rd_elig_q        <= rd_elig_next;
+      rd_urgent_q      <= rd_urgent_next;
     end
   end
 
@@ -368,9 +374,15 @@ module omq_rd_req (
     rd_bound_q[2*KEY_W+:KEY_W] <= rd_min_key_q + 29'd4;
     rd_bound_q[3*KEY_W+:KEY_W] <= rd_min_key_q + 29'd2;
     rd_bound_q[4*KEY_W+:KEY_W] <= rd_min_key_q + 29'd128;
+    rd_lowest_q <= rd_min_key_q;
   end
 
-  assign rd_eligible[15:0]       = rd_elig_q;
+  // A bitmap block covers 1,024 rows and would hold a reserve for hundreds of
+  // cycles, so bitmap walkers keep no reserve. They take pool tags only while
+  // they hold the lowest row, which comes ahead of the rest of the pool.
+  assign rd_eligible[7:0]        = rd_elig_q[7:0];
+  assign rd_eligible[15:8]       = rd_urgent_q[15:8];
+  assign rd_claim                = rd_active & {1'b0, 1'b1, 8'h00, 8'hFF};
   assign rd_eligible[STR_WALKER] = rd_elig_q[{1'b0, rd_like_col_i}];
   assign rd_eligible[CTL_WALKER] = 1'b1;
 
@@ -378,8 +390,6 @@ module omq_rd_req (
   // Tag grant
   // --------------------------------------------------------------------------
 
-  reg  [SPARE_W-1:0] rd_spare_q;
-  reg  [WALKERS-1:0] rd_credit_q;
   wire [   TAGS-1:0] rd_free_map;
   reg  [   TAGS-1:0] rd_free_q;
   wire [  TAG_W-1:0] rd_free_tag;
@@ -391,6 +401,7 @@ module omq_rd_req (
   wire [WALKERS-1:0] rd_mask;
   wire [WALKERS-1:0] rd_res_req;
   wire [WALKERS-1:0] rd_pool_req;
+  wire [WALKERS-1:0] rd_urgent;
   wire [  REQ_W-1:0] rd_req_order;
   wire [  REQ_W-1:0] rd_req_pick;
   wire [WALKERS-1:0] rd_pool_pick;
@@ -411,23 +422,27 @@ module omq_rd_req (
       .valid_o(rd_free_any)
   );
 
-  // A pool grant in flight still counts against the spare tags
-  assign rd_pool_ok  = (rd_grant_valid_q && rd_grant_pool_q) ? (rd_spare_q >= 8'd2) :
-                                                               (rd_spare_q != 8'd0);
   assign rd_ar_room = ({1'b0, rd_ar_level} + {3'd0, rd_grant_valid_q}) < 4'd4;
-  assign rd_go = !rd_stop_i && rd_ar_room && rd_ar_in_ready && rd_free_any;
+  assign rd_go = !rd_stop_i && !rd_flush_i && rd_ar_room && rd_ar_in_ready && rd_free_any;
   assign rd_mask = rd_apply;
-  assign rd_res_req = rd_want & rd_active & rd_count_lt2 & ~rd_mask;
-  assign rd_pool_req = rd_want & ~(rd_active & rd_count_lt2) & rd_eligible & ~rd_mask &
+  assign rd_res_req = rd_want & rd_claim & rd_count_lt2 & ~rd_mask;
+  assign rd_pool_req = rd_want & ~(rd_claim & rd_count_lt2) & rd_eligible & ~rd_mask &
                        {WALKERS{rd_pool_ok}};
 
-  // Reserve requests first, then the pool with the string walker ahead of its offsets
+  // Reserve requests first, then pool requests at the lowest row, then the
+  // rest of the pool. The string walker goes ahead of its offsets.
+  assign rd_urgent = {1'b0, rd_urgent_q[{1'b0, rd_like_col_i}], rd_urgent_q};
   assign rd_req_order = {
-    rd_pool_req[CTL_WALKER], rd_pool_req[15:0], rd_pool_req[STR_WALKER], rd_res_req
+    rd_pool_req[CTL_WALKER],
+    rd_pool_req[15:0] & ~rd_urgent[15:0],
+    rd_pool_req[STR_WALKER] & ~rd_urgent[STR_WALKER],
+    rd_pool_req[15:0] & rd_urgent[15:0],
+    rd_pool_req[STR_WALKER] & rd_urgent[STR_WALKER],
+    rd_res_req
   };
   assign rd_req_pick = lowest_one(rd_req_order);
   assign rd_pool_pick = {
-    rd_req_pick[REQ_W-1], rd_req_pick[WALKERS], rd_req_pick[REQ_W-2:WALKERS+1]
+    rd_req_pick[REQ_W-1], rd_req_pick[35] | rd_req_pick[18], rd_req_pick[51:36] | rd_req_pick[34:19]
   };
   assign rd_grant = rd_req_pick[WALKERS-1:0] | rd_pool_pick;
   assign rd_grant_any = |rd_req_order;
@@ -449,54 +464,58 @@ module omq_rd_req (
   end
 
   // --------------------------------------------------------------------------
-  // Spare tags: free tags beyond the unused reserves of active walkers
+  // Pool of free tags beyond the unused reserves
   // --------------------------------------------------------------------------
 
-  wire    [WALKERS-1:0] rd_active_next;
-  wire    [WALKERS-1:0] rd_credit;
-  reg     [        4:0] rd_credit_sum;
-  reg     [SPARE_W-1:0] rd_start_spare;
-  wire                  rd_grant_cost;
-  wire                  rd_grant_refund;
-  integer               walk_idx;
-
-  assign rd_active_next = rd_active & ~(rd_apply & rd_last_blk);
-  assign rd_credit      = rd_pop_i & ~(rd_active_next & ((rd_apply & rd_count_lt2) |
-                                                         (~rd_apply & rd_count_le2)));
-  assign rd_grant_cost = |(rd_apply & ~(rd_active & rd_count_lt2));
-  assign rd_grant_refund = |(rd_apply & rd_active & rd_last_blk & rd_count_zero);
+  reg     [POOL_W-1:0] rd_free_count;
+  reg     [POOL_W-1:0] rd_unused;
+  reg     [POOL_W-1:0] rd_free_count_q;
+  reg     [POOL_W-1:0] rd_unused_q;
+  reg     [POOL_W-1:0] rd_pool_q;
+  reg     [       1:0] rd_pool_hist_q;
+  wire    [POOL_W-1:0] rd_pool_pend;
+  integer              free_idx;
+  integer              walk_idx;
 
   always @(*) begin
-    rd_credit_sum  = 5'd0;
-    rd_start_spare = SPARE_ALL;
-    for (walk_idx = 0; walk_idx < WALKERS; walk_idx = walk_idx + 1) begin
-      rd_credit_sum = rd_credit_sum + {4'd0, rd_credit_q[walk_idx]};
+    rd_free_count = {POOL_W{1'b0}};
+    rd_unused     = {POOL_W{1'b0}};
+    for (free_idx = 0; free_idx < TAGS; free_idx = free_idx + 1) begin
+      rd_free_count = rd_free_count + {{(POOL_W - 1) {1'b0}}, rd_free_q[free_idx]};
     end
-    for (walk_idx = 0; walk_idx < 17; walk_idx = walk_idx + 1) begin
-      if (rd_act_i[walk_idx]) begin
-        rd_start_spare = rd_start_spare - 8'd2;
+    for (walk_idx = 0; walk_idx < WALKERS; walk_idx = walk_idx + 1) begin
+      if (rd_claim[walk_idx] && rd_count_lt2[walk_idx]) begin
+        rd_unused = rd_unused + (rd_count_zero[walk_idx] ? POOL_TWO : POOL_ONE);
       end
     end
   end
 
+  // The pool is three cycles old, so the pool grants of those cycles are
+  // taken off again.
+  assign rd_pool_pend = {{(POOL_W - 2) {1'b0}}, rd_pool_hist_q[0] & rd_pool_hist_q[1],
+                         rd_pool_hist_q[0] ^ rd_pool_hist_q[1]} +
+                        {{(POOL_W - 1) {1'b0}}, rd_grant_valid_q && rd_grant_pool_q};
+  assign rd_pool_ok = $signed(rd_pool_q) > $signed(rd_pool_pend);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_spare_q  <= SPARE_ALL;
-      rd_credit_q <= {WALKERS{1'b0}};
-      rd_free_q   <= {TAGS{1'b1}};
+      rd_free_q       <= {TAGS{1'b1}};
+      rd_free_count_q <= POOL_ALL;
+      rd_unused_q     <= {POOL_W{1'b0}};
+      rd_pool_q       <= POOL_ALL;
+      rd_pool_hist_q  <= 2'd0;
     end else if (rd_clear_i) begin
-      rd_spare_q  <= SPARE_ALL;
-      rd_credit_q <= {WALKERS{1'b0}};
-      rd_free_q   <= {TAGS{1'b1}};
+      rd_free_q       <= {TAGS{1'b1}};
+      rd_free_count_q <= POOL_ALL;
+      rd_unused_q     <= {POOL_W{1'b0}};
+      rd_pool_q       <= POOL_ALL;
+      rd_pool_hist_q  <= 2'd0;
     end else begin
-      if (rd_start_i) begin
-        rd_spare_q <= rd_start_spare;
-      end else begin
-        rd_spare_q <= rd_spare_q + {3'd0, rd_credit_sum} + {7'd0, rd_grant_refund} -
-                      {7'd0, rd_grant_cost};
-      end
-      rd_credit_q <= rd_credit;
-      rd_free_q   <= rd_free_map | rd_freed_i;
+      rd_free_q       <= rd_free_map | rd_freed_i;
+      rd_free_count_q <= rd_free_count;
+      rd_unused_q     <= rd_unused;
+      rd_pool_q       <= rd_free_count_q - rd_unused_q;
+      rd_pool_hist_q  <= {rd_pool_hist_q[0], rd_grant_valid_q && rd_grant_pool_q};
     end
   end
 
@@ -530,21 +549,73 @@ module omq_rd_req (
   assign rd_ar_len = rd_grant_q[CTL_WALKER] ? rd_ctl_len_i : 2'd3;
   assign rd_ar_in  = {rd_grant_tag_q, rd_ar_blk, rd_ar_off, 5'd0, 6'd0, rd_ar_len};
 
-  omq_fifo #(
-      .WIDTH  (AR_W),
-      .DEPTH  (4),
-      .LEVEL_W(3)
-  ) u_ar_fifo (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid_i (rd_grant_valid_q),
-      .in_ready_o (rd_ar_in_ready),
-      .in_data_i  (rd_ar_in),
-      .out_valid_o(m_axi_arvalid),
-      .out_ready_i(m_axi_arready),
-      .out_data_o (rd_ar_out),
-      .level_o    (rd_ar_level)
-  );
+  // AR queue with its head on the bus. A flush keeps only a head that waits
+  // for ARREADY and drops the rest, returning their tags as complete.
+  reg  [    AR_W-1:0] rd_arq_data_q      [0:AR_DEPTH-1];
+  reg  [AR_DEPTH-1:0] rd_arq_valid_q;
+  reg  [AR_DEPTH-1:0] rd_arq_shift_valid;
+  reg  [AR_DEPTH-1:0] rd_arq_load;
+  reg  [    TAGS-1:0] rd_drop;
+  reg  [    TAGS-1:0] rd_drop_q;
+  wire                rd_arq_pop;
+
+  assign rd_arq_pop = rd_arq_valid_q[0] && m_axi_arready;
+  assign rd_ar_level    = {2'd0, rd_arq_valid_q[0]} + {2'd0, rd_arq_valid_q[1]} +
+                          {2'd0, rd_arq_valid_q[2]} + {2'd0, rd_arq_valid_q[3]};
+  assign rd_ar_in_ready = !rd_arq_valid_q[AR_DEPTH-1];
+
+  always @(*) begin : arq_next
+    integer slot;
+    rd_drop = {TAGS{1'b0}};
+    for (slot = 0; slot < AR_DEPTH; slot = slot + 1) begin
+      if (slot + 1 < AR_DEPTH) begin
+        rd_arq_shift_valid[slot] = rd_arq_pop ? rd_arq_valid_q[(slot+1)%AR_DEPTH] :
+                                                rd_arq_valid_q[slot];
+      end else begin
+        rd_arq_shift_valid[slot] = !rd_arq_pop && rd_arq_valid_q[slot];
+      end
+      if (slot == 0) begin
+        rd_arq_load[slot] = !rd_arq_shift_valid[slot];
+      end else begin
+        rd_arq_load[slot] = !rd_arq_shift_valid[slot] && rd_arq_shift_valid[slot-1];
+      end
+      if (rd_flush_i && rd_arq_valid_q[slot] && (slot != 0)) begin
+        rd_drop = rd_drop | ({{(TAGS - 1) {1'b0}}, 1'b1} << rd_arq_data_q[slot][AR_W-1-:TAG_W]);
+      end
+    end
+    if (rd_flush_i && rd_grant_valid_q) begin
+      rd_drop = rd_drop | ({{(TAGS - 1) {1'b0}}, 1'b1} << rd_grant_tag_q);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_arq_valid_q <= {AR_DEPTH{1'b0}};
+      rd_drop_q      <= {TAGS{1'b0}};
+    end else begin
+      if (rd_flush_i) begin
+        rd_arq_valid_q <= {{(AR_DEPTH - 1) {1'b0}}, rd_arq_valid_q[0] && !m_axi_arready};
+      end else begin
+        rd_arq_valid_q <= rd_arq_shift_valid | (rd_arq_load & {AR_DEPTH{rd_grant_valid_q}});
+      end
+      rd_drop_q <= rd_drop;
+    end
+  end
+
+  always @(posedge clk) begin : arq_data
+    integer slot;
+    for (slot = 0; slot < AR_DEPTH; slot = slot + 1) begin
+      if (rd_grant_valid_q && rd_arq_load[slot]) begin
+        rd_arq_data_q[slot] <= rd_ar_in;
+      end else if (rd_arq_pop && (slot + 1 < AR_DEPTH)) begin
+        rd_arq_data_q[slot] <= rd_arq_data_q[(slot+1)%AR_DEPTH];
+      end
+    end
+  end
+
+  assign m_axi_arvalid     = rd_arq_valid_q[0];
+  assign rd_ar_out         = rd_arq_data_q[0];
+  assign rd_drop_o         = rd_drop_q;
 
   assign m_axi_arid        = rd_ar_out[AR_W-1-:TAG_W];
   assign m_axi_araddr      = rd_ar_out[OMQ_LEN_W+:OMQ_ADDR_W];

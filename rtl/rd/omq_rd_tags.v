@@ -13,6 +13,7 @@ module omq_rd_tags (
     input wire [ 1:0] rd_alloc_len_i,
     input wire        rd_alloc_ctl_i,
     input wire        rd_alloc_last_i,
+    input wire [63:0] rd_drop_i,
 
     // Drain and flush
     input wire [17:0] rd_pop_i,
@@ -163,6 +164,8 @@ module omq_rd_tags (
         end else begin
           if (alloc_hit) begin
             arrived_q <= ~(4'b1111 >> (2'd3 - rd_alloc_len_i));
+          end else if (rd_drop_i[tag]) begin
+            arrived_q <= BEATS_ALL;
           end else if (beat_hit) begin
             arrived_q <= rd_r1_merged;
           end
