@@ -1083,6 +1083,11 @@ module tb_rd;
     int count;
     int waited;
     count = ctl_req_count;
+
+    // Two nonblocking writes of one variable from a resumed task can land in
+    // the wrong order in this simulator, so raise valid one step after the
+    // previous request's clear
+    #0.01;
     ctl_req_valid <= 1'b1;
     ctl_req_addr  <= addr[47:0];
     ctl_req_bytes <= 12'(bytes);
