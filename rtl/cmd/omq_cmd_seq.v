@@ -451,7 +451,6 @@ module omq_cmd_seq (
   reg                      ph_wr_flush_q;
   reg     [ OMQ_UNITS-1:0] ph_done_q;
   reg     [ OMQ_UNITS-1:0] ph_ack_q;
-  reg                      ph_err_q;
   reg     [    CODE_W-1:0] ph_err_code;
   wire                     ph_err_any;
   wire                     ph_wr_finished;
@@ -484,7 +483,6 @@ module omq_cmd_seq (
       ph_wr_flush_q   <= 1'b0;
       ph_done_q       <= {OMQ_UNITS{1'b0}};
       ph_ack_q        <= {OMQ_UNITS{1'b0}};
-      ph_err_q        <= 1'b0;
     end else begin
       ph_start_q    <= 1'b0;
       ph_drain_q    <= 1'b0;
@@ -497,7 +495,6 @@ module omq_cmd_seq (
         ph_mode_q       <= OMQ_MODE_SCAN;
         ph_drain_sent_q <= 1'b0;
         ph_done_q       <= {OMQ_UNITS{1'b0}};
-        ph_err_q        <= 1'b0;
       end else begin
         ph_done_q <= ph_done_q | unit_done_i;
       end
@@ -506,10 +503,6 @@ module omq_cmd_seq (
           !ph_err_any && !seq_abort_now) begin
         ph_drain_q      <= 1'b1;
         ph_drain_sent_q <= 1'b1;
-      end
-
-      if ((seq_state_q == S_RUN) && ph_err_any && !ph_wr_finished) begin
-        ph_err_q <= 1'b1;
       end
 
       // Each flush step clears the acks it waits for
@@ -591,7 +584,7 @@ module omq_cmd_seq (
           job_status_q <= ctl_err_q ? ctl_err_code_q : val_status_i;
         end
         S_RUN: begin
-          if (ph_err_any && !ph_err_q && !ph_wr_finished) begin
+          if (ph_err_any && !ph_wr_finished) begin
             job_status_q <= ph_err_code;
           end
         end
