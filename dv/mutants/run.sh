@@ -6,8 +6,9 @@
 # Usage: dv/mutants/run.sh [unit ...] (default: every unit in the table).
 # A mutant is killed when its test fails in simulation, including the cycle
 # watchdog. A build error or a wall-clock time-out is reported as such and
-# counts as not killed. Exits non-zero if any selected mutant is not killed
-# and not waived in the table.
+# counts as not killed. Exits non-zero if any selected mutant is not killed,
+# unless its waiver column gives the reason it is equivalent, or starts with
+# "known:" and the known-issues list names it.
 
 set -u
 cd "$(dirname "$0")/../.."
@@ -27,8 +28,12 @@ run_one() {
   mkdir -p "$copy"
   tar --exclude=./build --exclude=./.git -cf - . | tar -xf - -C "$copy"
 
-  # The table must still match the source
-  if [[ "$(sed -n "${line}p" "$copy/$file")" != "$old" ]]; then
+  # Edits above the line move it, so take the nearest line with the old text
+  line=$(awk -v text="$old" -v want="$line" '$0 == text {
+      gap = NR - want; if (gap < 0) gap = -gap
+      if (best == "" || gap < best) { best = gap; at = NR } }
+    END { print at }' "$copy/$file")
+  if [[ -z $line ]]; then
     echo "$id stale"
     return
   fi
@@ -80,7 +85,14 @@ failed=0
 for row in "${rows[@]}"; do
   IFS=$'\t' read -r id file line old new bench test waiver <<<"$row"
   result=$(awk -v id="$id" '$1 == id { print $2 }' "$results")
-  if [[ $result != killed && -n $waiver ]]; then
+  if [[ $result != killed && $waiver == known:* ]]; then
+    if grep -qw -- "mutant $id" doc/known_issues.rst; then
+      result="$result (known issue)"
+    else
+      result="$result (not in the known-issues list)"
+      failed=1
+    fi
+  elif [[ $result != killed && -n $waiver ]]; then
     result="$result (waived: $waiver)"
   elif [[ $result != killed ]]; then
     failed=1

@@ -1,0 +1,34 @@
+=======================
+Omey-QPE Known Issues
+=======================
+
+1. Open items
+=============
+
+Each line below is a feature not yet built, a failing test or a missed
+target, with its reason.
+
+.. list-table:: Known issues
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Item
+     - Reason
+   * - JOIN, GROUPBY and SORT jobs
+     - omq_hsh, omq_tbl, omq_join, omq_agg, omq_srt and omq_part are not built
+       yet. These jobs end with UNSUPPORTED and CAPS bits 1 to 3 read zero.
+   * - LIKE and ILIKE leaves
+     - omq_like is not built yet. A FILTER job with such a leaf ends with
+       UNSUPPORTED, CAPS bit 4 reads zero, and the string stream of omq_rd is
+       tested only in the omq_rd unit testbench.
+   * - Q-channel power control
+     - omq_pwr and the clock gates in front of the units are not built yet.
+       Every Q-channel request is denied (CAPS bit 5 reads zero).
+   * - Record stream and run or partition contexts of omq_rd
+     - The record stream to omq_srt and omq_hsh comes with those units.
+   * - Surviving mutant m07 (omq_wr capacity count)
+     - The fault changes the row count of a batch that crosses CAPACITY. The
+       error hold then stops every later write, so no top-level test sees it.
+       Neither a killing test nor an equivalence proof exists yet.
+   * - make coverage, make formal, make synth, make pnr
+     - Not yet set up. CI runs make lint, make test and make elab.
