@@ -58,7 +58,7 @@ test:
 # ----------------------------------------------------------------------------
 
 # Units whose share of the mutant table runs in CI
-MUTANT_UNITS ?= cmd flt wr
+MUTANT_UNITS ?= cmd rd flt wr
 
 mutants:
 	dv/mutants/run.sh $(MUTANT_UNITS)

@@ -30,5 +30,13 @@ target, with its reason.
      - The fault changes the row count of a batch that crosses CAPACITY. The
        error hold then stops every later write, so no top-level test sees it.
        Neither a killing test nor an equivalence proof exists yet.
+   * - Surviving mutant m12 (omq_rd tag list reset value)
+     - The register is also cleared at every phase start, so its reset value
+       is never seen. The fault is equivalent by this reasoning but not
+       proved.
+   * - Surviving mutant m15 (omq_rd string-bytes pool eligibility)
+     - The fault changes only when the string-bytes walker may take pool
+       tags, which affects throughput alone. No string-stream throughput test
+       exists until omq_like is built.
    * - make coverage, make formal, make synth, make pnr
      - Not yet set up. CI runs make lint, make test and make elab.

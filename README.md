@@ -1,0 +1,84 @@
+# Omey-QPE
+
+Omey-QPE is a relational operator engine for columnar data. Software posts
+64-byte job descriptors in four rings in memory, and the engine reads the
+input columns over a 256-bit AXI4 master, evaluates the job and writes the
+results and a completion record back to memory. Registers sit behind a 32-bit
+AXI4-Lite slave, and a level interrupt signals completions. The RTL is
+Verilog-2005 for one 400 MHz clock on ASAP7, and the testbench is
+module-based SystemVerilog.
+
+```
+ AXI4-Lite --> omq_cmd --cfg, phase--> every unit            irq <-- omq_cmd
+                 | ^  descriptors, job blocks, completion records
+                 v |
+ AR/R <-----> omq_rd --batch--> omq_flt --selected batch--> omq_wr <-----> AW/W/B
+ (64 tags, 8 KiB reorder buffer)  (16 leaves, 3-valued tree)  (81 streams, combining)
+ Q-channel <--> omq_qch
+```
+
+## Features
+
+The table below lists what this release contains.
+
+| Feature | State |
+|---|---|
+| Register slave, four rings with priorities and round-robin, abort, completion records, interrupt | built |
+| FILTER: up to 8 columns, 16 leaves, 15-node AND/OR tree with NOT on every edge, three-valued logic | built |
+| Types INT8 to INT64, DATE, DECIMAL64, DOUBLE (ordered encoding), STRING (IS NULL only) | built |
+| Selection vector and projected columns with validity bitmaps | built |
+| Read DMA: 64 tags, two reserved tags per context plus a shared pool, 1R1W reorder buffer, packed narrow columns | built |
+| Write DMA: packing registers, 128-byte write combining, 32 bursts outstanding | built |
+| LIKE and ILIKE, JOIN, GROUPBY, SORT, radix partitioning | not built (UNSUPPORTED status) |
+| Q-channel power control | not built (every request is denied) |
+
+The open items are listed in the known-issues document
+(doc/known_issues.rst).
+
+## Documents
+
+| Document | Content |
+|---|---|
+| doc/interface.rst | Interface specification: ports, registers, descriptor, job block, formats, status codes |
+| doc/architecture.rst | Microarchitecture: units, internal streams, phases, memories |
+| doc/design_review.rst | Review findings and the tests that cover them |
+| doc/known_issues.rst | Features not yet built, failing tests and missed targets |
+| sw/omq_regs.h | Register and descriptor definitions for software |
+
+## Building and testing
+
+The tools are Verilator 5.052, slang, Yosys 0.69 with read_slang, Verible and
+Python 3 with NumPy. The test command, which CI runs through `.ci/run`, is:
+
+```
+make lint test elab mutants
+```
+
+| Target | What it does |
+|---|---|
+| `make lint` | Verilator -Wall and slang on the shipped build (rtl/omq_top.f) |
+| `make test` | Header check, checker self-tests, leaf-module, reference-model, omq_rd unit and top-level tests with assertions on |
+| `make elab` | Yosys reads the whole design and fails on a latch, multiple drivers, an undriven net or a combinational loop |
+| `make mutants` | Deliberate test bugs: one-line RTL faults from dv/mutants/mutants.tsv, each applied to a copy and run against its test |
+
+## Measured results
+
+The figures below were measured by `make test` (the bench and test are named
+in each row) on a 200-cycle AXI4 memory model. Bandwidth is R beats accepted
+per cycle from the first data AR to the last data R beat, at 25 percent
+selectivity, against the requirement of 90 percent of the read port.
+
+| Figure | Target | Measured | Test |
+|---|---|---|---|
+| One nullable INT64 column | 90 % | 98.8 % | top bw_int64_null |
+| Eight nullable columns of mixed types | 90 % | 98.8 % | top bw_eight_null |
+| Eight INT32 columns | 90 % | 99.7 % | top bw_eight_int32 |
+| Four INT16 columns | 90 % | 98.8 % | top bw_four_int16 |
+| Eight INT8 columns (projected) | 90 % | 98.7 % | top bw_eight_int8 |
+| One INT8 column alone, bounded by eight rows a cycle (25 %) | 22.5 % (90 % of the bound) | 25.6 % | top bw_one_int8 |
+| omq_rd alone, eight INT32 columns, out-of-order and interleaved returns | 90 % | 94.3 % | rd bw_int32x8 |
+| omq_rd alone, eight nullable INT32 columns | 90 % | 92.4 % | rd bw_null_x8 |
+| One million rows (four jobs of 250,000) with random stalls, equal to the model and to NumPy | bit for bit | 0 mismatches | top acceptance |
+
+Synthesis and layout are not yet part of the flow (see the known-issues
+list), so no clock or area figure is claimed.
