@@ -3,8 +3,7 @@
 # ============================================================================
 
 TOP    ?= omq_top
-SIM_F  ?= rtl/omq_top.f
-SYN_F  ?= syn/omq_top_syn.f
+RTL_F  ?= rtl/omq_top.f
 BUILD  ?= build
 MACROS := rtl/macros/fakeram7_256x256.v rtl/macros/fakeregfile_128x64.v
 
@@ -16,7 +15,7 @@ FORMAT_FILES = $(shell find rtl dv -name '*.v' -o -name '*.sv')
 # nets and combinational loops of the flattened design.
 ELAB_SCRIPT = \
   read_verilog -lib $(MACROS); \
-  read_slang -f $(SYN_F) --top $(TOP) --blackboxed-module omq_cg; \
+  read_slang -f $(RTL_F) --top $(TOP) --blackboxed-module omq_cg; \
   hierarchy -check -top $(TOP); \
   proc; \
   select -assert-none t:$$*latch* t:$$_DLATCH*; \
@@ -33,8 +32,8 @@ all: lint test elab
 lint:
 	@command -v verilator >/dev/null || { echo "lint: verilator not found"; exit 1; }
 	@command -v slang >/dev/null || { echo "lint: slang not found"; exit 1; }
-	verilator --lint-only -Wall -Wno-UNUSEDPARAM -f $(SIM_F) --top-module $(TOP)
-	slang -q -f $(SIM_F) --top $(TOP)
+	verilator --lint-only -Wall -Wno-UNUSEDPARAM $(MACROS) -f $(RTL_F) --top-module $(TOP)
+	slang -q $(MACROS) -f $(RTL_F) --top $(TOP)
 
 # ----------------------------------------------------------------------------
 # Elaboration

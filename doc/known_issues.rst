@@ -24,6 +24,11 @@ target, with its reason.
    * - Q-channel power control
      - omq_pwr and the clock gates in front of the units are not built yet.
        Every Q-channel request is denied (CAPS bit 5 reads zero).
+   * - String stream rate of omq_rd
+     - The unpacker sends the bytes of one row per transfer, so strings of 12
+       bytes or less move at about one row a cycle, and it reads string bytes
+       only as far ahead as about 24 buffered offsets allow, so a long memory
+       latency limits the stream. Both matter once omq_like is built.
    * - Record stream and run or partition contexts of omq_rd
      - The record stream to omq_srt and omq_hsh comes with those units.
    * - Surviving mutant m07 (omq_wr capacity count)

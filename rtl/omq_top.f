@@ -1,12 +1,8 @@
 // ============================================================================
-// omq_top.f : simulation build of omq_top
+// omq_top.f : RTL of omq_top
 // ============================================================================
 
 +incdir+rtl/include
-
-// Macro simulation models
-rtl/macros/fakeram7_256x256.v
-rtl/macros/fakeregfile_128x64.v
 
 // Shared leaf modules
 rtl/common/omq_cg.v

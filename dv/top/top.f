@@ -8,6 +8,8 @@
 // Model functions stay out of line, inlining them at every call site makes
 // the bench too large to compile
 -fno-inline-funcs-eager
+rtl/macros/fakeram7_256x256.v
+rtl/macros/fakeregfile_128x64.v
 -f rtl/omq_top.f
 
 // Reference model and generator

@@ -1,61 +1,0 @@
-// ============================================================================
-// omq_top_syn.f : synthesis build of omq_top
-// ============================================================================
-
-+incdir+rtl/include
-
-// Shared leaf modules, RAM macros are black boxes in synthesis
-rtl/common/omq_cg.v
-rtl/common/omq_fifo.v
-rtl/common/omq_plan.v
-rtl/common/omq_prio_enc.v
-rtl/common/omq_qch.v
-rtl/common/omq_ram_1p.v
-rtl/common/omq_ram_1r1w.v
-rtl/common/omq_rr_arb.v
-rtl/common/omq_rst_sync.v
-rtl/common/omq_skid.v
-rtl/common/omq_sync.v
-
-// Command unit
-rtl/cmd/omq_cmd.v
-rtl/cmd/omq_cmd_arb.v
-rtl/cmd/omq_cmd_regs.v
-rtl/cmd/omq_cmd_seq.v
-rtl/cmd/omq_cmd_val.v
-
-// Read unit
-rtl/rd/omq_rd.v
-rtl/rd/omq_rd_ctl.v
-rtl/rd/omq_rd_eng.v
-rtl/rd/omq_rd_req.v
-rtl/rd/omq_rd_rob.v
-rtl/rd/omq_rd_str.v
-rtl/rd/omq_rd_str_row.v
-rtl/rd/omq_rd_tags.v
-rtl/rd/omq_rd_unpack.v
-rtl/rd/omq_rd_unpack_bat.v
-rtl/rd/omq_rd_unpack_cfg.v
-rtl/rd/omq_rd_unpack_slice.v
-rtl/rd/omq_rd_unpack_stage.v
-rtl/rd/omq_rd_unpack_walk.v
-
-// Filter unit
-rtl/flt/omq_flt.v
-rtl/flt/omq_flt_buf.v
-rtl/flt/omq_flt_cfg.v
-rtl/flt/omq_flt_cmp.v
-rtl/flt/omq_flt_leaf.v
-rtl/flt/omq_flt_ord.v
-rtl/flt/omq_flt_tree.v
-
-// Write unit
-rtl/wr/omq_wr.v
-rtl/wr/omq_wr_axi.v
-rtl/wr/omq_wr_bpack.v
-rtl/wr/omq_wr_buf.v
-rtl/wr/omq_wr_cmp.v
-rtl/wr/omq_wr_pack.v
-
-// Top level
-rtl/top/omq_top.v
