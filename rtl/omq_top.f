@@ -36,7 +36,6 @@ rtl/rd/omq_rd_tags.v
 rtl/rd/omq_rd_unpack.v
 rtl/rd/omq_rd_unpack_bat.v
 rtl/rd/omq_rd_unpack_cfg.v
-rtl/rd/omq_rd_unpack_slice.v
 rtl/rd/omq_rd_unpack_stage.v
 rtl/rd/omq_rd_unpack_walk.v
 

@@ -156,6 +156,7 @@ module tb_common;
   ) u_skid (
     .clk        (clk),
     .rst_n      (rst_n),
+    .clear_i    (1'b0),
     .in_valid_i (sk_in_valid),
     .in_ready_o (sk_in_ready),
     .in_data_i  (sk_in_data),

@@ -7,6 +7,7 @@ module omq_skid #(
 ) (
   input  wire             clk,
   input  wire             rst_n,
+  input  wire             clear_i,
   input  wire             in_valid_i,
   output wire             in_ready_o,
   input  wire [WIDTH-1:0] in_data_i,
@@ -30,6 +31,9 @@ module omq_skid #(
   // Valid bits
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      skid_out_valid_q  <= 1'b0;
+      skid_hold_valid_q <= 1'b0;
+    end else if (clear_i) begin
       skid_out_valid_q  <= 1'b0;
       skid_hold_valid_q <= 1'b0;
     end else if (skid_out_free) begin

@@ -3,35 +3,35 @@
 // ============================================================================
 
 module omq_rd_str_row (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         clear_i,
-    input  wire         start_i,
-    input  wire [ 31:0] cfg_rows_i,
-    input  wire         cfg_nullable_i,
-    input  wire         off_have_i,
-    input  wire [255:0] off_head_i,
-    output wire         off_take_o,
-    input  wire         bm_have_i,
-    input  wire [255:0] bm_head_i,
-    output wire         bm_take_o,
-    input  wire         byte_have_one_i,
-    input  wire         byte_have_two_i,
-    input  wire [255:0] byte_head0_i,
-    input  wire [255:0] byte_head1_i,
-    output wire         byte_take_o,
-    output wire         first_valid_o,
-    output wire [ 31:0] first_o,
-    output wire         row_end_valid_o,
-    output wire [ 31:0] row_end_o,
-    output wire         rows_pushed_o,
-    output wire         out_done_o,
-    output wire         rd_str_valid_o,
-    input  wire         rd_str_ready_i,
-    output wire [127:0] rd_str_data_o,
-    output wire [ 15:0] rd_str_byte_o,
-    output wire [ 15:0] rd_str_end_o,
-    output wire [ 15:0] rd_str_null_o
+  input  wire         clk,
+  input  wire         rst_n,
+  input  wire         clear_i,
+  input  wire         start_i,
+  input  wire [ 31:0] cfg_rows_i,
+  input  wire         cfg_nullable_i,
+  input  wire         off_have_i,
+  input  wire [255:0] off_head_i,
+  output wire         off_take_o,
+  input  wire         bm_have_i,
+  input  wire [255:0] bm_head_i,
+  output wire         bm_take_o,
+  input  wire         byte_have_one_i,
+  input  wire         byte_have_two_i,
+  input  wire [255:0] byte_head0_i,
+  input  wire [255:0] byte_head1_i,
+  output wire         byte_take_o,
+  output wire         first_valid_o,
+  output wire [ 31:0] first_o,
+  output wire         row_end_valid_o,
+  output wire [ 31:0] row_end_o,
+  output wire         rows_pushed_o,
+  output wire         out_done_o,
+  output wire         rd_str_valid_o,
+  input  wire         rd_str_ready_i,
+  output wire [127:0] rd_str_data_o,
+  output wire [ 15:0] rd_str_byte_o,
+  output wire [ 15:0] rd_str_end_o,
+  output wire [ 15:0] rd_str_null_o
 );
 
   `include "omq_cfg.vh"
@@ -190,10 +190,10 @@ module omq_rd_str_row (
   // A row whose end offset is below its start is taken as empty, so the byte
   // cursor never moves back and the range grows monotonically.
   assign setup_diff = {1'b0, setup_offset_q} - {1'b0, setup_start_q};
-  assign setup_end = setup_diff[OFFSET_W] ? setup_start_q : setup_offset_q;
-  assign setup_len = setup_diff[OFFSET_W] ? {OFFSET_W{1'b0}} : setup_diff[OFFSET_W-1:0];
+  assign setup_end  = setup_diff[OFFSET_W] ? setup_start_q : setup_offset_q;
+  assign setup_len  = setup_diff[OFFSET_W] ? {OFFSET_W{1'b0}} : setup_diff[OFFSET_W-1:0];
   assign setup_push = setup_valid_q && rec_ready;
-  assign rec_in = {setup_start_q, setup_len, setup_null_q, setup_row_last_q};
+  assign rec_in     = {setup_start_q, setup_len, setup_null_q, setup_row_last_q};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -214,18 +214,18 @@ module omq_rd_str_row (
     end
   end
 
-  omq_rd_unpack_slice #(
-      .WIDTH(ROW_REC_W)
+  omq_skid #(
+    .WIDTH(ROW_REC_W)
   ) u_rec (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .clear_i    (clear_i),
-      .in_valid_i (setup_valid_q),
-      .in_ready_o (rec_ready),
-      .in_data_i  (rec_in),
-      .out_valid_o(rec_valid),
-      .out_ready_i(rec_take),
-      .out_data_o (rec_out)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .clear_i    (clear_i),
+    .in_valid_i (setup_valid_q),
+    .in_ready_o (rec_ready),
+    .in_data_i  (rec_in),
+    .out_valid_o(rec_valid),
+    .out_ready_i(rec_take),
+    .out_data_o (rec_out)
   );
 
   // --------------------------------------------------------------------------
@@ -332,18 +332,18 @@ module omq_rd_str_row (
     emit_data, emit_byte_mask, emit_end_mask, emit_null_mask, emit_last_q && emit_row_done
   };
 
-  omq_rd_unpack_slice #(
-      .WIDTH(OUT_W)
+  omq_skid #(
+    .WIDTH(OUT_W)
   ) u_out (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .clear_i    (clear_i),
-      .in_valid_i (emit_fire),
-      .in_ready_o (out_ready),
-      .in_data_i  (out_in),
-      .out_valid_o(rd_str_valid_o),
-      .out_ready_i(rd_str_ready_i),
-      .out_data_o (out_payload)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .clear_i    (clear_i),
+    .in_valid_i (emit_fire),
+    .in_ready_o (out_ready),
+    .in_data_i  (out_in),
+    .out_valid_o(rd_str_valid_o),
+    .out_ready_i(rd_str_ready_i),
+    .out_data_o (out_payload)
   );
 
   assign rd_str_data_o = out_payload[OUT_W-1-:OMQ_STR_BYTES*BYTE_W];

@@ -3,38 +3,38 @@
 // ============================================================================
 
 module omq_rd_unpack_bat (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire          clear_i,
-    input  wire          start_i,
-    input  wire [  23:0] cfg_beat_i,
-    input  wire [  23:0] cfg_slot_i,
-    input  wire [  15:0] cfg_wclass_i,
-    input  wire [   7:0] cfg_in_batch_i,
-    input  wire [   3:0] cfg_beats_i,
-    input  wire [   7:0] cfg_nullable_i,
-    input  wire [  63:0] cfg_slot_bytes_i,
-    input  wire [  29:0] cfg_batches_i,
-    input  wire [   7:0] cfg_last_lanes_i,
-    input  wire [   7:0] val_have_one_i,
-    input  wire [   7:0] val_have_two_i,
-    input  wire [2047:0] val_head0_i,
-    input  wire [2047:0] val_head1_i,
-    input  wire [   7:0] bm_have_i,
-    input  wire [2047:0] bm_head0_i,
-    output reg  [   7:0] val_take_one_o,
-    output reg  [   7:0] val_take_two_o,
-    output reg  [   7:0] bm_take_o,
-    output wire          bat_done_o,
-    output wire          rd_bat_valid_o,
-    input  wire          rd_bat_ready_i,
-    output wire [ 511:0] rd_bat_data_o,
-    output wire [  63:0] rd_bat_null_o,
-    output wire [   7:0] rd_bat_lanes_o,
-    output wire [  31:0] rd_bat_row_o,
-    output wire [   2:0] rd_bat_beat_o,
-    output wire          rd_bat_last_beat_o,
-    output wire          rd_bat_last_batch_o
+  input  wire          clk,
+  input  wire          rst_n,
+  input  wire          clear_i,
+  input  wire          start_i,
+  input  wire [  23:0] cfg_beat_i,
+  input  wire [  23:0] cfg_slot_i,
+  input  wire [  15:0] cfg_wclass_i,
+  input  wire [   7:0] cfg_in_batch_i,
+  input  wire [   3:0] cfg_beats_i,
+  input  wire [   7:0] cfg_nullable_i,
+  input  wire [  63:0] cfg_slot_bytes_i,
+  input  wire [  29:0] cfg_batches_i,
+  input  wire [   7:0] cfg_last_lanes_i,
+  input  wire [   7:0] val_have_one_i,
+  input  wire [   7:0] val_have_two_i,
+  input  wire [2047:0] val_head0_i,
+  input  wire [2047:0] val_head1_i,
+  input  wire [   7:0] bm_have_i,
+  input  wire [2047:0] bm_head0_i,
+  output reg  [   7:0] val_take_one_o,
+  output reg  [   7:0] val_take_two_o,
+  output reg  [   7:0] bm_take_o,
+  output wire          bat_done_o,
+  output wire          rd_bat_valid_o,
+  input  wire          rd_bat_ready_i,
+  output wire [ 511:0] rd_bat_data_o,
+  output wire [  63:0] rd_bat_null_o,
+  output wire [   7:0] rd_bat_lanes_o,
+  output wire [  31:0] rd_bat_row_o,
+  output wire [   2:0] rd_bat_beat_o,
+  output wire          rd_bat_last_beat_o,
+  output wire          rd_bat_last_batch_o
 );
 
   `include "omq_cfg.vh"
@@ -43,30 +43,30 @@ module omq_rd_unpack_bat (
   localparam integer BYTE_W = 8;
   localparam integer PAYLOAD_W = OMQ_BATCH_W + OMQ_NULL_W + OMQ_LANES + OMQ_ROW_W + OMQ_BEAT_IDX_W + 2;
 
-  reg                                    bat_run_q;
-  reg     [                        29:0] bat_batch_q;
-  reg     [                        29:0] bat_left_q;
-  reg                                    bat_last_batch_q;
-  reg     [                         2:0] bat_beat_q;
-  reg                                    bat_last_beat_q;
-  reg     [                         7:0] bat_in_beat_q;
-  reg                                    bat_done_q;
+  reg                                 bat_run_q;
+  reg  [                        29:0] bat_batch_q;
+  reg  [                        29:0] bat_left_q;
+  reg                                 bat_last_batch_q;
+  reg  [                         2:0] bat_beat_q;
+  reg                                 bat_last_beat_q;
+  reg  [                         7:0] bat_in_beat_q;
+  reg                                 bat_done_q;
 
-  reg     [                         7:0] bat_col_ok;
-  reg     [                         7:0] bat_next_in_beat;
-  reg     [                         7:0] bat_first_in_beat;
-  reg     [             OMQ_BATCH_W-1:0] bat_data;
-  reg     [              OMQ_NULL_W-1:0] bat_null;
-  wire    [OMQ_MAX_COLS*OMQ_BATCH_W-1:0] bat_col_data;
-  wire    [ OMQ_MAX_COLS*OMQ_NULL_W-1:0] bat_col_null;
+  reg  [                         7:0] bat_col_ok;
+  reg  [                         7:0] bat_next_in_beat;
+  reg  [                         7:0] bat_first_in_beat;
+  reg  [             OMQ_BATCH_W-1:0] bat_data;
+  reg  [              OMQ_NULL_W-1:0] bat_null;
+  wire [OMQ_MAX_COLS*OMQ_BATCH_W-1:0] bat_col_data;
+  wire [ OMQ_MAX_COLS*OMQ_NULL_W-1:0] bat_col_null;
 
-  wire                                   bat_emit;
-  wire                                   bat_slice_ready;
-  wire    [                         2:0] bat_next_beat;
-  wire    [                         7:0] bat_lanes;
-  wire    [               PAYLOAD_W-1:0] bat_payload;
-  wire    [               PAYLOAD_W-1:0] bat_out_payload;
-  wire                                   bat_out_last;
+  wire                                bat_emit;
+  wire                                bat_slice_ready;
+  wire [                         2:0] bat_next_beat;
+  wire [                         7:0] bat_lanes;
+  wire [               PAYLOAD_W-1:0] bat_payload;
+  wire [               PAYLOAD_W-1:0] bat_out_payload;
+  wire                                bat_out_last;
 
 
   // --------------------------------------------------------------------------
@@ -80,7 +80,7 @@ module omq_rd_unpack_bat (
     end
   end
 
-  assign bat_emit = bat_run_q && bat_slice_ready && (&(bat_col_ok | ~bat_in_beat_q));
+  assign bat_emit      = bat_run_q && bat_slice_ready && (&(bat_col_ok | ~bat_in_beat_q));
   assign bat_next_beat = bat_last_beat_q ? 3'd0 : bat_beat_q + 3'd1;
 
   always @(*) begin : col_loop_2
@@ -244,18 +244,18 @@ module omq_rd_unpack_bat (
     bat_last_batch_q
   };
 
-  omq_rd_unpack_slice #(
-      .WIDTH(PAYLOAD_W)
+  omq_skid #(
+    .WIDTH(PAYLOAD_W)
   ) u_slice (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .clear_i    (clear_i),
-      .in_valid_i (bat_emit),
-      .in_ready_o (bat_slice_ready),
-      .in_data_i  (bat_payload),
-      .out_valid_o(rd_bat_valid_o),
-      .out_ready_i(rd_bat_ready_i),
-      .out_data_o (bat_out_payload)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .clear_i    (clear_i),
+    .in_valid_i (bat_emit),
+    .in_ready_o (bat_slice_ready),
+    .in_data_i  (bat_payload),
+    .out_valid_o(rd_bat_valid_o),
+    .out_ready_i(rd_bat_ready_i),
+    .out_data_o (bat_out_payload)
   );
 
   assign rd_bat_data_o = bat_out_payload[PAYLOAD_W-1-:OMQ_BATCH_W];

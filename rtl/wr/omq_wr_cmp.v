@@ -83,6 +83,7 @@ module omq_wr_cmp (
   ) u_skid (
     .clk        (clk),
     .rst_n      (rst_n),
+    .clear_i    (1'b0),
     .in_valid_i (flt_sel_valid_i),
     .in_ready_o (flt_sel_ready_o),
     .in_data_i  (skid_in),
