@@ -50,9 +50,14 @@ abort_commit     Abort in each cycle around the completion record's AW and B
 cmpl_error       SLVERR on the completion record
 rw_errors        Read SLVERR and DECERR and write SLVERR in mid-burst, then
                  a job that must match the model
+capacity_sweep   CAPACITY overflow at 0 to 70, 127 to 129, 255 to 257 and
+                 1023 records with every width and a bitmap projected, then
+                 a clean job and an exact fit
 reset            Reset in mid-job with QREQn high and with it low, then a job
 qchannel         Requests while idle, during register traffic, during a job
                  and with writes in flight (all denied in this release)
+qchannel_sweep   A request at each of 41 cycle offsets from a job-starting
+                 TAIL write and from a register read
 acceptance       One million rows against a 200-cycle memory with random
                  stalls, checked by the model and by NumPy
 bw_*             Read-port bandwidth at 25 percent selectivity and a
@@ -88,8 +93,8 @@ key decides
 Skewed join build (one key in 100           omq_join, omq_tbl
 consecutive rows, both lanes) and many
 displaced keys on one home
-Q-channel request in every cycle around     omq_pwr
-register writes and job starts, and with an
-aborted ring holding descriptors
+Q-channel request with an aborted ring      omq_pwr
+holding descriptors, and accept around
+register writes and job starts
 Merge of 16 runs with all-equal keys        omq_srt, omq_rd
 =========================================== ================================

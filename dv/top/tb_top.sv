@@ -539,6 +539,8 @@ module tb_top;
       "bw_four_int16":   test_bandwidth("four_int16", 3, 100.0);
       "bw_eight_int8":   test_bandwidth("eight_int8", 4, 100.0);
       "bw_one_int8":     test_bandwidth("one_int8", 5, 25.0);
+      "capacity_sweep":  test_capacity_sweep();
+      "qchannel_sweep":  test_qchannel_sweep();
       default:           tb_error($sformatf("unknown test %s", test_name));
     endcase
 

@@ -1009,3 +1009,227 @@ task automatic test_bandwidth(input string name, input int unsigned variant, inp
   if (pct < target)
     tb_error($sformatf("bandwidth %s %0.1f percent, below the target of %0.1f", name, pct, target));
 endtask
+
+// ==========================================================================
+// Capacity sweep
+// ==========================================================================
+
+// Projected INT8, INT16, INT32 and INT64 columns and one nullable column.
+// Without leaves every row is selected.
+function automatic void capacity_spec(input int unsigned rows, input int unsigned capacity,
+                                      input int unsigned cap_mode, input bit half,
+                                      output omq_gen_spec_t spec);
+  omq_gen_plain_spec(rows, 5, OMQ_TYPE_INT8, 1'b0, 1'b1, spec);
+  spec.type_code[1] = OMQ_TYPE_INT16;
+  spec.type_code[2] = OMQ_TYPE_INT32;
+  spec.type_code[3] = OMQ_TYPE_INT64;
+  spec.type_code[4] = $urandom % 7;
+  spec.nullable[4]  = 1'b1;
+  spec.null_pct[4]  = omq_gen_range(5, 60);
+  for (int c = 0; c < 5; c++) spec.spread[c] = $urandom % 3;
+  spec.cap_mode = cap_mode;
+  spec.capacity = capacity;
+  if (half) begin
+    spec.leaf_col[0] = 3;
+    spec.spread[3]   = 1;
+    spec.sel_pct     = 50;
+  end else begin
+    spec.nleaves = 0;
+  end
+endfunction
+
+// Overflow job, clean job and exact-fit job on one ring
+task automatic capacity_group(input int unsigned capacity, input bit half, input int ring,
+                              output bit overflowed, output bit exact_fit);
+  omq_gen_spec_t spec;
+  omq_gen_info_t info;
+  job_t          job;
+  int unsigned   rows;
+  string         tag;
+  tag = $sformatf("capacity %0d at %0d percent", capacity, half ? 50 : 100);
+  expect_clear();
+  mem_clear_data();
+  jobs.delete();
+  memory_stress(omq_gen_range(0, 30));
+  u_mem.rd_latency = omq_gen_range(1, 200);
+  u_mem.wr_latency = omq_gen_range(1, 60);
+
+  // Overflow
+  rows = half ? 2 * capacity + omq_gen_range(2, 80) : capacity + omq_gen_range(1, 40);
+  capacity_spec(rows, capacity, OMQ_CAP_GIVEN, half, spec);
+  omq_gen_build(tb_mem, used, knobs, next_desc(ring), spec, info);
+  expect_job(ring, {tag, " overflow: ", info.text}, job);
+  overflowed = job.status == OMQ_ST_CAPACITY;
+  if (!half && !overflowed)
+    tb_error($sformatf("%s: the model gives status %02h, not CAPACITY", tag, job.status));
+
+  // Clean job behind it
+  capacity_spec(omq_gen_range(1, 300), 0, OMQ_CAP_ENOUGH, omq_gen_chance(50), spec);
+  omq_gen_build(tb_mem, used, knobs, next_desc(ring), spec, info);
+  expect_job(ring, {tag, " clean: ", info.text}, job);
+  if (job.status != OMQ_ST_OK)
+    tb_error($sformatf("%s: the model gives status %02h to the clean job", tag, job.status));
+
+  // Selected count equal to CAPACITY
+  if (half) begin
+    capacity_spec(2 * capacity + omq_gen_range(0, 3), 0, OMQ_CAP_EXACT, 1'b1, spec);
+  end else begin
+    capacity_spec(capacity, capacity, OMQ_CAP_GIVEN, 1'b0, spec);
+  end
+  omq_gen_build(tb_mem, used, knobs, next_desc(ring), spec, info);
+  expect_job(ring, {tag, " exact: ", info.text}, job);
+  exact_fit = job.status == OMQ_ST_OK && info.selected == info.capacity;
+  if (!exact_fit)
+    tb_error($sformatf(
+             "%s: exact job has status %02h, %0d selected, CAPACITY %0d",
+             tag,
+             job.status,
+             info.selected,
+             info.capacity
+             ));
+
+  u_host.write_tail(ring);
+  wait_drain();
+  if (record_events.size() != 3)
+    tb_error($sformatf("%s: %0d records written, expected 3", tag, record_events.size()));
+  void'(check_jobs(tag));
+endtask
+
+task automatic test_capacity_sweep();
+  int unsigned capacities    [$];
+  int unsigned overflows = 0;
+  int unsigned exact = 0;
+  int unsigned groups = 0;
+  bit          overflowed;
+  bit          exact_fit;
+  max_cycles = 20_000_000;
+  bring_up(4);
+  for (int c = 0; c <= 70; c++) capacities.push_back(c);
+  capacities.push_back(127);
+  capacities.push_back(128);
+  capacities.push_back(129);
+  capacities.push_back(255);
+  capacities.push_back(256);
+  capacities.push_back(257);
+  capacities.push_back(1023);
+
+  foreach (capacities[i])
+    for (int half = 0; half < 2; half++) begin
+      capacity_group(capacities[i], half, i % 4, overflowed, exact_fit);
+      groups++;
+      if (overflowed) overflows++;
+      if (exact_fit) exact++;
+    end
+  $display("capacity sweep: %0d groups, %0d overflow jobs, %0d exact-fit jobs", groups, overflows,
+           exact);
+  if (overflows < capacities.size())
+    tb_error($sformatf("capacity sweep: only %0d overflow jobs", overflows));
+endtask
+
+// ==========================================================================
+// Q-channel sweep
+// ==========================================================================
+
+function automatic bit record_done(input int ring);
+  foreach (record_events[i])
+  if (record_events[i].ring == ring && record_events[i].b_cycle != 0) return 1'b1;
+  return 1'b0;
+endfunction
+
+// A request at each offset from the TAIL write that starts a job (kind 0)
+// and from a register read while the job starts (kind 1)
+task automatic test_qchannel_sweep();
+  bit          stop = 1'b0;
+  int          watch_ring = -1;
+  int unsigned requests = 0;
+  int unsigned watched = 0;
+  bring_up(4);
+  u_host.max_delay = 0;
+  fork
+    begin
+      for (int kind = 0; kind < 2; kind++)
+      for (int offset = 0; offset <= 40; offset++) begin
+        omq_gen_info_t        info;
+        job_t                 job;
+        bit                   denied;
+        bit            [31:0] data;
+        int                   ring;
+        int unsigned          watched_before;
+        string                tag;
+        ring = offset % 4;
+        tag  = $sformatf("request at +%0d from the TAIL write", offset);
+        if (kind == 1) tag = $sformatf("request at +%0d from the TAIL read", offset);
+        expect_clear();
+        mem_clear_data();
+        jobs.delete();
+        memory_stress(omq_gen_range(0, 20));
+        u_mem.rd_latency = omq_gen_range(1, 80);
+        knobs.sel_pct    = 50;
+        omq_gen_uniform(tb_mem, used, knobs, next_desc(ring), omq_gen_range(50, 600), 2,
+                        $urandom_range(3), 1'b1, 1'b1, info);
+        knobs_default();
+        expect_job(ring, {tag, ": ", info.text}, job);
+        watched_before = watched;
+
+        if (kind == 0) begin
+          fork
+            begin
+              u_host.write_tail(ring);
+              watch_ring = ring;
+            end
+            begin
+              repeat (offset) @(posedge clk);
+              u_qch.request_deny(denied);
+            end
+          join
+        end else begin
+          u_host.write_tail(ring);
+          watch_ring = ring;
+          fork
+            u_host.read32(u_host.ring_reg(ring, OMQ_RING_TAIL), data);
+            begin
+              repeat (offset) @(posedge clk);
+              u_qch.request_deny(denied);
+            end
+          join
+          if (data[15:0] != 16'(u_host.ring_tail[ring]))
+            tb_error($sformatf(
+                     "%s: TAIL read 0x%04h, expected 0x%04h",
+                     tag,
+                     data[15:0],
+                     16'(u_host.ring_tail[ring])
+                     ));
+        end
+        requests++;
+        if (!denied) tb_error($sformatf("%s: request not denied", tag));
+
+        u_host.expect32(u_host.ring_reg(ring, OMQ_RING_TAIL), u_host.ring_tail[ring], 32'hffff);
+        wait_drain();
+        watch_ring = -1;
+        if (watched == watched_before) tb_error($sformatf("%s: qactive never watched", tag));
+        if (record_events.size() != 1)
+          tb_error($sformatf("%s: %0d records written, expected 1", tag, record_events.size()));
+        void'(check_jobs(tag));
+      end
+      stop = 1'b1;
+    end
+
+    // Run state held and QACTIVE high until the record's write response
+    while (!stop) begin
+      @(posedge clk);
+      if (!qacceptn) tb_error("Q-channel QACCEPTn low during the sweep");
+      if (watch_ring >= 0 && !record_done(watch_ring)) begin
+        watched++;
+        if (!qactive) tb_error($sformatf("qactive low while ring %0d holds a job", watch_ring));
+      end
+    end
+  join
+
+  u_host.wait_cycles(50);
+  if (qactive) tb_error("qactive high after every job ended");
+  if (u_qch.accepts != 0) tb_error("Q-channel accepted a request");
+  if (u_qch.denies < requests)
+    tb_error($sformatf("Q-channel: %0d denies for %0d requests", u_qch.denies, requests));
+  $display("Q-channel sweep: %0d requests, %0d denied, qactive watched for %0d cycles", requests,
+           u_qch.denies, watched);
+endtask
