@@ -33,8 +33,9 @@ target, with its reason.
      - The record stream to omq_srt and omq_hsh comes with those units.
    * - Surviving mutant m07 (omq_wr capacity count)
      - The fault changes the row count of a batch that crosses CAPACITY. The
-       error hold then stops every later write, so no top-level test sees it.
-       Neither a killing test nor an equivalence proof exists yet.
+       error hold then stops every later write, so no top-level test sees it,
+       including the capacity sweep written for it. Neither a killing test
+       nor an equivalence proof exists yet.
    * - Surviving mutant m12 (omq_rd tag list reset value)
      - The register is also cleared at every phase start, so its reset value
        is never seen. The fault is equivalent by this reasoning but not

@@ -13,7 +13,7 @@
 set -u
 cd "$(dirname "$0")/../.."
 
-table=dv/mutants/mutants.tsv
+table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 work=${MUTANT_DIR:-build/mutants}
 jobs=${MUTANT_JOBS:-4}
 units=" $* "
