@@ -428,27 +428,20 @@ module tb_rd;
 
   // Byte access to the memory image
   function automatic bit [7:0] mem_rd8(input longint unsigned addr);
-    if (!tb_mem.exists(addr >> 5)) return 8'h00;
-    return tb_mem[addr>>5][(addr&31)*8+:8];
+    return omq_mem_rd8(tb_mem, addr);
   endfunction
 
   function automatic void mem_wr8(input longint unsigned addr, input bit [7:0] value);
-    bit [255:0] word;
-    word                 = tb_mem.exists(addr >> 5) ? tb_mem[addr>>5] : '0;
-    word[(addr&31)*8+:8] = value;
-    tb_mem[addr>>5]      = word;
+    omq_mem_wr8(tb_mem, addr, value);
   endfunction
 
   function automatic bit [63:0] mem_rd(input longint unsigned addr, input int bytes);
-    bit [63:0] value;
-    value = '0;
-    for (int i = 0; i < bytes; i++) value[i*8+:8] = mem_rd8(addr + i);
-    return value;
+    return omq_mem_rd(tb_mem, addr, bytes);
   endfunction
 
   function automatic void mem_wr(input longint unsigned addr, input bit [63:0] value,
                                  input int bytes);
-    for (int i = 0; i < bytes; i++) mem_wr8(addr + i, value[i*8+:8]);
+    omq_mem_wr(tb_mem, addr, bytes, value);
   endfunction
 
   // Random fill of whole 128-byte blocks
