@@ -22,16 +22,17 @@ the sink consumes the marked rows.
                   | ^  descriptor, job block, completion record
                   v |
   AR/R <----> omq_rd --batch--> omq_flt --sel--> omq_wr <----> AW/W/B
-                  |               ^
-                  +--string--> omq_like (leaf results)
+                  |               ^          |            ^
+                  |               |          v            | records
+                  +--string--> omq_like   omq_hsh --key--> omq_join <--> omq_tbl
   Q-channel <--> omq_qch (deny only until omq_pwr is present)
 
 2. Units
 ========
 
-The units of this release are listed below. Units of later releases (omq_like,
-omq_hsh, omq_tbl, omq_join, omq_agg, omq_srt, omq_part, omq_pwr) attach to the
-same configuration and phase interfaces.
+The units of this release are listed below. Units of later releases
+(omq_like, omq_agg, omq_srt, omq_part, omq_pwr) attach to the same
+configuration and phase interfaces.
 
 ========= ================================================================
 Unit      Function
@@ -45,6 +46,10 @@ omq_flt   16 leaf comparators on eight lanes, three-valued tree, batch
           buffer
 omq_wr    Output packing, write combining, AW/W issue, B tracking,
           capacity, completion record write
+omq_hsh   Key normalization and two hash pipelines, key stream
+omq_tbl   Eight banks of 2,048 x 256, four request ports, in-flight locks,
+          epoch and sweep, occupancy and parked bitmaps, allocator
+omq_join  Build engine, 32-context probe engine, output stage
 omq_qch   Q-channel device state machine
 ========= ================================================================
 
@@ -111,9 +116,55 @@ flush ends every stream between the units it reaches: valid may drop in the
 flush cycle without a transfer, and the receiver drops a transfer that was
 in progress.
 
-A FILTER job has one phase (mode SCAN): omq_rd, omq_flt and omq_wr take part.
+cmd_phase_mode changes only while no phase runs, and it holds the mode of
+the next phase for at least four cycles before the start pulse, so a unit
+can derive its per-phase tables from it in registers.
 
-3.3 Completion record port
+The units that take part in each phase are listed below. Every other unit
+pulses done in the cycle after the start.
+
+=========== ===================================== =========================
+Mode        Units                                 Rows read
+=========== ===================================== =========================
+SCAN        omq_rd, omq_flt, omq_wr               ROWS_A
+BUILD_A     omq_rd, omq_flt, omq_hsh, omq_join    ROWS_A
+BUILD_B     omq_join                              none
+PROBE       omq_rd, omq_flt, omq_hsh, omq_join,   ROWS_B
+            omq_wr
+=========== ===================================== =========================
+
+omq_wr takes part in every phase in the sense that it pulses done after the
+drain pulse once every write of the phase has its B response.
+
+3.3 Phase view of the columns
+-----------------------------
+
+In each reading phase, omq_rd reads a list of columns that the mode selects,
+and the batch stream carries them as phase columns 0, 1 and so on. The beat
+plan (4.4) is computed over the phase columns with their types and
+NULLABLE flags, so every consumer finds phase column c at the beat and slot
+that omq_plan gives for it.
+
+=========== ======================================= =========
+Mode        Phase column c is job column            Rows
+=========== ======================================= =========
+SCAN        c, for c below NCOLS                    ROWS_A
+BUILD_A     c, for c below KEYS                     ROWS_A
+PROBE       4 + c, for c below KEYS                 ROWS_B
+=========== ======================================= =========
+
+omq_flt evaluates its tree in every reading phase. A JOIN has no leaves, so
+every row of a batch is selected.
+
+3.4 Sink fan-out
+----------------
+
+The selected batch stream (5.2) goes to omq_wr and omq_hsh, and the key
+stream (8.2) to omq_join (and later omq_agg and omq_part). Exactly one
+receiver takes part in a phase. The others hold ready low and ignore valid,
+and the top level ORs the readies.
+
+3.5 Completion record port
 --------------------------
 
 The completion record goes from omq_cmd to omq_wr on its own port.
@@ -377,11 +428,11 @@ Q-channel, and the register slave accepts transfers only in its run state.
 omq_cmd reports busy (a job runs, an enabled ring holds work, or a register
 response is pending) as qactive.
 
-8. Later operators
-==================
+8. Operators
+============
 
-The units below are specified here so that the interfaces of this release
-fit them. They are not present in this release.
+This release contains omq_hsh, omq_tbl and omq_join. omq_agg, omq_srt and
+omq_part are specified here so that the interfaces fit them.
 
 8.1 Phases
 ----------
@@ -425,7 +476,38 @@ High half multiplier 0xC2B2AE3D27D4EB4F
 
 Bits 63 to 58 of the hash select the partition, bits 13 to 0 the home slot
 (bits 2 to 0 the bank) and bits 21 to 14 the fingerprint. Each multiply is
-split into 16 x 16 partial products over several stages.
+split into 16 x 16 partial products over several stages. The null bits do
+not enter the hash.
+
+The key is built from phase columns 0 to KEYS - 1 (3.3), column 0 in the
+lowest bytes, each at its width and little-endian, and zero above the last
+column. A null column contributes zero bytes and sets its null bit.
+
+omq_hsh takes the selected batch stream in BUILD_A, PROBE and AGGREGATE,
+keeps the selected rows in row order and sends them two a cycle on the key
+stream below. Lane 0 holds the earlier row, and lane 1 is used only with
+lane 0.
+
+================= ===== ================================================
+Signal            Width Description
+================= ===== ================================================
+hsh_key_valid     1
+hsh_key_ready     1
+hsh_key_lanes     2     Lanes that hold a row
+hsh_key_hash      128   64-bit hash per lane
+hsh_key_data      256   16-byte key per lane
+hsh_key_null      8     Four key null bits per lane, bit c for column c
+hsh_key_row       64    Row id per lane
+hsh_key_agg       384   Three 64-bit aggregate inputs per lane (AGGREGATE)
+hsh_key_agg_null  6     Three aggregate null bits per lane
+hsh_key_last      1     Last transfer of the phase
+================= ===== ================================================
+
+Lane l occupies bits l x w to l x w + w - 1 of each field of width 2w.
+Every phase in which omq_hsh takes part ends its stream with exactly one
+transfer with hsh_key_last set, which may carry no lane (hsh_key_lanes
+zero). Aggregate inputs are the aggregate's column sign-extended to 64 bits,
+zero for COUNT(*), and are zero outside AGGREGATE.
 
 In a join a key with any null column never matches. Build rows with a null
 key are dropped before the table and before the partition histogram. Probe
@@ -460,6 +542,170 @@ A probe reads its home slot and, on a mismatch, only the directory entries
 whose fingerprint matches. Two probes are issued a cycle and 32 probe
 contexts are held. Each probe row yields its matches and then exactly one end
 marker.
+
+Entry e lies in bank e mod 8 at row e / 8. The entry of a join holds the
+fields below (omq_tbl.vh names the positions). omq_tbl writes the epoch on
+every write, and a client sees an entry whose epoch is not the current one
+as all zero.
+
+=============== ======= =================================================
+Field           Bits    Description
+=============== ======= =================================================
+EPOCH           3:0     Job epoch, 1 to 15 when written by a job
+REC             4       The entry holds a record
+PARKED          5       The record is parked (BUILD_A) and not linked
+KEY             133:6   16-byte normalized key
+ROW             165:134 Build row id
+DUP             180:166 Valid bit and pointer to the next row of the same
+                        key
+NEXT            203:181 Valid bit, pointer and fingerprint of the next
+                        displaced key of the same home
+DIR0            226:204 Valid bit, pointer and fingerprint of the first
+                        displaced key of this home
+DIR1            250:227 The same for the second, and bit 250 (MORE) set
+                        when that key's entry has a valid NEXT
+=============== ======= =================================================
+
+A parked record keeps its home in the pointer bits of DUP and its
+fingerprint in the fingerprint bits of NEXT, with both valid bits clear.
+
+8.3.1 Table port
+----------------
+
+omq_tbl has four request ports. Each bank serves one request a cycle, and
+a request that loses its bank, or that asks for a lock it cannot have, is
+held (ready low) and keeps its fields. Port 0 has the highest priority.
+
+=============== ====== ===================================================
+Signal          Width  Description (per port p)
+=============== ====== ===================================================
+tbl_req_valid   4
+tbl_req_ready   4      The request is granted this cycle
+tbl_req_write   4      Write (else read)
+tbl_req_pair    4      Group-by slot: entry e and e + 4, 512 bits
+tbl_req_lock    4      Read that takes the entry's in-flight lock
+tbl_req_unlock  4      Write that releases the entry's lock
+tbl_req_entry   56     14-bit entry index
+tbl_req_wdata   2048   512 bits, the first entry in the low half
+tbl_req_tag     24     6-bit tag returned with the read data
+tbl_rsp_valid   4      Read data, OMQ_TBL_RD_LAT cycles after the grant
+tbl_rsp_tag     24
+tbl_rsp_data    2048   Stale entries read as zero
+tbl_busy        1      Sweep in progress, no request is granted
+=============== ====== ===================================================
+
+A read granted after a write to the same entry returns the written data. A
+locking read is granted only when the entry is not locked and the lock
+table (16 places) has room. The entry stays locked from that grant until
+the grant of the write that unlocks it. Reads without a lock are never held
+by a lock. Two locking reads of one entry in one cycle are granted in port
+order. The clients drive every request field to zero while they have no
+phase, and the top level ORs them.
+
+The epoch advances at the start of every BUILD_A and AGGREGATE phase. When
+it would pass 15, and after every reset, omq_tbl sweeps the table for 2,048
+cycles, writing epoch 0 into every entry and clearing both bitmaps, and the
+epoch restarts at 1. No request is granted during a sweep, so no phase uses
+the table before the sweep ends.
+
+8.3.2 Bitmaps and allocator
+---------------------------
+
+The occupancy and parked bitmaps hold one bit per entry in 1R1W register
+files of 64-bit words, with one flop per word that marks the word as
+written in this job, so a new job sees both bitmaps clear without a sweep.
+A flop summary per word (not full, holds a parked bit) lets the allocator
+and the parked walk find the next word by priority encoding, and a second
+encoder finds the bit within the word. Neither ever searches a RAM.
+
+Every write sets the occupancy bit of its entry (of both entries for a
+pair). A write that is not a pair sets the entry's parked bit to the PARKED
+bit of its data, and a pair write clears both. The allocator and the parked
+walk are offered on the ports below.
+
+================= ===== =================================================
+Signal            Width Description
+================= ===== =================================================
+tbl_alloc_valid   2     Free entries offered, lane 1 only with lane 0
+tbl_alloc_entry   28    14-bit entry per lane
+tbl_alloc_take    2     The client takes the offered entries (lane 1 only
+                        with lane 0)
+tbl_park_valid    1     A parked entry is offered (BUILD_B)
+tbl_park_entry    14
+tbl_park_take     1
+================= ===== =================================================
+
+An entry taken from the allocator is occupied, and it is locked until the
+write that unlocks it, so a home read of that entry waits for the record.
+The allocator never offers an entry that is locked or occupied, and offers
+entries only while the lock table has room for them. A take wins over a
+locking read of the same entry in the same cycle. The parked walk offers
+each entry whose parked bit was set at the start of BUILD_B exactly once.
+
+8.3.3 Join engine
+-----------------
+
+omq_join has a build engine for BUILD_A and BUILD_B, a probe engine and an
+output stage. The build engine and the probe engine share the four table
+ports by phase.
+
+BUILD_A reads each row's home with a lock. A home without a record, or with a
+parked record, takes the row, and a parked record found there moves to a new
+slot from the allocator. A home that holds the same key gets the row as a
+duplicate, linked at the head of the key's chain. Any other row is parked in
+a slot from the allocator. Build rows with a null key are dropped.
+
+BUILD_B walks the parked bitmap. For each parked record it locks the home,
+looks for its key among the displaced keys of that home (directory entries,
+then the NEXT chain), and links the record either into that key's duplicate
+chain or as a new displaced key (DIR0, DIR1, or after the DIR1 entry with
+MORE set). Every change to the displaced keys of a home is made while that
+home is locked, so the home lock orders them.
+
+The probe engine takes two rows a cycle from the key stream into 32
+contexts. A context reads its home and compares the key. On a match it
+reports the build row and follows the duplicate chain. On a mismatch it
+reads DIR0 when its fingerprint matches and DIR1 when its fingerprint matches
+or MORE is set, and follows NEXT from the DIR1 entry. A semi join ends the
+context at the first match. Probe rows with a null key go to the output
+stage without a context.
+
+The probe engine reports matches and end markers on the match stream below,
+two lanes a cycle. Each probe row has zero or more matches and then exactly
+one end marker, and the matches of a row arrive before its end marker.
+
+================= ===== =================================================
+Signal            Width Description
+================= ===== =================================================
+join_mt_valid     2     Lane holds a match or an end marker
+join_mt_ready     1
+join_mt_end       2     The lane is the end marker of its probe row
+join_mt_probe     64    Probe row id per lane
+join_mt_build     64    Build row id per lane (matches only)
+================= ===== =================================================
+
+The output stage turns the match stream into records by the table of
+Interface Specification section 6.3 and packs them for omq_wr.
+
+8.3.4 Sink record port
+----------------------
+
+omq_join (and later omq_agg and omq_srt) hands finished output records to
+omq_wr, which appends them to the primary stream and counts them against
+CAPACITY.
+
+================= ===== =================================================
+Signal            Width Description
+================= ===== =================================================
+snk_rec_valid     1
+snk_rec_ready     1
+snk_rec_data      256   Bytes from byte 0, little-endian
+snk_rec_bytes     6     Bytes in this transfer, a multiple of 4, 4 to 32
+snk_rec_count     4     Records completed by this transfer
+================= ===== =================================================
+
+A transfer that would take the record count past CAPACITY is not written,
+and omq_wr reports CAPACITY.
 
 8.4 Group-by slot
 -----------------
@@ -511,7 +757,7 @@ Occupancy, parked  2 x 16,384 bits, 1R1W   4 x fakeregfile_128x64
 Sort buffer        8 banks of 512 x 256    16 x fakeram7_256x256
 ================== ======================= ============================
 
-The hash table, bitmaps and sort buffer belong to later releases.
+The sort buffer belongs to a later release.
 
 10. Budgets
 ===========
@@ -525,5 +771,8 @@ Read bandwidth       32 B a cycle, at least 90 percent on the       make test
                      filter scan at 25 percent selectivity
 Reads in flight      64 x 128 B, covering 256 cycles                make test
 Batch path           One beat a cycle, narrow columns packed        make test
+Probe rate           At least 1.6 rows a cycle, 8,192-row build at  make test
+                     50 percent load, uniform keys
+Reads per probe      At most 1.25 on the same run                   make test
 Clock                2.5 ns at the ASAP7 slow corner                make synth
 ==================== ============================================== ==========

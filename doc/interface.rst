@@ -446,6 +446,11 @@ SORT     4      4     One byte per key: bits 2:0 column, bit 4 descending,
 SORT     8      4     TOPN: rows to output, 0 for all
 ======== ====== ===== =====================================================
 
+A JOIN reads only its key columns, the build keys over ROWS_A rows and the
+probe keys over ROWS_B rows, so NCOLS must be at least 4 + k. Probe key
+column 4 + c must have the width of build key column c. A JOIN has no
+predicate, and NLEAVES must be zero.
+
 6. Data formats
 ===============
 
@@ -491,9 +496,30 @@ not written. String columns are not projected.
 Inner and left outer joins write 8-byte records: the probe row id (uint32)
 and then the build row id (uint32), with 0xFFFFFFFF as the build id of an
 unmatched probe row of a left outer join. Semi and anti joins write uint32
-probe row ids. A key with any null column never matches. A probe row with a
-null key is emitted by left outer and anti joins. The order of records is
-free. CAPACITY counts records.
+probe row ids. The order of records is free. CAPACITY counts records.
+
+A build key and a probe key match when the concatenations of their key
+columns, each at its width, are equal bit for bit. A DOUBLE key of -0
+therefore does not match +0, and a NaN matches only a NaN of the same bits.
+A key with any null column never matches. A probe row with a null key is
+emitted by left outer and anti joins (anti join follows NOT EXISTS).
+
+The table below gives the records of one probe row with m matching build
+rows.
+
+========== ============================= =================================
+Join type  m > 0                         m = 0 or null key
+========== ============================= =================================
+Inner      m pairs                       nothing
+Left outer m pairs                       one pair with build id 0xFFFFFFFF
+Semi       the probe id once             nothing
+Anti       nothing                       the probe id
+========== ============================= =================================
+
+A JOIN is partitioned when ROWS_A is above 16,384 (the table's entries) or
+FLAGS bit 2 is set. This release has no partitioning, so such a JOIN ends
+with UNSUPPORTED. The decision is taken from the descriptor, so the job block
+is not read.
 
 6.4 Comparison semantics
 ------------------------
@@ -611,8 +637,9 @@ Code Name               Case
 0x01 ABORTED            The job was aborted before its commit point.
 0x02 BAD_OPCODE         OPCODE is not 1 to 4.
 0x03 UNSUPPORTED        The operator is not present in the build (CAPS),
-                        or one of the first min(NLEAVES, 16) leaves is LIKE
-                        or ILIKE and LIKE is not present.
+                        a JOIN must be partitioned (6.3) and the build has
+                        no partitioning, or one of the first min(NLEAVES,
+                        16) leaves is LIKE or ILIKE and LIKE is not present.
 0x04 BAD_JOB            Job block unusable: JOB_LEN zero, not a multiple
                         of 32 or above 2048, JOB_ADDR not 32-byte aligned,
                         or an address at or above 2^48 in the descriptor.
@@ -634,7 +661,10 @@ Code Name               Case
                         operator above 10 or not allowed for the column's
                         type; more than one LIKE or ILIKE leaf; a used
                         address not 128-byte aligned or at or above 2^48;
-                        and the operator-section limits of 5.6.
+                        and the operator-section limits of 5.6, including
+                        a JOIN with NLEAVES not zero, NCOLS below 4 + k, a
+                        STRING key column or a probe key column whose
+                        width differs from its build key column.
 0x0C READ_SLVERR        A read of the descriptor, job block or input
                         returned SLVERR (or EXOKAY, which the engine never
                         asks for).

@@ -69,3 +69,32 @@ localparam integer OMQ_SLOTS         = 8;
 localparam integer OMQ_NULL_W        = 64;
 localparam integer OMQ_BEAT_IDX_W    = 3;
 localparam integer OMQ_STR_BYTES     = 16;
+
+// Keys and hash
+localparam integer OMQ_KEY_W         = 128;
+localparam integer OMQ_KEY_NULL_W    = 4;
+localparam integer OMQ_HASH_W        = 64;
+localparam integer OMQ_KEY_LANES     = 2;
+localparam integer OMQ_FP_W          = 8;
+localparam integer OMQ_AGG_W         = 64;
+localparam integer OMQ_HASH_HOME_LO  = 0;
+localparam integer OMQ_HASH_FP_LO    = 14;
+localparam integer OMQ_HASH_PART_LO  = 58;
+localparam [63:0] OMQ_HASH_MUL_LO    = 64'h9E37_79B9_7F4A_7C15;
+localparam [63:0] OMQ_HASH_MUL_HI    = 64'hC2B2_AE3D_27D4_EB4F;
+
+// Hash table
+localparam integer OMQ_TBL_BANKS     = 8;
+localparam integer OMQ_TBL_BANK_W    = 3;
+localparam integer OMQ_TBL_ROWS      = 2048;
+localparam integer OMQ_TBL_ROW_W     = 11;
+localparam integer OMQ_TBL_IDX_W     = 14;
+localparam integer OMQ_TBL_ENTRY_W   = 256;
+localparam integer OMQ_TBL_PAIR_W    = 512;
+localparam integer OMQ_TBL_PORTS     = 4;
+localparam integer OMQ_TBL_TAG_W     = 6;
+localparam integer OMQ_TBL_RD_LAT    = 3;
+localparam integer OMQ_TBL_LOCKS     = 16;
+localparam integer OMQ_TBL_EPOCH_W   = 4;
+localparam integer OMQ_PROBE_CTX     = 32;
+localparam integer OMQ_PROBE_CTX_W   = 5;

@@ -45,3 +45,10 @@ localparam [6:0] OMQ_WS_NULLS0         = 7'd73;
 
 // Control read port
 localparam integer OMQ_CTL_BYTES_W     = 12;
+
+// Sink record port to omq_wr
+localparam integer OMQ_REC_BYTES_W     = 6;
+localparam integer OMQ_REC_COUNT_W     = 4;
+
+// Join records
+localparam [31:0] OMQ_JOIN_NO_MATCH    = 32'hFFFF_FFFF;
