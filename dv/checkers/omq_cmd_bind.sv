@@ -8,6 +8,7 @@ bind omq_cmd omq_cmd_chk u_cmd_chk (
     .cmd_ctl_req_valid_o(cmd_ctl_req_valid_o),
     .cmd_cfg_valid_o    (cmd_cfg_valid_o),
     .cmd_phase_start_o  (cmd_phase_start_o),
+    .cmd_phase_mode_o   (cmd_phase_mode_o),
     .cmd_phase_drain_o  (cmd_phase_drain_o),
     .cmd_phase_flush_o  (cmd_phase_flush_o),
     .cmd_wr_flush_o     (cmd_wr_flush_o),

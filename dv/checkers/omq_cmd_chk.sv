@@ -8,6 +8,7 @@ module omq_cmd_chk (
     input logic         cmd_ctl_req_valid_o,
     input logic         cmd_cfg_valid_o,
     input logic         cmd_phase_start_o,
+    input logic [  3:0] cmd_phase_mode_o,
     input logic         cmd_phase_drain_o,
     input logic         cmd_phase_flush_o,
     input logic         cmd_wr_flush_o,
@@ -105,6 +106,30 @@ module omq_cmd_chk (
 
   a_pulses_single :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_phase_start_o |=> !cmd_phase_start_o);
+
+  // Mode age in cycles, saturating at four
+  logic [3:0] mode_q;
+  logic [2:0] mode_age_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mode_q     <= cmd_phase_mode_o;
+      mode_age_q <= 3'd4;
+    end else if (cmd_phase_mode_o != mode_q) begin
+      mode_q     <= cmd_phase_mode_o;
+      mode_age_q <= 3'd1;
+    end else if (mode_age_q != 3'd4) begin
+      mode_age_q <= mode_age_q + 3'd1;
+    end
+  end
+
+  a_mode_between_phases :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_phase_mode_o != mode_q |-> !phase_q && !cmd_phase_start_o);
+
+  a_mode_before_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_phase_start_o |-> cmd_phase_mode_o == mode_q && mode_age_q == 3'd4);
 
   // ==========================================================================
   // Completion record

@@ -1057,12 +1057,14 @@ module tb_rd;
     cfg_data  <= '0;
   endtask
 
+  // The mode is steady for four cycles before the start and stays until the
+  // next one, as omq_cmd drives it
   task automatic pulse_start(input bit [3:0] mode);
-    phase_start <= 1'b1;
     phase_mode  <= mode;
+    step(4);
+    phase_start <= 1'b1;
     step(1);
     phase_start <= 1'b0;
-    phase_mode  <= 4'($urandom);
   endtask
 
   task automatic pulse_flush();

@@ -3,94 +3,169 @@
 // ============================================================================
 
 module omq_cmd (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire [ 11:0] s_axil_awaddr,
-    input  wire [  2:0] s_axil_awprot,
-    input  wire         s_axil_awvalid,
-    output wire         s_axil_awready,
-    input  wire [ 31:0] s_axil_wdata,
-    input  wire [  3:0] s_axil_wstrb,
-    input  wire         s_axil_wvalid,
-    output wire         s_axil_wready,
-    output wire [  1:0] s_axil_bresp,
-    output wire         s_axil_bvalid,
-    input  wire         s_axil_bready,
-    input  wire [ 11:0] s_axil_araddr,
-    input  wire [  2:0] s_axil_arprot,
-    input  wire         s_axil_arvalid,
-    output wire         s_axil_arready,
-    output wire [ 31:0] s_axil_rdata,
-    output wire [  1:0] s_axil_rresp,
-    output wire         s_axil_rvalid,
-    input  wire         s_axil_rready,
-    output wire         irq,
-    input  wire         qch_run_i,
-    output wire         cmd_busy_o,
-    output wire         cmd_ctl_req_valid_o,
-    input  wire         cmd_ctl_req_ready_i,
-    output wire [ 47:0] cmd_ctl_req_addr_o,
-    output wire [ 11:0] cmd_ctl_req_bytes_o,
-    input  wire         rd_ctl_valid_i,
-    output wire         rd_ctl_ready_o,
-    input  wire [255:0] rd_ctl_data_i,
-    input  wire         rd_ctl_last_i,
-    input  wire [  1:0] rd_ctl_resp_i,
-    output wire         cmd_cfg_valid_o,
-    output wire [  6:0] cmd_cfg_index_o,
-    output wire [255:0] cmd_cfg_data_o,
-    output wire         cmd_phase_start_o,
-    output wire [  3:0] cmd_phase_mode_o,
-    output wire         cmd_phase_drain_o,
-    output wire         cmd_phase_flush_o,
-    output wire         cmd_wr_flush_o,
-    input  wire [  8:0] unit_done_i,
-    input  wire [  8:0] unit_ack_i,
-    input  wire [  8:0] unit_err_i,
-    input  wire [ 71:0] unit_err_code_i,
-    output wire         cmd_cmpl_valid_o,
-    input  wire         cmd_cmpl_ready_i,
-    output wire [ 47:0] cmd_cmpl_addr_o,
-    output wire [255:0] cmd_cmpl_data_o,
-    input  wire         wr_cmpl_done_i,
-    input  wire [  1:0] wr_cmpl_resp_i,
-    input  wire [ 47:0] wr_rows_out_i
+    clk,
+    rst_n,
+    s_axil_awaddr,
+    s_axil_awprot,
+    s_axil_awvalid,
+    s_axil_awready,
+    s_axil_wdata,
+    s_axil_wstrb,
+    s_axil_wvalid,
+    s_axil_wready,
+    s_axil_bresp,
+    s_axil_bvalid,
+    s_axil_bready,
+    s_axil_araddr,
+    s_axil_arprot,
+    s_axil_arvalid,
+    s_axil_arready,
+    s_axil_rdata,
+    s_axil_rresp,
+    s_axil_rvalid,
+    s_axil_rready,
+    irq,
+    qch_run_i,
+    cmd_busy_o,
+    cmd_ctl_req_valid_o,
+    cmd_ctl_req_ready_i,
+    cmd_ctl_req_addr_o,
+    cmd_ctl_req_bytes_o,
+    rd_ctl_valid_i,
+    rd_ctl_ready_o,
+    rd_ctl_data_i,
+    rd_ctl_last_i,
+    rd_ctl_resp_i,
+    cmd_cfg_valid_o,
+    cmd_cfg_index_o,
+    cmd_cfg_data_o,
+    cmd_phase_start_o,
+    cmd_phase_mode_o,
+    cmd_phase_drain_o,
+    cmd_phase_flush_o,
+    cmd_wr_flush_o,
+    unit_done_i,
+    unit_ack_i,
+    unit_err_i,
+    unit_err_code_i,
+    cmd_cmpl_valid_o,
+    cmd_cmpl_ready_i,
+    cmd_cmpl_addr_o,
+    cmd_cmpl_data_o,
+    wr_cmpl_done_i,
+    wr_cmpl_resp_i,
+    wr_rows_out_i
 );
 
   `include "omq_cfg.vh"
+  `include "omq_job.vh"
+  `include "omq_stream.vh"
+
+  localparam integer PROT_W = 3;
+  localparam integer PRIO_W = 2;
+  localparam integer LOG2_W = 4;
+  localparam integer BASE_W = OMQ_ADDR_W - 6;
+  localparam integer CMPL_W = OMQ_ADDR_W - 5;
+  localparam integer SEC_W = 5;
+  localparam integer BYTE_W = 8;
+  localparam integer TAG_W = 64;
+
+  input  wire                        clk;
+  input  wire                        rst_n;
+  input  wire [ OMQ_LITE_ADDR_W-1:0] s_axil_awaddr;
+  input  wire [          PROT_W-1:0] s_axil_awprot;
+  input  wire                        s_axil_awvalid;
+  output wire                        s_axil_awready;
+  input  wire [ OMQ_LITE_DATA_W-1:0] s_axil_wdata;
+  input  wire [ OMQ_LITE_STRB_W-1:0] s_axil_wstrb;
+  input  wire                        s_axil_wvalid;
+  output wire                        s_axil_wready;
+  output wire [      OMQ_RESP_W-1:0] s_axil_bresp;
+  output wire                        s_axil_bvalid;
+  input  wire                        s_axil_bready;
+  input  wire [ OMQ_LITE_ADDR_W-1:0] s_axil_araddr;
+  input  wire [          PROT_W-1:0] s_axil_arprot;
+  input  wire                        s_axil_arvalid;
+  output wire                        s_axil_arready;
+  output wire [ OMQ_LITE_DATA_W-1:0] s_axil_rdata;
+  output wire [      OMQ_RESP_W-1:0] s_axil_rresp;
+  output wire                        s_axil_rvalid;
+  input  wire                        s_axil_rready;
+  output wire                        irq;
+  input  wire                        qch_run_i;
+  output wire                        cmd_busy_o;
+  output wire                        cmd_ctl_req_valid_o;
+  input  wire                        cmd_ctl_req_ready_i;
+  output wire [      OMQ_ADDR_W-1:0] cmd_ctl_req_addr_o;
+  output wire [ OMQ_CTL_BYTES_W-1:0] cmd_ctl_req_bytes_o;
+  input  wire                        rd_ctl_valid_i;
+  output wire                        rd_ctl_ready_o;
+  input  wire [      OMQ_DATA_W-1:0] rd_ctl_data_i;
+  input  wire                        rd_ctl_last_i;
+  input  wire [      OMQ_RESP_W-1:0] rd_ctl_resp_i;
+  output wire                        cmd_cfg_valid_o;
+  output wire [ OMQ_CFG_INDEX_W-1:0] cmd_cfg_index_o;
+  output wire [      OMQ_DATA_W-1:0] cmd_cfg_data_o;
+  output wire                        cmd_phase_start_o;
+  output wire [      OMQ_MODE_W-1:0] cmd_phase_mode_o;
+  output wire                        cmd_phase_drain_o;
+  output wire                        cmd_phase_flush_o;
+  output wire                        cmd_wr_flush_o;
+  input  wire [       OMQ_UNITS-1:0] unit_done_i;
+  input  wire [       OMQ_UNITS-1:0] unit_ack_i;
+  input  wire [       OMQ_UNITS-1:0] unit_err_i;
+  input  wire [OMQ_UNITS*BYTE_W-1:0] unit_err_code_i;
+  output wire                        cmd_cmpl_valid_o;
+  input  wire                        cmd_cmpl_ready_i;
+  output wire [      OMQ_ADDR_W-1:0] cmd_cmpl_addr_o;
+  output wire [      OMQ_DATA_W-1:0] cmd_cmpl_data_o;
+  input  wire                        wr_cmpl_done_i;
+  input  wire [      OMQ_RESP_W-1:0] wr_cmpl_resp_i;
+  input  wire [     OMQ_COUNT_W-1:0] wr_rows_out_i;
 
   // ==========================================================================
   // Internal connections
   // ==========================================================================
 
-  wire         regs_lite_busy;
-  wire         regs_run;
-  wire [  3:0] regs_enable;
-  wire [  7:0] regs_prio;
-  wire [ 15:0] regs_log2;
-  wire [ 63:0] regs_head;
-  wire [ 63:0] regs_tail;
-  wire [167:0] regs_base;
-  wire [171:0] regs_cmpl;
-  wire [  3:0] regs_abort;
-  wire         arb_pending;
-  wire         arb_grant_valid;
-  wire [  1:0] arb_grant_ring;
-  wire         seq_take;
-  wire         seq_active;
-  wire [  1:0] seq_ring;
-  wire [  7:0] seq_opcode;
-  wire         seq_end;
-  wire         seq_end_ok;
-  wire [  1:0] seq_end_ring;
-  wire [ 15:0] seq_end_index;
-  wire [  7:0] seq_end_code;
-  wire         val_clear;
-  wire         val_valid;
-  wire [  4:0] val_index;
-  wire [255:0] val_data;
-  wire         val_done;
-  wire [  7:0] val_status;
+  wire                                regs_lite_busy;
+  wire                                regs_run;
+  wire [               OMQ_RINGS-1:0] regs_enable;
+  wire [        OMQ_RINGS*PRIO_W-1:0] regs_prio;
+  wire [        OMQ_RINGS*LOG2_W-1:0] regs_log2;
+  wire [OMQ_RINGS*OMQ_RING_IDX_W-1:0] regs_head;
+  wire [OMQ_RINGS*OMQ_RING_IDX_W-1:0] regs_tail;
+  wire [        OMQ_RINGS*BASE_W-1:0] regs_base;
+  wire [        OMQ_RINGS*CMPL_W-1:0] regs_cmpl;
+  wire [               OMQ_RINGS-1:0] regs_abort;
+  wire                                arb_pending;
+  wire                                arb_grant_valid;
+  wire [              OMQ_RING_W-1:0] arb_grant_ring;
+  wire                                seq_take;
+  wire                                seq_active;
+  wire [              OMQ_RING_W-1:0] seq_ring;
+  wire [                  BYTE_W-1:0] seq_opcode;
+  wire                                seq_end;
+  wire                                seq_end_ok;
+  wire [              OMQ_RING_W-1:0] seq_end_ring;
+  wire [          OMQ_RING_IDX_W-1:0] seq_end_index;
+  wire [                  BYTE_W-1:0] seq_end_code;
+  wire                                val_clear;
+  wire                                val_valid;
+  wire [                   SEC_W-1:0] val_index;
+  wire [              OMQ_DATA_W-1:0] val_data;
+  wire [                  BYTE_W-1:0] val_opcode;
+  wire                                val_done;
+  wire [                  BYTE_W-1:0] val_status;
+  wire                                seq_abort;
+  wire                                fch_end;
+  wire                                fch_run;
+  wire [                  BYTE_W-1:0] fch_status;
+  wire                                fch_desc_read;
+  wire [                  BYTE_W-1:0] fch_opcode;
+  wire [                   TAG_W-1:0] fch_tag;
+  wire [             OMQ_COUNT_W-1:0] fch_rows_in;
+  wire [          OMQ_RING_IDX_W-1:0] fch_index;
+  wire [              OMQ_ADDR_W-1:0] fch_cmpl_addr;
 
   assign cmd_busy_o = seq_active || arb_pending || regs_lite_busy;
 
@@ -162,34 +237,78 @@ module omq_cmd (
   );
 
   // ==========================================================================
-  // Job sequencer and validation
+  // Job sequencer, fetch and validation
   // ==========================================================================
 
   omq_cmd_seq u_seq (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .seq_run_i        (regs_run),
+      .seq_enable_i     (regs_enable),
+      .seq_abort_i      (regs_abort),
+      .arb_grant_valid_i(arb_grant_valid),
+      .arb_grant_ring_i (arb_grant_ring),
+      .seq_take_o       (seq_take),
+      .seq_active_o     (seq_active),
+      .seq_ring_o       (seq_ring),
+      .seq_opcode_o     (seq_opcode),
+      .seq_end_o        (seq_end),
+      .seq_end_ok_o     (seq_end_ok),
+      .seq_end_ring_o   (seq_end_ring),
+      .seq_end_index_o  (seq_end_index),
+      .seq_end_code_o   (seq_end_code),
+      .seq_abort_o      (seq_abort),
+      .fch_end_i        (fch_end),
+      .fch_run_i        (fch_run),
+      .fch_status_i     (fch_status),
+      .fch_desc_read_i  (fch_desc_read),
+      .fch_opcode_i     (fch_opcode),
+      .fch_tag_i        (fch_tag),
+      .fch_rows_in_i    (fch_rows_in),
+      .fch_index_i      (fch_index),
+      .fch_cmpl_addr_i  (fch_cmpl_addr),
+      .cmd_phase_start_o(cmd_phase_start_o),
+      .cmd_phase_mode_o (cmd_phase_mode_o),
+      .cmd_phase_drain_o(cmd_phase_drain_o),
+      .cmd_phase_flush_o(cmd_phase_flush_o),
+      .cmd_wr_flush_o   (cmd_wr_flush_o),
+      .unit_done_i      (unit_done_i),
+      .unit_ack_i       (unit_ack_i),
+      .unit_err_i       (unit_err_i),
+      .unit_err_code_i  (unit_err_code_i),
+      .cmd_cmpl_valid_o (cmd_cmpl_valid_o),
+      .cmd_cmpl_ready_i (cmd_cmpl_ready_i),
+      .cmd_cmpl_addr_o  (cmd_cmpl_addr_o),
+      .cmd_cmpl_data_o  (cmd_cmpl_data_o),
+      .wr_cmpl_done_i   (wr_cmpl_done_i),
+      .wr_cmpl_resp_i   (wr_cmpl_resp_i),
+      .wr_rows_out_i    (wr_rows_out_i)
+  );
+
+  omq_cmd_fetch u_fetch (
       .clk                (clk),
       .rst_n              (rst_n),
-      .seq_run_i          (regs_run),
-      .seq_enable_i       (regs_enable),
-      .seq_log2_i         (regs_log2),
-      .seq_head_i         (regs_head),
-      .seq_base_i         (regs_base),
-      .seq_cmpl_i         (regs_cmpl),
-      .seq_abort_i        (regs_abort),
-      .arb_grant_valid_i  (arb_grant_valid),
-      .arb_grant_ring_i   (arb_grant_ring),
-      .seq_take_o         (seq_take),
-      .seq_active_o       (seq_active),
-      .seq_ring_o         (seq_ring),
-      .seq_opcode_o       (seq_opcode),
-      .seq_end_o          (seq_end),
-      .seq_end_ok_o       (seq_end_ok),
-      .seq_end_ring_o     (seq_end_ring),
-      .seq_end_index_o    (seq_end_index),
-      .seq_end_code_o     (seq_end_code),
+      .fch_go_i           (seq_take),
+      .fch_ring_i         (seq_ring),
+      .fch_abort_i        (seq_abort),
+      .fch_log2_i         (regs_log2),
+      .fch_head_i         (regs_head),
+      .fch_base_i         (regs_base),
+      .fch_cmpl_i         (regs_cmpl),
+      .fch_end_o          (fch_end),
+      .fch_run_o          (fch_run),
+      .fch_status_o       (fch_status),
+      .fch_desc_read_o    (fch_desc_read),
+      .fch_opcode_o       (fch_opcode),
+      .fch_tag_o          (fch_tag),
+      .fch_rows_in_o      (fch_rows_in),
+      .fch_index_o        (fch_index),
+      .fch_cmpl_addr_o    (fch_cmpl_addr),
       .val_clear_o        (val_clear),
       .val_valid_o        (val_valid),
       .val_index_o        (val_index),
       .val_data_o         (val_data),
+      .val_opcode_o       (val_opcode),
       .val_done_i         (val_done),
       .val_status_i       (val_status),
       .cmd_ctl_req_valid_o(cmd_ctl_req_valid_o),
@@ -203,23 +322,7 @@ module omq_cmd (
       .rd_ctl_resp_i      (rd_ctl_resp_i),
       .cmd_cfg_valid_o    (cmd_cfg_valid_o),
       .cmd_cfg_index_o    (cmd_cfg_index_o),
-      .cmd_cfg_data_o     (cmd_cfg_data_o),
-      .cmd_phase_start_o  (cmd_phase_start_o),
-      .cmd_phase_mode_o   (cmd_phase_mode_o),
-      .cmd_phase_drain_o  (cmd_phase_drain_o),
-      .cmd_phase_flush_o  (cmd_phase_flush_o),
-      .cmd_wr_flush_o     (cmd_wr_flush_o),
-      .unit_done_i        (unit_done_i),
-      .unit_ack_i         (unit_ack_i),
-      .unit_err_i         (unit_err_i),
-      .unit_err_code_i    (unit_err_code_i),
-      .cmd_cmpl_valid_o   (cmd_cmpl_valid_o),
-      .cmd_cmpl_ready_i   (cmd_cmpl_ready_i),
-      .cmd_cmpl_addr_o    (cmd_cmpl_addr_o),
-      .cmd_cmpl_data_o    (cmd_cmpl_data_o),
-      .wr_cmpl_done_i     (wr_cmpl_done_i),
-      .wr_cmpl_resp_i     (wr_cmpl_resp_i),
-      .wr_rows_out_i      (wr_rows_out_i)
+      .cmd_cfg_data_o     (cmd_cfg_data_o)
   );
 
   omq_cmd_val u_val (
@@ -229,6 +332,7 @@ module omq_cmd (
       .val_valid_i (val_valid),
       .val_index_i (val_index),
       .val_data_i  (val_data),
+      .val_opcode_i(val_opcode),
       .val_done_o  (val_done),
       .val_status_o(val_status)
   );

@@ -3,14 +3,15 @@
 // ============================================================================
 
 module omq_cmd_val (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         val_clear_i,
-    input  wire         val_valid_i,
-    input  wire [  4:0] val_index_i,
-    input  wire [255:0] val_data_i,
-    output wire         val_done_o,
-    output wire [  7:0] val_status_o
+    clk,
+    rst_n,
+    val_clear_i,
+    val_valid_i,
+    val_index_i,
+    val_data_i,
+    val_opcode_i,
+    val_done_o,
+    val_status_o
 );
 
   `include "omq_cfg.vh"
@@ -28,6 +29,7 @@ module omq_cmd_val (
   localparam [SEC_W-1:0] SEC_LIKE = OMQ_SEC_LIKE[SEC_W-1:0];
   localparam [SEC_W-1:0] SEC_COL0 = OMQ_SEC_COL0[SEC_W-1:0];
   localparam [SEC_W-1:0] SEC_LEAF0 = OMQ_SEC_LEAF0[SEC_W-1:0];
+  localparam [SEC_W-1:0] SEC_OPER = OMQ_SEC_OPER[SEC_W-1:0];
   localparam [BYTE_W-1:0] OP_IS_NULL = {4'd0, OMQ_CMP_IS_NULL};
   localparam [BYTE_W-1:0] OP_NOT_NULL = {4'd0, OMQ_CMP_NOT_NULL};
   localparam [BYTE_W-1:0] OP_LIKE = {4'd0, OMQ_CMP_LIKE};
@@ -35,7 +37,20 @@ module omq_cmd_val (
   localparam [BYTE_W-1:0] MAX_COLS = OMQ_MAX_COLS[BYTE_W-1:0];
   localparam [BYTE_W-1:0] MAX_LEAVES = OMQ_MAX_LEAVES[BYTE_W-1:0];
   localparam [BYTE_W-1:0] MAX_PATTERN = OMQ_MAX_PATTERN[BYTE_W-1:0];
+  localparam [BYTE_W-1:0] MAX_KEY_COLS = OMQ_MAX_KEY_COLS[BYTE_W-1:0];
+  localparam integer KEY_SUM_W = 6;
+  localparam [KEY_SUM_W-1:0] MAX_KEY_BYTES = OMQ_MAX_KEY_BYTES[KEY_SUM_W-1:0];
   localparam LIKE_BUILT = OMQ_CAPS_VALUE[OMQ_CAPS_LIKE];
+
+  input  wire                  clk;
+  input  wire                  rst_n;
+  input  wire                  val_clear_i;
+  input  wire                  val_valid_i;
+  input  wire [     SEC_W-1:0] val_index_i;
+  input  wire [OMQ_DATA_W-1:0] val_data_i;
+  input  wire [    BYTE_W-1:0] val_opcode_i;
+  output wire                  val_done_o;
+  output wire [    BYTE_W-1:0] val_status_o;
 
   // Address used by the engine: 128-byte aligned and below 2^48
   /* verilator lint_off UNUSEDSIGNAL */
@@ -47,6 +62,29 @@ module omq_cmd_val (
     end
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Key column width in bytes, zero for STRING and undefined codes
+  function automatic [3:0] key_width;
+    input [3:0] col_type;
+    begin
+      case (col_type)
+        OMQ_TYPE_INT8:      key_width = 4'd1;
+        OMQ_TYPE_INT16:     key_width = 4'd2;
+        OMQ_TYPE_INT32:     key_width = 4'd4;
+        OMQ_TYPE_DATE:      key_width = 4'd4;
+        OMQ_TYPE_INT64:     key_width = 4'd8;
+        OMQ_TYPE_DECIMAL64: key_width = 4'd8;
+        OMQ_TYPE_DOUBLE:    key_width = 4'd8;
+        default:            key_width = 4'd0;
+      endcase
+    end
+  endfunction
+
+  wire val_filter;
+  wire val_join;
+
+  assign val_filter = val_opcode_i == OMQ_OP_FILTER;
+  assign val_join   = val_opcode_i == OMQ_OP_JOIN;
 
   // ==========================================================================
   // Header fields kept for the later sections
@@ -73,7 +111,11 @@ module omq_cmd_val (
   reg     [          7:0] col_str_q;
   reg     [          7:0] col_null_q;
   reg     [          7:0] col_proj_q;
+  reg     [         31:0] col_type_q;
+  reg     [   BYTE_W-1:0] ncols_q;
+  wire                    hdr_join_bad;
   integer                 item;
+  integer                 type_col;
 
   assign hdr_take    = val_valid_i && (val_index_i == SEC_HEADER);
   assign hdr_ncols   = val_data_i[OMQ_HDR_NCOLS*8+:BYTE_W];
@@ -89,7 +131,7 @@ module omq_cmd_val (
       hdr_col_str[item]  = val_data_i[(OMQ_HDR_COL_TYPE+item)*8+OMQ_CT_TYPE_LO+:4] ==
                            OMQ_TYPE_STRING;
       hdr_col_null[item] = val_data_i[(OMQ_HDR_COL_TYPE+item)*8+OMQ_CT_NULLABLE];
-      hdr_col_proj[item] = val_data_i[(OMQ_HDR_COL_TYPE+item)*8+OMQ_CT_PROJECT];
+      hdr_col_proj[item] = val_data_i[(OMQ_HDR_COL_TYPE+item)*8+OMQ_CT_PROJECT] && val_filter;
       if (hdr_col_used[item] &&
           (val_data_i[(OMQ_HDR_COL_TYPE+item)*8+OMQ_CT_TYPE_HI] ||
            (hdr_col_str[item] && hdr_col_proj[item]))) begin
@@ -113,6 +155,9 @@ module omq_cmd_val (
       val_data_i[OMQ_HDR_OUT_ADDR*8+:64]
   );
 
+  // A JOIN has no predicate
+  assign hdr_join_bad  = val_join && (hdr_nleaves != {BYTE_W{1'b0}});
+
   always @(posedge clk) begin
     if (hdr_take) begin
       col_used_q  <= hdr_col_used;
@@ -121,6 +166,10 @@ module omq_cmd_val (
       col_str_q   <= hdr_col_str;
       col_null_q  <= hdr_col_null;
       col_proj_q  <= hdr_col_proj;
+      ncols_q     <= hdr_ncols;
+      for (type_col = 0; type_col < OMQ_MAX_COLS; type_col = type_col + 1) begin
+        col_type_q[type_col*4+:4] <= val_data_i[(OMQ_HDR_COL_TYPE+type_col)*8+OMQ_CT_TYPE_LO+:4];
+      end
     end
   end
 
@@ -215,6 +264,55 @@ module omq_cmd_val (
   end
 
   // ==========================================================================
+  // JOIN operator section
+  // ==========================================================================
+
+  reg     [   BYTE_W-1:0] oper_keys;
+  reg     [KEY_SUM_W-1:0] oper_build_bytes;
+  reg     [KEY_SUM_W-1:0] oper_probe_bytes;
+  reg                     oper_key_bad;
+  reg     [          3:0] oper_build_width;
+  reg     [          3:0] oper_probe_width;
+  wire                    oper_take;
+  wire                    oper_wide;
+  wire                    oper_bad;
+  integer                 key;
+
+  assign oper_take = val_valid_i && (val_index_i == SEC_OPER) && val_join;
+
+  // Keys past the fourth are never summed, so KEYS above 4 ends as BAD_JOB
+  // unless the first four are already too wide. The probe keys are key
+  // columns too, so a wide probe side is KEY_WIDE rather than a width
+  // mismatch.
+  always @(*) begin
+    oper_keys        = val_data_i[OMQ_OPER_KEYS*8+:BYTE_W];
+    oper_build_bytes = {KEY_SUM_W{1'b0}};
+    oper_probe_bytes = {KEY_SUM_W{1'b0}};
+    oper_key_bad     = 1'b0;
+    oper_build_width = 4'd0;
+    oper_probe_width = 4'd0;
+    for (key = 0; key < OMQ_MAX_KEY_COLS; key = key + 1) begin
+      oper_build_width = key_width(col_type_q[key*4+:4]);
+      oper_probe_width = key_width(col_type_q[(key+OMQ_MAX_KEY_COLS)*4+:4]);
+      if (key[BYTE_W-1:0] < oper_keys) begin
+        oper_build_bytes = oper_build_bytes + {2'b00, oper_build_width};
+        oper_probe_bytes = oper_probe_bytes + {2'b00, oper_probe_width};
+        if ((col_type_q[key*4+:4] == OMQ_TYPE_STRING) ||
+            (col_type_q[(key+OMQ_MAX_KEY_COLS)*4+:4] == OMQ_TYPE_STRING) ||
+            (oper_build_width != oper_probe_width)) begin
+          oper_key_bad = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign oper_wide = oper_take && ((oper_build_bytes > MAX_KEY_BYTES) ||
+                                   (oper_probe_bytes > MAX_KEY_BYTES));
+  assign oper_bad  = oper_take && ((oper_keys == {BYTE_W{1'b0}}) || (oper_keys > MAX_KEY_COLS) ||
+                                   ({1'b0, ncols_q} < {1'b0, oper_keys} + {1'b0, MAX_KEY_COLS}) ||
+                                   oper_key_bad);
+
+  // ==========================================================================
   // Stage 1: section results
   // ==========================================================================
 
@@ -227,6 +325,7 @@ module omq_cmd_val (
   reg [7:0] s1_like_col_q;
   reg [7:0] s1_bytes_bad_q;
   reg       s1_pat_big_q;
+  reg       s1_key_wide_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -239,12 +338,15 @@ module omq_cmd_val (
       s1_like_col_q   <= 8'd0;
       s1_bytes_bad_q  <= 8'd0;
       s1_pat_big_q    <= 1'b0;
+      s1_key_wide_q   <= 1'b0;
     end else begin
       s1_valid_q <= val_valid_i && !val_clear_i;
       s1_last_q <= val_valid_i && !val_clear_i && (val_index_i == SEC_LAST);
       s1_too_cols_q <= hdr_take && (hdr_ncols > MAX_COLS);
       s1_too_leaves_q <= hdr_take && (hdr_nleaves > MAX_LEAVES);
-      s1_bad_q <= (hdr_take && hdr_bad) || col_bad || leaf_bad || node_bad;
+      s1_bad_q <= (hdr_take && (hdr_bad || hdr_join_bad)) || col_bad || leaf_bad || node_bad ||
+                  oper_bad;
+      s1_key_wide_q <= oper_wide;
       s1_like_q <= leaf_like;
       s1_like_col_q <= (leaf_like && leaf_col_ok) ? (8'd1 << leaf_column[2:0]) : 8'd0;
       s1_bytes_bad_q <= col_bytes_bad ? (8'd1 << col_num) : 8'd0;
@@ -265,6 +367,7 @@ module omq_cmd_val (
   reg [7:0] s2_like_cols_q;
   reg [7:0] s2_bytes_bad_q;
   reg       s2_pat_big_q;
+  reg       s2_key_wide_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -276,6 +379,7 @@ module omq_cmd_val (
       s2_like_cols_q  <= 8'd0;
       s2_bytes_bad_q  <= 8'd0;
       s2_pat_big_q    <= 1'b0;
+      s2_key_wide_q   <= 1'b0;
     end else if (val_clear_i) begin
       s2_last_q       <= 1'b0;
       s2_too_cols_q   <= 1'b0;
@@ -285,6 +389,7 @@ module omq_cmd_val (
       s2_like_cols_q  <= 8'd0;
       s2_bytes_bad_q  <= 8'd0;
       s2_pat_big_q    <= 1'b0;
+      s2_key_wide_q   <= 1'b0;
     end else if (s1_valid_q) begin
       s2_last_q       <= s1_last_q;
       s2_too_cols_q   <= s2_too_cols_q || s1_too_cols_q;
@@ -296,6 +401,7 @@ module omq_cmd_val (
       s2_like_cols_q <= s2_like_cols_q | s1_like_col_q;
       s2_bytes_bad_q <= s2_bytes_bad_q | s1_bytes_bad_q;
       s2_pat_big_q   <= s2_pat_big_q || s1_pat_big_q;
+      s2_key_wide_q  <= s2_key_wide_q || s1_key_wide_q;
     end
   end
 
@@ -321,6 +427,8 @@ module omq_cmd_val (
       s3_status = OMQ_ST_TOO_MANY_LEAVES;
     end else if (s3_like_any && s2_pat_big_q) begin
       s3_status = OMQ_ST_PATTERN_LONG;
+    end else if (s2_key_wide_q) begin
+      s3_status = OMQ_ST_KEY_WIDE;
     end else if (s3_bad) begin
       s3_status = OMQ_ST_BAD_JOB;
     end else begin

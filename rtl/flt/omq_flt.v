@@ -3,44 +3,78 @@
 // ============================================================================
 
 module omq_flt (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         cmd_cfg_valid_i,
-    input  wire [  6:0] cmd_cfg_index_i,
-    input  wire [255:0] cmd_cfg_data_i,
-    input  wire         cmd_phase_start_i,
-    input  wire [  3:0] cmd_phase_mode_i,
-    input  wire         cmd_phase_flush_i,
-    output wire         flt_done_o,
-    output wire         flt_ack_o,
-    input  wire         rd_bat_valid_i,
-    output wire         rd_bat_ready_o,
-    input  wire [511:0] rd_bat_data_i,
-    input  wire [ 63:0] rd_bat_null_i,
-    input  wire [  7:0] rd_bat_lanes_i,
-    input  wire [ 31:0] rd_bat_row_i,
-    input  wire [  2:0] rd_bat_beat_i,
-    input  wire         rd_bat_last_beat_i,
-    input  wire         rd_bat_last_batch_i,
-    input  wire         lk_valid_i,
-    output wire         lk_ready_o,
-    input  wire [  7:0] lk_true_i,
-    input  wire [  7:0] lk_null_i,
-    output wire         flt_sel_valid_o,
-    input  wire         flt_sel_ready_i,
-    output wire [511:0] flt_sel_data_o,
-    output wire [ 63:0] flt_sel_null_o,
-    output wire [  7:0] flt_sel_lanes_o,
-    output wire [  7:0] flt_sel_mask_o,
-    output wire [ 31:0] flt_sel_row_o,
-    output wire [  2:0] flt_sel_beat_o,
-    output wire         flt_sel_last_beat_o,
-    output wire         flt_sel_last_batch_o
+    clk,
+    rst_n,
+    cmd_cfg_valid_i,
+    cmd_cfg_index_i,
+    cmd_cfg_data_i,
+    cmd_phase_start_i,
+    cmd_phase_mode_i,
+    cmd_phase_flush_i,
+    flt_done_o,
+    flt_ack_o,
+    rd_bat_valid_i,
+    rd_bat_ready_o,
+    rd_bat_data_i,
+    rd_bat_null_i,
+    rd_bat_lanes_i,
+    rd_bat_row_i,
+    rd_bat_beat_i,
+    rd_bat_last_beat_i,
+    rd_bat_last_batch_i,
+    lk_valid_i,
+    lk_ready_o,
+    lk_true_i,
+    lk_null_i,
+    flt_sel_valid_o,
+    flt_sel_ready_i,
+    flt_sel_data_o,
+    flt_sel_null_o,
+    flt_sel_lanes_o,
+    flt_sel_mask_o,
+    flt_sel_row_o,
+    flt_sel_beat_o,
+    flt_sel_last_beat_o,
+    flt_sel_last_batch_o
 );
 
   `include "omq_cfg.vh"
   `include "omq_job.vh"
   `include "omq_stream.vh"
+
+  input  wire                       clk;
+  input  wire                       rst_n;
+  input  wire                       cmd_cfg_valid_i;
+  input  wire [OMQ_CFG_INDEX_W-1:0] cmd_cfg_index_i;
+  input  wire [     OMQ_DATA_W-1:0] cmd_cfg_data_i;
+  input  wire                       cmd_phase_start_i;
+  input  wire [     OMQ_MODE_W-1:0] cmd_phase_mode_i;
+  input  wire                       cmd_phase_flush_i;
+  output wire                       flt_done_o;
+  output wire                       flt_ack_o;
+  input  wire                       rd_bat_valid_i;
+  output wire                       rd_bat_ready_o;
+  input  wire [    OMQ_BATCH_W-1:0] rd_bat_data_i;
+  input  wire [     OMQ_NULL_W-1:0] rd_bat_null_i;
+  input  wire [      OMQ_LANES-1:0] rd_bat_lanes_i;
+  input  wire [      OMQ_ROW_W-1:0] rd_bat_row_i;
+  input  wire [ OMQ_BEAT_IDX_W-1:0] rd_bat_beat_i;
+  input  wire                       rd_bat_last_beat_i;
+  input  wire                       rd_bat_last_batch_i;
+  input  wire                       lk_valid_i;
+  output wire                       lk_ready_o;
+  input  wire [      OMQ_LANES-1:0] lk_true_i;
+  input  wire [      OMQ_LANES-1:0] lk_null_i;
+  output wire                       flt_sel_valid_o;
+  input  wire                       flt_sel_ready_i;
+  output wire [    OMQ_BATCH_W-1:0] flt_sel_data_o;
+  output wire [     OMQ_NULL_W-1:0] flt_sel_null_o;
+  output wire [      OMQ_LANES-1:0] flt_sel_lanes_o;
+  output wire [      OMQ_LANES-1:0] flt_sel_mask_o;
+  output wire [      OMQ_ROW_W-1:0] flt_sel_row_o;
+  output wire [ OMQ_BEAT_IDX_W-1:0] flt_sel_beat_o;
+  output wire                       flt_sel_last_beat_o;
+  output wire                       flt_sel_last_batch_o;
 
   // Buffered beat: {last batch, last beat, beat, row, lanes, null, data}
   localparam integer PAY_W = 2 + OMQ_BEAT_IDX_W + OMQ_ROW_W + OMQ_LANES + OMQ_NULL_W + OMQ_BATCH_W;
@@ -65,6 +99,8 @@ module omq_flt (
   wire [     63:0] flt_beat_flip;
   wire [      7:0] flt_beat_double;
   wire             flt_rows_zero;
+  wire             flt_rows_b_zero;
+  reg              flt_phase_rows;
 
   // Phase
   reg              flt_run_q;
@@ -129,12 +165,24 @@ module omq_flt (
       .cfg_root_not_o      (flt_root_not),
       .cfg_beat_flip_o     (flt_beat_flip),
       .cfg_beat_double_o   (flt_beat_double),
-      .cfg_rows_zero_o     (flt_rows_zero)
+      .cfg_rows_zero_o     (flt_rows_zero),
+      .cfg_rows_b_zero_o   (flt_rows_b_zero)
   );
 
   // ==========================================================================
   // Phase control
   // ==========================================================================
+
+  // Phases that read rows, with their row counts
+  always @(*) begin
+    case (cmd_phase_mode_i)
+      OMQ_MODE_SCAN:      flt_phase_rows = !flt_rows_zero;
+      OMQ_MODE_BUILD_A:   flt_phase_rows = !flt_rows_zero;
+      OMQ_MODE_AGGREGATE: flt_phase_rows = !flt_rows_zero;
+      OMQ_MODE_PROBE:     flt_phase_rows = !flt_rows_b_zero;
+      default:            flt_phase_rows = 1'b0;
+    endcase
+  end
 
   assign flt_out_last = flt_sel_valid_o && flt_sel_ready_i && flt_sel_last_beat_o &&
                         flt_sel_last_batch_o;
@@ -153,7 +201,7 @@ module omq_flt (
         flt_wait_last_q <= 1'b0;
       end else if (cmd_phase_start_i) begin
         flt_run_q <= 1'b1;
-        if ((cmd_phase_mode_i == OMQ_MODE_SCAN) && !flt_rows_zero) begin
+        if (flt_phase_rows) begin
           flt_wait_last_q <= 1'b1;
         end else begin
           flt_done_q <= 1'b1;

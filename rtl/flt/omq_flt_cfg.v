@@ -3,35 +3,65 @@
 // ============================================================================
 
 module omq_flt_cfg (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire          cmd_cfg_valid_i,
-    input  wire [   6:0] cmd_cfg_index_i,
-    input  wire [ 255:0] cmd_cfg_data_i,
-    output reg  [  47:0] cfg_leaf_beat_o,
-    output reg  [  47:0] cfg_leaf_slot_o,
-    output reg  [ 127:0] cfg_leaf_bytes_o,
-    output reg  [  63:0] cfg_leaf_oper_o,
-    output reg  [1023:0] cfg_leaf_const_a_o,
-    output reg  [1023:0] cfg_leaf_const_b_o,
-    output reg  [  15:0] cfg_like_leaf_o,
-    output reg           cfg_like_job_o,
-    output reg           cfg_select_all_o,
-    output reg  [  14:0] cfg_node_or_o,
-    output reg  [  74:0] cfg_node_left_o,
-    output reg  [  14:0] cfg_node_left_not_o,
-    output reg  [  74:0] cfg_node_right_o,
-    output reg  [  14:0] cfg_node_right_not_o,
-    output reg  [   4:0] cfg_root_o,
-    output reg           cfg_root_not_o,
-    output reg  [  63:0] cfg_beat_flip_o,
-    output reg  [   7:0] cfg_beat_double_o,
-    output reg           cfg_rows_zero_o
+    clk,
+    rst_n,
+    cmd_cfg_valid_i,
+    cmd_cfg_index_i,
+    cmd_cfg_data_i,
+    cfg_leaf_beat_o,
+    cfg_leaf_slot_o,
+    cfg_leaf_bytes_o,
+    cfg_leaf_oper_o,
+    cfg_leaf_const_a_o,
+    cfg_leaf_const_b_o,
+    cfg_like_leaf_o,
+    cfg_like_job_o,
+    cfg_select_all_o,
+    cfg_node_or_o,
+    cfg_node_left_o,
+    cfg_node_left_not_o,
+    cfg_node_right_o,
+    cfg_node_right_not_o,
+    cfg_root_o,
+    cfg_root_not_o,
+    cfg_beat_flip_o,
+    cfg_beat_double_o,
+    cfg_rows_zero_o,
+    cfg_rows_b_zero_o
 );
 
   `include "omq_cfg.vh"
   `include "omq_job.vh"
   `include "omq_stream.vh"
+
+  localparam integer OPER_W = 4;
+  localparam integer BEATS = 1 << OMQ_BEAT_IDX_W;
+
+  input  wire                                     clk;
+  input  wire                                     rst_n;
+  input  wire                                     cmd_cfg_valid_i;
+  input  wire [              OMQ_CFG_INDEX_W-1:0] cmd_cfg_index_i;
+  input  wire [                   OMQ_DATA_W-1:0] cmd_cfg_data_i;
+  output reg  [OMQ_MAX_LEAVES*OMQ_BEAT_IDX_W-1:0] cfg_leaf_beat_o;
+  output reg  [OMQ_MAX_LEAVES*OMQ_BEAT_IDX_W-1:0] cfg_leaf_slot_o;
+  output reg  [     OMQ_MAX_LEAVES*OMQ_SLOTS-1:0] cfg_leaf_bytes_o;
+  output reg  [        OMQ_MAX_LEAVES*OPER_W-1:0] cfg_leaf_oper_o;
+  output reg  [    OMQ_MAX_LEAVES*OMQ_LANE_W-1:0] cfg_leaf_const_a_o;
+  output reg  [    OMQ_MAX_LEAVES*OMQ_LANE_W-1:0] cfg_leaf_const_b_o;
+  output reg  [               OMQ_MAX_LEAVES-1:0] cfg_like_leaf_o;
+  output reg                                      cfg_like_job_o;
+  output reg                                      cfg_select_all_o;
+  output reg  [                OMQ_MAX_NODES-1:0] cfg_node_or_o;
+  output reg  [      OMQ_MAX_NODES*OMQ_REF_W-1:0] cfg_node_left_o;
+  output reg  [                OMQ_MAX_NODES-1:0] cfg_node_left_not_o;
+  output reg  [      OMQ_MAX_NODES*OMQ_REF_W-1:0] cfg_node_right_o;
+  output reg  [                OMQ_MAX_NODES-1:0] cfg_node_right_not_o;
+  output reg  [                    OMQ_REF_W-1:0] cfg_root_o;
+  output reg                                      cfg_root_not_o;
+  output reg  [              BEATS*OMQ_SLOTS-1:0] cfg_beat_flip_o;
+  output reg  [                        BEATS-1:0] cfg_beat_double_o;
+  output reg                                      cfg_rows_zero_o;
+  output reg                                      cfg_rows_b_zero_o;
 
   localparam integer NODES_PER_SEC = OMQ_SECTION_BYTES / OMQ_NODE_BYTES;
   localparam [6:0] SEC_HEADER = OMQ_SEC_HEADER[6:0];
@@ -338,6 +368,7 @@ module omq_flt_cfg (
       cfg_beat_flip_o   <= 64'd0;
       cfg_beat_double_o <= 8'd0;
       cfg_rows_zero_o   <= 1'b0;
+      cfg_rows_b_zero_o <= 1'b0;
     end else if (cfg_is_desc_lo) begin
       cfg_like_leaf_o   <= cfg_like_leaf_d;
       cfg_like_job_o    <= |cfg_like_leaf_d;
@@ -345,6 +376,7 @@ module omq_flt_cfg (
       cfg_beat_flip_o   <= cfg_beat_flip_d;
       cfg_beat_double_o <= cfg_beat_double_d;
       cfg_rows_zero_o   <= (cmd_cfg_data_i[OMQ_DESC_ROWS_A*8+:32] == 32'd0);
+      cfg_rows_b_zero_o <= (cmd_cfg_data_i[OMQ_DESC_ROWS_B*8+:32] == 32'd0);
     end
   end
 

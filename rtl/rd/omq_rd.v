@@ -3,79 +3,142 @@
 // ============================================================================
 
 module omq_rd (
-    input wire clk,
-    input wire rst_n,
-
-    // AXI4 read channels
-    output wire [  5:0] m_axi_arid,
-    output wire [ 47:0] m_axi_araddr,
-    output wire [  7:0] m_axi_arlen,
-    output wire [  2:0] m_axi_arsize,
-    output wire [  1:0] m_axi_arburst,
-    output wire [  3:0] m_axi_arcache,
-    output wire [  2:0] m_axi_arprot,
-    output wire         m_axi_arvalid,
-    input  wire         m_axi_arready,
-    input  wire [  5:0] m_axi_rid,
-    input  wire [255:0] m_axi_rdata,
-    input  wire [  1:0] m_axi_rresp,
-    input  wire         m_axi_rlast,
-    input  wire         m_axi_rvalid,
-    output wire         m_axi_rready,
-
-    // Configuration and phases
-    input  wire         cmd_cfg_valid_i,
-    input  wire [  6:0] cmd_cfg_index_i,
-    input  wire [255:0] cmd_cfg_data_i,
-    input  wire         cmd_phase_start_i,
-    input  wire [  3:0] cmd_phase_mode_i,
-    input  wire         cmd_phase_flush_i,
-    output wire         rd_done_o,
-    output wire         rd_ack_o,
-    output wire         rd_err_o,
-    output wire [  7:0] rd_err_code_o,
-
-    // Control reads
-    input  wire         cmd_ctl_req_valid_i,
-    output wire         cmd_ctl_req_ready_o,
-    input  wire [ 47:0] cmd_ctl_req_addr_i,
-    input  wire [ 11:0] cmd_ctl_req_bytes_i,
-    output wire         rd_ctl_valid_o,
-    input  wire         rd_ctl_ready_i,
-    output wire [255:0] rd_ctl_data_o,
-    output wire         rd_ctl_last_o,
-    output wire [  1:0] rd_ctl_resp_o,
-
-    // Batch stream
-    output wire         rd_bat_valid_o,
-    input  wire         rd_bat_ready_i,
-    output wire [511:0] rd_bat_data_o,
-    output wire [ 63:0] rd_bat_null_o,
-    output wire [  7:0] rd_bat_lanes_o,
-    output wire [ 31:0] rd_bat_row_o,
-    output wire [  2:0] rd_bat_beat_o,
-    output wire         rd_bat_last_beat_o,
-    output wire         rd_bat_last_batch_o,
-
-    // String stream
-    output wire         rd_str_valid_o,
-    input  wire         rd_str_ready_i,
-    output wire [127:0] rd_str_data_o,
-    output wire [ 15:0] rd_str_byte_o,
-    output wire [ 15:0] rd_str_end_o,
-    output wire [ 15:0] rd_str_null_o
+    clk,
+    rst_n,
+    m_axi_arid,
+    m_axi_araddr,
+    m_axi_arlen,
+    m_axi_arsize,
+    m_axi_arburst,
+    m_axi_arcache,
+    m_axi_arprot,
+    m_axi_arvalid,
+    m_axi_arready,
+    m_axi_rid,
+    m_axi_rdata,
+    m_axi_rresp,
+    m_axi_rlast,
+    m_axi_rvalid,
+    m_axi_rready,
+    cmd_cfg_valid_i,
+    cmd_cfg_index_i,
+    cmd_cfg_data_i,
+    cmd_phase_start_i,
+    cmd_phase_mode_i,
+    cmd_phase_flush_i,
+    rd_done_o,
+    rd_ack_o,
+    rd_err_o,
+    rd_err_code_o,
+    cmd_ctl_req_valid_i,
+    cmd_ctl_req_ready_o,
+    cmd_ctl_req_addr_i,
+    cmd_ctl_req_bytes_i,
+    rd_ctl_valid_o,
+    rd_ctl_ready_i,
+    rd_ctl_data_o,
+    rd_ctl_last_o,
+    rd_ctl_resp_o,
+    rd_bat_valid_o,
+    rd_bat_ready_i,
+    rd_bat_data_o,
+    rd_bat_null_o,
+    rd_bat_lanes_o,
+    rd_bat_row_o,
+    rd_bat_beat_o,
+    rd_bat_last_beat_o,
+    rd_bat_last_batch_o,
+    rd_str_valid_o,
+    rd_str_ready_i,
+    rd_str_data_o,
+    rd_str_byte_o,
+    rd_str_end_o,
+    rd_str_null_o
 );
 
-  wire [ 23:0] rd_ctx_avail;
-  wire [143:0] rd_ctx_tag;
+  `include "omq_cfg.vh"
+  `include "omq_job.vh"
+  `include "omq_stream.vh"
+
+  localparam integer SIZE_W = 3;
+  localparam integer BURST_W = 2;
+  localparam integer CACHE_W = 4;
+  localparam integer PROT_W = 3;
+  localparam integer CODE_W = 8;
+  localparam integer DATA_CTX = OMQ_RD_CTX - 1;
+
+  input  wire  clk;
+  input  wire  rst_n;
+
+  // AXI4 read channels
+  output wire [  OMQ_ID_W-1:0] m_axi_arid;
+  output wire [OMQ_ADDR_W-1:0] m_axi_araddr;
+  output wire [ OMQ_LEN_W-1:0] m_axi_arlen;
+  output wire [    SIZE_W-1:0] m_axi_arsize;
+  output wire [   BURST_W-1:0] m_axi_arburst;
+  output wire [   CACHE_W-1:0] m_axi_arcache;
+  output wire [    PROT_W-1:0] m_axi_arprot;
+  output wire                  m_axi_arvalid;
+  input  wire                  m_axi_arready;
+  input  wire [  OMQ_ID_W-1:0] m_axi_rid;
+  input  wire [OMQ_DATA_W-1:0] m_axi_rdata;
+  input  wire [OMQ_RESP_W-1:0] m_axi_rresp;
+  input  wire                  m_axi_rlast;
+  input  wire                  m_axi_rvalid;
+  output wire                  m_axi_rready;
+
+  // Configuration and phases
+  input  wire                       cmd_cfg_valid_i;
+  input  wire [OMQ_CFG_INDEX_W-1:0] cmd_cfg_index_i;
+  input  wire [     OMQ_DATA_W-1:0] cmd_cfg_data_i;
+  input  wire                       cmd_phase_start_i;
+  input  wire [     OMQ_MODE_W-1:0] cmd_phase_mode_i;
+  input  wire                       cmd_phase_flush_i;
+  output wire                       rd_done_o;
+  output wire                       rd_ack_o;
+  output wire                       rd_err_o;
+  output wire [         CODE_W-1:0] rd_err_code_o;
+
+  // Control reads
+  input  wire                       cmd_ctl_req_valid_i;
+  output wire                       cmd_ctl_req_ready_o;
+  input  wire [     OMQ_ADDR_W-1:0] cmd_ctl_req_addr_i;
+  input  wire [OMQ_CTL_BYTES_W-1:0] cmd_ctl_req_bytes_i;
+  output wire                       rd_ctl_valid_o;
+  input  wire                       rd_ctl_ready_i;
+  output wire [     OMQ_DATA_W-1:0] rd_ctl_data_o;
+  output wire                       rd_ctl_last_o;
+  output wire [     OMQ_RESP_W-1:0] rd_ctl_resp_o;
+
+  // Batch stream
+  output wire                      rd_bat_valid_o;
+  input  wire                      rd_bat_ready_i;
+  output wire [   OMQ_BATCH_W-1:0] rd_bat_data_o;
+  output wire [    OMQ_NULL_W-1:0] rd_bat_null_o;
+  output wire [     OMQ_LANES-1:0] rd_bat_lanes_o;
+  output wire [     OMQ_ROW_W-1:0] rd_bat_row_o;
+  output wire [OMQ_BEAT_IDX_W-1:0] rd_bat_beat_o;
+  output wire                      rd_bat_last_beat_o;
+  output wire                      rd_bat_last_batch_o;
+
+  // String stream
+  output wire                       rd_str_valid_o;
+  input  wire                       rd_str_ready_i;
+  output wire [OMQ_STR_BYTES*8-1:0] rd_str_data_o;
+  output wire [  OMQ_STR_BYTES-1:0] rd_str_byte_o;
+  output wire [  OMQ_STR_BYTES-1:0] rd_str_end_o;
+  output wire [  OMQ_STR_BYTES-1:0] rd_str_null_o;
+
+  wire [        DATA_CTX-1:0] rd_ctx_avail;
+  wire [DATA_CTX*OMQ_RD_TAG_W-1:0] rd_ctx_tag;
   wire         rd_unp_rob_rd_en;
-  wire [  7:0] rd_unp_rob_rd_addr;
-  wire [255:0] rd_rob_rd_data;
-  wire [ 23:0] rd_unp_ctx_pop;
+  wire [  OMQ_ROB_ADDR_W-1:0] rd_unp_rob_rd_addr;
+  wire [      OMQ_DATA_W-1:0] rd_rob_rd_data;
+  wire [        DATA_CTX-1:0] rd_unp_ctx_pop;
   wire         rd_unp_str_valid;
-  wire [  2:0] rd_unp_str_col;
-  wire [ 31:0] rd_unp_str_first;
-  wire [ 31:0] rd_unp_str_limit;
+  wire [       OMQ_COL_W-1:0] rd_unp_str_col;
+  wire [       OMQ_ROW_W-1:0] rd_unp_str_first;
+  wire [       OMQ_ROW_W-1:0] rd_unp_str_limit;
   wire         rd_unp_done;
   wire         rd_unp_flush_ack;
 

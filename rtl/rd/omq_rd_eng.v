@@ -3,81 +3,137 @@
 // ============================================================================
 
 module omq_rd_eng (
-    input wire clk,
-    input wire rst_n,
-
-    // AXI4 read channels
-    output wire [  5:0] m_axi_arid,
-    output wire [ 47:0] m_axi_araddr,
-    output wire [  7:0] m_axi_arlen,
-    output wire [  2:0] m_axi_arsize,
-    output wire [  1:0] m_axi_arburst,
-    output wire [  3:0] m_axi_arcache,
-    output wire [  2:0] m_axi_arprot,
-    output wire         m_axi_arvalid,
-    input  wire         m_axi_arready,
-    input  wire [  5:0] m_axi_rid,
-    input  wire [255:0] m_axi_rdata,
-    input  wire [  1:0] m_axi_rresp,
-    input  wire         m_axi_rlast,
-    input  wire         m_axi_rvalid,
-    output wire         m_axi_rready,
-
-    // Configuration and phases
-    input  wire         cmd_cfg_valid_i,
-    input  wire [  6:0] cmd_cfg_index_i,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Sections also carry fields for other units
-    input  wire [255:0] cmd_cfg_data_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  wire         cmd_phase_start_i,
-    input  wire [  3:0] cmd_phase_mode_i,
-    input  wire         cmd_phase_flush_i,
-    output wire         rd_done_o,
-    output wire         rd_ack_o,
-    output wire         rd_err_o,
-    output wire [  7:0] rd_err_code_o,
-
-    // Control reads
-    input  wire         cmd_ctl_req_valid_i,
-    output wire         cmd_ctl_req_ready_o,
-    input  wire [ 47:0] cmd_ctl_req_addr_i,
-    input  wire [ 11:0] cmd_ctl_req_bytes_i,
-    output wire         rd_ctl_valid_o,
-    input  wire         rd_ctl_ready_i,
-    output wire [255:0] rd_ctl_data_o,
-    output wire         rd_ctl_last_o,
-    output wire [  1:0] rd_ctl_resp_o,
-
-    // Unpacker
-    output wire [ 23:0] eng_ctx_avail_o,
-    output wire [143:0] eng_ctx_tag_o,
-    input  wire         unp_rob_rd_en_i,
-    input  wire [  7:0] unp_rob_rd_addr_i,
-    output wire [255:0] eng_rob_rd_data_o,
-    input  wire [ 23:0] unp_ctx_pop_i,
-    input  wire         unp_str_valid_i,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // The string column is taken from the configuration; the checker compares the two
-    input  wire [  2:0] unp_str_col_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Reads start at the block holding offset[0]
-    input  wire [ 31:0] unp_str_first_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [ 31:0] unp_str_limit_i,
-    input  wire         unp_done_i,
-    input  wire         unp_flush_ack_i
+    clk,
+    rst_n,
+    m_axi_arid,
+    m_axi_araddr,
+    m_axi_arlen,
+    m_axi_arsize,
+    m_axi_arburst,
+    m_axi_arcache,
+    m_axi_arprot,
+    m_axi_arvalid,
+    m_axi_arready,
+    m_axi_rid,
+    m_axi_rdata,
+    m_axi_rresp,
+    m_axi_rlast,
+    m_axi_rvalid,
+    m_axi_rready,
+    cmd_cfg_valid_i,
+    cmd_cfg_index_i,
+    cmd_cfg_data_i,
+    cmd_phase_start_i,
+    cmd_phase_mode_i,
+    cmd_phase_flush_i,
+    rd_done_o,
+    rd_ack_o,
+    rd_err_o,
+    rd_err_code_o,
+    cmd_ctl_req_valid_i,
+    cmd_ctl_req_ready_o,
+    cmd_ctl_req_addr_i,
+    cmd_ctl_req_bytes_i,
+    rd_ctl_valid_o,
+    rd_ctl_ready_i,
+    rd_ctl_data_o,
+    rd_ctl_last_o,
+    rd_ctl_resp_o,
+    eng_ctx_avail_o,
+    eng_ctx_tag_o,
+    unp_rob_rd_en_i,
+    unp_rob_rd_addr_i,
+    eng_rob_rd_data_o,
+    unp_ctx_pop_i,
+    unp_str_valid_i,
+    unp_str_col_i,
+    unp_str_first_i,
+    unp_str_limit_i,
+    unp_done_i,
+    unp_flush_ack_i
 );
 
   `include "omq_cfg.vh"
   `include "omq_job.vh"
   `include "omq_stream.vh"
 
+  localparam integer SIZE_W = 3;
+  localparam integer BURST_W = 2;
+  localparam integer CACHE_W = 4;
+  localparam integer PROT_W = 3;
+  localparam integer CODE_W = 8;
+  localparam integer DATA_CTX = OMQ_RD_CTX - 1;
+
+  input  wire  clk;
+  input  wire  rst_n;
+
+  // AXI4 read channels
+  output wire [  OMQ_ID_W-1:0] m_axi_arid;
+  output wire [OMQ_ADDR_W-1:0] m_axi_araddr;
+  output wire [ OMQ_LEN_W-1:0] m_axi_arlen;
+  output wire [    SIZE_W-1:0] m_axi_arsize;
+  output wire [   BURST_W-1:0] m_axi_arburst;
+  output wire [   CACHE_W-1:0] m_axi_arcache;
+  output wire [    PROT_W-1:0] m_axi_arprot;
+  output wire                  m_axi_arvalid;
+  input  wire                  m_axi_arready;
+  input  wire [  OMQ_ID_W-1:0] m_axi_rid;
+  input  wire [OMQ_DATA_W-1:0] m_axi_rdata;
+  input  wire [OMQ_RESP_W-1:0] m_axi_rresp;
+  input  wire                  m_axi_rlast;
+  input  wire                  m_axi_rvalid;
+  output wire                  m_axi_rready;
+
+  // Configuration and phases
+  input  wire                       cmd_cfg_valid_i;
+  input  wire [OMQ_CFG_INDEX_W-1:0] cmd_cfg_index_i;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Sections also carry fields for other units
+  input  wire [OMQ_DATA_W-1:0] cmd_cfg_data_i;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  wire                  cmd_phase_start_i;
+  input  wire [OMQ_MODE_W-1:0] cmd_phase_mode_i;
+  input  wire                  cmd_phase_flush_i;
+  output wire                  rd_done_o;
+  output wire                  rd_ack_o;
+  output wire                  rd_err_o;
+  output wire [    CODE_W-1:0] rd_err_code_o;
+
+  // Control reads
+  input  wire                       cmd_ctl_req_valid_i;
+  output wire                       cmd_ctl_req_ready_o;
+  input  wire [     OMQ_ADDR_W-1:0] cmd_ctl_req_addr_i;
+  input  wire [OMQ_CTL_BYTES_W-1:0] cmd_ctl_req_bytes_i;
+  output wire                       rd_ctl_valid_o;
+  input  wire                       rd_ctl_ready_i;
+  output wire [     OMQ_DATA_W-1:0] rd_ctl_data_o;
+  output wire                       rd_ctl_last_o;
+  output wire [     OMQ_RESP_W-1:0] rd_ctl_resp_o;
+
+  // Unpacker
+  output wire [             DATA_CTX-1:0] eng_ctx_avail_o;
+  output wire [DATA_CTX*OMQ_RD_TAG_W-1:0] eng_ctx_tag_o;
+  input  wire                             unp_rob_rd_en_i;
+  input  wire [       OMQ_ROB_ADDR_W-1:0] unp_rob_rd_addr_i;
+  output wire [           OMQ_DATA_W-1:0] eng_rob_rd_data_o;
+  input  wire [             DATA_CTX-1:0] unp_ctx_pop_i;
+  input  wire                             unp_str_valid_i;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The string column is taken from the configuration; the checker compares the two
+  input  wire [OMQ_COL_W-1:0] unp_str_col_i;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Reads start at the block holding offset[0]
+  input  wire [OMQ_ROW_W-1:0] unp_str_first_i;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  wire [OMQ_ROW_W-1:0] unp_str_limit_i;
+  input  wire                 unp_done_i;
+  input  wire                 unp_flush_ack_i;
+
   localparam integer COLS = OMQ_MAX_COLS;
-  localparam integer WALKERS = 18;
-  localparam integer STR_WALKER = 16;
-  localparam integer CTL_WALKER = 17;
+  localparam integer STR_WALKER = 2 * COLS;
+  localparam integer CTL_WALKER = STR_WALKER + 1;
+  localparam integer WALKERS = CTL_WALKER + 1;
   localparam integer TAG_W = OMQ_RD_TAG_W;
   localparam integer BLK_W = OMQ_ADDR_W - 7;
   localparam integer CNT_W = 29;
@@ -110,6 +166,8 @@ module omq_rd_eng (
   reg                      rd_like_valid_q;
   reg     [           2:0] rd_like_col_q;
   reg     [          31:0] rd_rows_q;
+  reg     [          31:0] rd_rows_b_q;
+  reg     [           7:0] rd_keys_q;
   wire    [           6:0] rd_leaf_index;
   wire    [           7:0] rd_leaf_oper;
   wire    [           6:0] rd_col_index;
@@ -129,6 +187,8 @@ module omq_rd_eng (
       rd_like_valid_q <= 1'b0;
       rd_like_col_q   <= 3'd0;
       rd_rows_q       <= 32'd0;
+      rd_rows_b_q     <= 32'd0;
+      rd_keys_q       <= 8'd0;
     end else if (cmd_cfg_valid_i) begin
       if (cmd_cfg_index_i == OMQ_SEC_HEADER[6:0]) begin
         rd_ncols_q      <= cmd_cfg_data_i[OMQ_HDR_NCOLS*8+:8];
@@ -144,7 +204,11 @@ module omq_rd_eng (
         rd_like_col_q   <= cmd_cfg_data_i[OMQ_LEAF_COLUMN*8+:3];
       end
       if (cmd_cfg_index_i == OMQ_CFG_DESC_LO) begin
-        rd_rows_q <= cmd_cfg_data_i[OMQ_DESC_ROWS_A*8+:32];
+        rd_rows_q   <= cmd_cfg_data_i[OMQ_DESC_ROWS_A*8+:32];
+        rd_rows_b_q <= cmd_cfg_data_i[OMQ_DESC_ROWS_B*8+:32];
+      end
+      if (cmd_cfg_index_i == OMQ_SEC_OPER[6:0]) begin
+        rd_keys_q <= cmd_cfg_data_i[OMQ_OPER_KEYS*8+:8];
       end
     end
   end
@@ -164,6 +228,61 @@ module omq_rd_eng (
   end
 
   // --------------------------------------------------------------------------
+  // Phase view of the columns
+  // --------------------------------------------------------------------------
+
+  // The tables follow cmd_phase_mode_i, which is steady for four cycles
+  // before a start, so they settle before the walkers load them. They are
+  // held while the phase runs.
+  reg  [           7:0] ph_ncols_q;
+  reg  [          63:0] ph_col_type_q;
+  reg  [COLS*BLK_W-1:0] ph_val_addr_q;
+  reg  [COLS*BLK_W-1:0] ph_nul_addr_q;
+  reg  [          31:0] ph_rows_q;
+  reg                   ph_like_q;
+  reg                   rd_run_q;
+  reg                   ph_probe;
+  reg                   ph_keys_only;
+  reg                   ph_reading;
+  integer               ph_col;
+
+  always @(*) begin
+    ph_probe     = cmd_phase_mode_i == OMQ_MODE_PROBE;
+    ph_keys_only = (cmd_phase_mode_i == OMQ_MODE_BUILD_A) || ph_probe;
+    ph_reading   = ph_keys_only || (cmd_phase_mode_i == OMQ_MODE_SCAN) ||
+                   (cmd_phase_mode_i == OMQ_MODE_AGGREGATE);
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ph_ncols_q    <= 8'd0;
+      ph_col_type_q <= 64'd0;
+      ph_rows_q     <= 32'd0;
+      ph_like_q     <= 1'b0;
+    end else if (!rd_run_q) begin
+      ph_ncols_q    <= !ph_reading ? 8'd0 : ph_keys_only ? rd_keys_q : rd_ncols_q;
+      ph_col_type_q <= ph_probe ? {32'd0, rd_col_type_q[63:32]} : rd_col_type_q;
+      ph_rows_q     <= !ph_reading ? 32'd0 : ph_probe ? rd_rows_b_q : rd_rows_q;
+      ph_like_q     <= rd_like_valid_q && !ph_keys_only;
+    end
+  end
+
+  // Probe keys are job columns 4 and up
+  always @(posedge clk) begin
+    if (!rd_run_q) begin
+      for (ph_col = 0; ph_col < COLS; ph_col = ph_col + 1) begin
+        if (ph_probe && (ph_col < COLS / 2)) begin
+          ph_val_addr_q[ph_col*BLK_W+:BLK_W] <= rd_val_addr_q[(ph_col+COLS/2)*BLK_W+:BLK_W];
+          ph_nul_addr_q[ph_col*BLK_W+:BLK_W] <= rd_nul_addr_q[(ph_col+COLS/2)*BLK_W+:BLK_W];
+        end else begin
+          ph_val_addr_q[ph_col*BLK_W+:BLK_W] <= rd_val_addr_q[ph_col*BLK_W+:BLK_W];
+          ph_nul_addr_q[ph_col*BLK_W+:BLK_W] <= rd_nul_addr_q[ph_col*BLK_W+:BLK_W];
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Context lengths in blocks
   // --------------------------------------------------------------------------
 
@@ -176,25 +295,25 @@ module omq_rd_eng (
   reg  [COLS*CNT_W-1:0] rd_val_blocks_q;
   reg  [COLS*CNT_W-1:0] rd_nul_blocks_q;
   reg  [    COLS*2-1:0] rd_wclass_q;
-  reg  [          16:0] rd_act;
+  reg  [   STR_WALKER:0] rd_act;
 
   // Offsets of a string column hold rows + 1 entries
-  assign rd_blk_1b  = {1'b0, rd_rows_q[31:7]} + {25'd0, |rd_rows_q[6:0]};
-  assign rd_blk_2b  = {1'b0, rd_rows_q[31:6]} + {26'd0, |rd_rows_q[5:0]};
-  assign rd_blk_4b  = {1'b0, rd_rows_q[31:5]} + {27'd0, |rd_rows_q[4:0]};
-  assign rd_blk_off = {1'b0, rd_rows_q[31:5]} + 28'd1;
-  assign rd_blk_8b  = {1'b0, rd_rows_q[31:4]} + {28'd0, |rd_rows_q[3:0]};
-  assign rd_blk_bit = {1'b0, rd_rows_q[31:10]} + {22'd0, |rd_rows_q[9:0]};
+  assign rd_blk_1b  = {1'b0, ph_rows_q[31:7]} + {25'd0, |ph_rows_q[6:0]};
+  assign rd_blk_2b  = {1'b0, ph_rows_q[31:6]} + {26'd0, |ph_rows_q[5:0]};
+  assign rd_blk_4b  = {1'b0, ph_rows_q[31:5]} + {27'd0, |ph_rows_q[4:0]};
+  assign rd_blk_off = {1'b0, ph_rows_q[31:5]} + 28'd1;
+  assign rd_blk_8b  = {1'b0, ph_rows_q[31:4]} + {28'd0, |ph_rows_q[3:0]};
+  assign rd_blk_bit = {1'b0, ph_rows_q[31:10]} + {22'd0, |ph_rows_q[9:0]};
 
   always @(posedge clk) begin
     for (col = 0; col < COLS; col = col + 1) begin
-      rd_wclass_q[col*2+:2] <= width_class(rd_col_type_q[col*8+:4]);
+      rd_wclass_q[col*2+:2] <= width_class(ph_col_type_q[col*8+:4]);
       rd_nul_blocks_q[col*CNT_W+:CNT_W] <= {6'd0, rd_blk_bit};
-      if (rd_col_type_q[col*8+:4] == OMQ_TYPE_STRING) begin
+      if (ph_col_type_q[col*8+:4] == OMQ_TYPE_STRING) begin
         rd_val_blocks_q[col*CNT_W+:CNT_W] <= {1'b0, rd_blk_off};
       end else begin
         case (width_class(
-            rd_col_type_q[col*8+:4]
+            ph_col_type_q[col*8+:4]
         ))
           OMQ_WCLASS_1B: rd_val_blocks_q[col*CNT_W+:CNT_W] <= {3'd0, rd_blk_1b};
           OMQ_WCLASS_2B: rd_val_blocks_q[col*CNT_W+:CNT_W] <= {2'd0, rd_blk_2b};
@@ -207,17 +326,17 @@ module omq_rd_eng (
 
   // Active contexts of a scan
   always @(*) begin
-    rd_act = 17'd0;
+    rd_act = {(STR_WALKER + 1) {1'b0}};
     for (act_col = 0; act_col < COLS; act_col = act_col + 1) begin
-      if (act_col[7:0] < rd_ncols_q) begin
+      if (act_col[7:0] < ph_ncols_q) begin
         rd_act[act_col]      = 1'b1;
-        rd_act[COLS+act_col] = rd_col_type_q[act_col*8+OMQ_CT_NULLABLE];
+        rd_act[COLS+act_col] = ph_col_type_q[act_col*8+OMQ_CT_NULLABLE];
       end
     end
-    rd_act[STR_WALKER] = rd_like_valid_q && ({5'd0, rd_like_col_q} < rd_ncols_q) &&
-                         (rd_col_type_q[rd_like_col_q*8+:4] == OMQ_TYPE_STRING);
-    if (rd_rows_q == 32'd0) begin
-      rd_act = 17'd0;
+    rd_act[STR_WALKER] = ph_like_q && ({5'd0, rd_like_col_q} < ph_ncols_q) &&
+                         (ph_col_type_q[rd_like_col_q*8+:4] == OMQ_TYPE_STRING);
+    if (ph_rows_q == 32'd0) begin
+      rd_act = {(STR_WALKER + 1) {1'b0}};
     end
   end
 
@@ -226,8 +345,6 @@ module omq_rd_eng (
   // --------------------------------------------------------------------------
 
   reg                        rd_start_q;
-  reg  [                3:0] rd_mode_q;
-  reg                        rd_run_q;
   reg                        rd_flush_q;
   reg                        rd_err_q;
   reg                        rd_unp_done_q;
@@ -252,7 +369,7 @@ module omq_rd_eng (
   wire                       rd_tags_err;
   wire [                1:0] rd_tags_err_resp;
 
-  assign rd_start = rd_start_q && (rd_mode_q == OMQ_MODE_SCAN);
+  assign rd_start = rd_start_q && rd_run_q;
   assign rd_stop = rd_flush_q || rd_err_q;
   assign rd_eng_idle = rd_walk_done && rd_ar_idle && !rd_str_want && !(|rd_count);
   assign rd_phase_end = rd_run_q && !rd_start_q && !rd_flush_q && !rd_err_q && rd_eng_idle &&
@@ -264,7 +381,6 @@ module omq_rd_eng (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_start_q     <= 1'b0;
-      rd_mode_q      <= OMQ_MODE_SCAN;
       rd_run_q       <= 1'b0;
       rd_flush_q     <= 1'b0;
       rd_err_q       <= 1'b0;
@@ -276,11 +392,9 @@ module omq_rd_eng (
       rd_err_code_q  <= 8'd0;
     end else begin
       rd_start_q <= cmd_phase_start_i;
+      // A phase without rows is done at once and never runs
       if (cmd_phase_start_i) begin
-        rd_mode_q <= cmd_phase_mode_i;
-      end
-      if (cmd_phase_start_i) begin
-        rd_run_q <= 1'b1;
+        rd_run_q <= ph_rows_q != 32'd0;
       end else if (rd_clear) begin
         rd_run_q <= 1'b0;
       end
@@ -296,7 +410,7 @@ module omq_rd_eng (
       end
       rd_unp_done_q  <= !cmd_phase_start_i && (rd_unp_done_q || unp_done_i);
       rd_unp_ack_q   <= !cmd_phase_flush_i && (rd_unp_ack_q || unp_flush_ack_i);
-      rd_done_q      <= rd_phase_end;
+      rd_done_q      <= rd_phase_end || (cmd_phase_start_i && (ph_rows_q == 32'd0));
       rd_ack_q       <= rd_flush_end;
       rd_err_pulse_q <= rd_data_err;
       if (rd_data_err) begin
@@ -315,18 +429,18 @@ module omq_rd_eng (
   // Submodules
   // --------------------------------------------------------------------------
 
-  wire [             17:0] rd_pop;
+  wire [      WALKERS-1:0] rd_pop;
   wire                     rd_ctl_pop;
   wire [WALKERS*TAG_W-1:0] rd_head;
   wire [      WALKERS-1:0] rd_avail;
-  wire [             63:0] rd_freed;
+  wire [  OMQ_RD_TAGS-1:0] rd_freed;
   wire                     rd_alloc;
   wire [      WALKERS-1:0] rd_alloc_walker;
   wire [        TAG_W-1:0] rd_alloc_tag;
   wire [              1:0] rd_alloc_len;
   wire                     rd_alloc_ctl;
   wire                     rd_alloc_last;
-  wire [             63:0] rd_drop;
+  wire [  OMQ_RD_TAGS-1:0] rd_drop;
   wire                     rd_ctl_want;
   wire [        BLK_W-1:0] rd_ctl_blk;
   wire [              1:0] rd_ctl_off;
@@ -352,19 +466,19 @@ module omq_rd_eng (
   assign rd_rlast_unused    = m_axi_rlast;
 
   // Only the string context of the LIKE column is walked
-  assign rd_pop[15:0]       = unp_ctx_pop_i[15:0];
+  assign rd_pop[STR_WALKER-1:0] = unp_ctx_pop_i[STR_WALKER-1:0];
   assign rd_pop[STR_WALKER] = unp_ctx_pop_i[{2'b10, rd_like_col_q}];
   assign rd_pop[CTL_WALKER] = rd_ctl_pop;
 
   genvar ctx;
   generate
-    for (ctx = 0; ctx < 16; ctx = ctx + 1) begin : g_ctx
+    for (ctx = 0; ctx < STR_WALKER; ctx = ctx + 1) begin : g_ctx
       assign eng_ctx_avail_o[ctx]            = rd_avail[ctx];
       assign eng_ctx_tag_o[ctx*TAG_W+:TAG_W] = rd_head[ctx*TAG_W+:TAG_W];
     end
     for (ctx = 0; ctx < COLS; ctx = ctx + 1) begin : g_str_ctx
-      assign eng_ctx_avail_o[16+ctx] = rd_avail[STR_WALKER] && (rd_like_col_q == ctx);
-      assign eng_ctx_tag_o[(16+ctx)*TAG_W+:TAG_W] = rd_head[STR_WALKER*TAG_W+:TAG_W];
+      assign eng_ctx_avail_o[STR_WALKER+ctx] = rd_avail[STR_WALKER] && (rd_like_col_q == ctx);
+      assign eng_ctx_tag_o[(STR_WALKER+ctx)*TAG_W+:TAG_W] = rd_head[STR_WALKER*TAG_W+:TAG_W];
     end
   endgenerate
 
@@ -376,8 +490,8 @@ module omq_rd_eng (
       .rd_stop_i        (rd_stop),
       .rd_flush_i       (cmd_phase_flush_i),
       .rd_act_i         (rd_act),
-      .rd_val_addr_i    (rd_val_addr_q),
-      .rd_nul_addr_i    (rd_nul_addr_q),
+      .rd_val_addr_i    (ph_val_addr_q),
+      .rd_nul_addr_i    (ph_nul_addr_q),
       .rd_val_blocks_i  (rd_val_blocks_q),
       .rd_nul_blocks_i  (rd_nul_blocks_q),
       .rd_wclass_i      (rd_wclass_q),

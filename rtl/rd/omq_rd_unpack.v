@@ -3,45 +3,84 @@
 // ============================================================================
 
 module omq_rd_unpack (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         cmd_cfg_valid_i,
-    input  wire [  6:0] cmd_cfg_index_i,
-    input  wire [255:0] cmd_cfg_data_i,
-    input  wire         cmd_phase_start_i,
-    input  wire [  3:0] cmd_phase_mode_i,
-    input  wire         cmd_phase_flush_i,
-    input  wire [ 23:0] eng_ctx_avail_i,
-    input  wire [143:0] eng_ctx_tag_i,
-    output wire         unp_rob_rd_en_o,
-    output wire [  7:0] unp_rob_rd_addr_o,
-    input  wire [255:0] eng_rob_rd_data_i,
-    output wire [ 23:0] unp_ctx_pop_o,
-    output wire         unp_str_valid_o,
-    output wire [  2:0] unp_str_col_o,
-    output wire [ 31:0] unp_str_first_o,
-    output wire [ 31:0] unp_str_limit_o,
-    output wire         unp_done_o,
-    output wire         unp_flush_ack_o,
-    output wire         rd_bat_valid_o,
-    input  wire         rd_bat_ready_i,
-    output wire [511:0] rd_bat_data_o,
-    output wire [ 63:0] rd_bat_null_o,
-    output wire [  7:0] rd_bat_lanes_o,
-    output wire [ 31:0] rd_bat_row_o,
-    output wire [  2:0] rd_bat_beat_o,
-    output wire         rd_bat_last_beat_o,
-    output wire         rd_bat_last_batch_o,
-    output wire         rd_str_valid_o,
-    input  wire         rd_str_ready_i,
-    output wire [127:0] rd_str_data_o,
-    output wire [ 15:0] rd_str_byte_o,
-    output wire [ 15:0] rd_str_end_o,
-    output wire [ 15:0] rd_str_null_o
+    clk,
+    rst_n,
+    cmd_cfg_valid_i,
+    cmd_cfg_index_i,
+    cmd_cfg_data_i,
+    cmd_phase_start_i,
+    cmd_phase_mode_i,
+    cmd_phase_flush_i,
+    eng_ctx_avail_i,
+    eng_ctx_tag_i,
+    unp_rob_rd_en_o,
+    unp_rob_rd_addr_o,
+    eng_rob_rd_data_i,
+    unp_ctx_pop_o,
+    unp_str_valid_o,
+    unp_str_col_o,
+    unp_str_first_o,
+    unp_str_limit_o,
+    unp_done_o,
+    unp_flush_ack_o,
+    rd_bat_valid_o,
+    rd_bat_ready_i,
+    rd_bat_data_o,
+    rd_bat_null_o,
+    rd_bat_lanes_o,
+    rd_bat_row_o,
+    rd_bat_beat_o,
+    rd_bat_last_beat_o,
+    rd_bat_last_batch_o,
+    rd_str_valid_o,
+    rd_str_ready_i,
+    rd_str_data_o,
+    rd_str_byte_o,
+    rd_str_end_o,
+    rd_str_null_o
 );
 
   `include "omq_cfg.vh"
+  `include "omq_job.vh"
   `include "omq_stream.vh"
+
+  localparam integer DATA_CTX = OMQ_RD_CTX - 1;
+
+  input  wire                             clk;
+  input  wire                             rst_n;
+  input  wire                             cmd_cfg_valid_i;
+  input  wire [      OMQ_CFG_INDEX_W-1:0] cmd_cfg_index_i;
+  input  wire [           OMQ_DATA_W-1:0] cmd_cfg_data_i;
+  input  wire                             cmd_phase_start_i;
+  input  wire [           OMQ_MODE_W-1:0] cmd_phase_mode_i;
+  input  wire                             cmd_phase_flush_i;
+  input  wire [             DATA_CTX-1:0] eng_ctx_avail_i;
+  input  wire [DATA_CTX*OMQ_RD_TAG_W-1:0] eng_ctx_tag_i;
+  output wire                             unp_rob_rd_en_o;
+  output wire [       OMQ_ROB_ADDR_W-1:0] unp_rob_rd_addr_o;
+  input  wire [           OMQ_DATA_W-1:0] eng_rob_rd_data_i;
+  output wire [             DATA_CTX-1:0] unp_ctx_pop_o;
+  output wire                             unp_str_valid_o;
+  output wire [            OMQ_COL_W-1:0] unp_str_col_o;
+  output wire [            OMQ_ROW_W-1:0] unp_str_first_o;
+  output wire [            OMQ_ROW_W-1:0] unp_str_limit_o;
+  output wire                             unp_done_o;
+  output wire                             unp_flush_ack_o;
+  output wire                             rd_bat_valid_o;
+  input  wire                             rd_bat_ready_i;
+  output wire [          OMQ_BATCH_W-1:0] rd_bat_data_o;
+  output wire [           OMQ_NULL_W-1:0] rd_bat_null_o;
+  output wire [            OMQ_LANES-1:0] rd_bat_lanes_o;
+  output wire [            OMQ_ROW_W-1:0] rd_bat_row_o;
+  output wire [       OMQ_BEAT_IDX_W-1:0] rd_bat_beat_o;
+  output wire                             rd_bat_last_beat_o;
+  output wire                             rd_bat_last_batch_o;
+  output wire                             rd_str_valid_o;
+  input  wire                             rd_str_ready_i;
+  output wire [      OMQ_STR_BYTES*8-1:0] rd_str_data_o;
+  output wire [        OMQ_STR_BYTES-1:0] rd_str_byte_o;
+  output wire [        OMQ_STR_BYTES-1:0] rd_str_end_o;
+  output wire [        OMQ_STR_BYTES-1:0] rd_str_null_o;
 
   localparam integer BAT_CTX = 16;
   // Five beats per values context keep the read port busy on a lone 8-byte
@@ -157,6 +196,8 @@ module omq_rd_unpack (
       .cmd_cfg_valid_i   (cmd_cfg_valid_i),
       .cmd_cfg_index_i   (cmd_cfg_index_i),
       .cmd_cfg_data_i    (cmd_cfg_data_i),
+      .cmd_phase_mode_i  (cmd_phase_mode_i),
+      .cfg_hold_i        (unp_run_q),
       .cfg_beat_o        (cfg_beat),
       .cfg_slot_o        (cfg_slot),
       .cfg_wclass_o      (cfg_wclass),
@@ -180,7 +221,8 @@ module omq_rd_unpack (
   // --------------------------------------------------------------------------
   // Phase control
   // --------------------------------------------------------------------------
-  assign unp_start_work = cmd_phase_start_i && (cmd_phase_mode_i == OMQ_MODE_SCAN) && !cfg_rows_zero;
+  // The row count of a phase that reads nothing is zero
+  assign unp_start_work = cmd_phase_start_i && !cfg_rows_zero;
   assign unp_clear = cmd_phase_flush_i;
   assign unp_finish = unp_run_q && bat_done && (!unp_like_q || str_done) && (&walk_finished);
 

@@ -3,67 +3,134 @@
 // ============================================================================
 
 module omq_wr (
-  input wire clk,
-  input wire rst_n,
-
-  // AXI4 write channels
-  output wire [  5:0] m_axi_awid,
-  output wire [ 47:0] m_axi_awaddr,
-  output wire [  7:0] m_axi_awlen,
-  output wire [  2:0] m_axi_awsize,
-  output wire [  1:0] m_axi_awburst,
-  output wire [  3:0] m_axi_awcache,
-  output wire [  2:0] m_axi_awprot,
-  output wire         m_axi_awvalid,
-  input  wire         m_axi_awready,
-  output wire [255:0] m_axi_wdata,
-  output wire [ 31:0] m_axi_wstrb,
-  output wire         m_axi_wlast,
-  output wire         m_axi_wvalid,
-  input  wire         m_axi_wready,
-  input  wire [  5:0] m_axi_bid,
-  input  wire [  1:0] m_axi_bresp,
-  input  wire         m_axi_bvalid,
-  output wire         m_axi_bready,
-
-  // Configuration and phases
-  input  wire         cmd_cfg_valid_i,
-  input  wire [  6:0] cmd_cfg_index_i,
-  input  wire [255:0] cmd_cfg_data_i,
-  input  wire         cmd_phase_start_i,
-  input  wire [  3:0] cmd_phase_mode_i,
-  input  wire         cmd_phase_drain_i,
-  input  wire         cmd_wr_flush_i,
-  output wire         wr_done_o,
-  output wire         wr_ack_o,
-  output wire         wr_err_o,
-  output wire [  7:0] wr_err_code_o,
-
-  // Selected batch stream
-  input  wire         flt_sel_valid_i,
-  output wire         flt_sel_ready_o,
-  input  wire [511:0] flt_sel_data_i,
-  input  wire [ 63:0] flt_sel_null_i,
-  input  wire [  7:0] flt_sel_lanes_i,
-  input  wire [  7:0] flt_sel_mask_i,
-  input  wire [ 31:0] flt_sel_row_i,
-  input  wire [  2:0] flt_sel_beat_i,
-  input  wire         flt_sel_last_beat_i,
-  input  wire         flt_sel_last_batch_i,
-
-  // Completion record
-  input  wire         cmd_cmpl_valid_i,
-  output wire         cmd_cmpl_ready_o,
-  input  wire [ 47:0] cmd_cmpl_addr_i,
-  input  wire [255:0] cmd_cmpl_data_i,
-  output wire         wr_cmpl_done_o,
-  output wire [  1:0] wr_cmpl_resp_o,
-  output wire [ 47:0] wr_rows_out_o
+    clk,
+    rst_n,
+    m_axi_awid,
+    m_axi_awaddr,
+    m_axi_awlen,
+    m_axi_awsize,
+    m_axi_awburst,
+    m_axi_awcache,
+    m_axi_awprot,
+    m_axi_awvalid,
+    m_axi_awready,
+    m_axi_wdata,
+    m_axi_wstrb,
+    m_axi_wlast,
+    m_axi_wvalid,
+    m_axi_wready,
+    m_axi_bid,
+    m_axi_bresp,
+    m_axi_bvalid,
+    m_axi_bready,
+    cmd_cfg_valid_i,
+    cmd_cfg_index_i,
+    cmd_cfg_data_i,
+    cmd_phase_start_i,
+    cmd_phase_mode_i,
+    cmd_phase_drain_i,
+    cmd_wr_flush_i,
+    wr_done_o,
+    wr_ack_o,
+    wr_err_o,
+    wr_err_code_o,
+    flt_sel_valid_i,
+    flt_sel_ready_o,
+    flt_sel_data_i,
+    flt_sel_null_i,
+    flt_sel_lanes_i,
+    flt_sel_mask_i,
+    flt_sel_row_i,
+    flt_sel_beat_i,
+    flt_sel_last_beat_i,
+    flt_sel_last_batch_i,
+    snk_rec_valid_i,
+    snk_rec_ready_o,
+    snk_rec_data_i,
+    snk_rec_bytes_i,
+    snk_rec_count_i,
+    cmd_cmpl_valid_i,
+    cmd_cmpl_ready_o,
+    cmd_cmpl_addr_i,
+    cmd_cmpl_data_i,
+    wr_cmpl_done_o,
+    wr_cmpl_resp_o,
+    wr_rows_out_o
 );
 
   `include "omq_cfg.vh"
   `include "omq_job.vh"
   `include "omq_stream.vh"
+
+  localparam integer SIZE_W = 3;
+  localparam integer BURST_W = 2;
+  localparam integer CACHE_W = 4;
+  localparam integer PROT_W = 3;
+  localparam integer CODE_W = 8;
+
+  input  wire  clk;
+  input  wire  rst_n;
+
+  // AXI4 write channels
+  output wire [  OMQ_ID_W-1:0] m_axi_awid;
+  output wire [OMQ_ADDR_W-1:0] m_axi_awaddr;
+  output wire [ OMQ_LEN_W-1:0] m_axi_awlen;
+  output wire [    SIZE_W-1:0] m_axi_awsize;
+  output wire [   BURST_W-1:0] m_axi_awburst;
+  output wire [   CACHE_W-1:0] m_axi_awcache;
+  output wire [    PROT_W-1:0] m_axi_awprot;
+  output wire                  m_axi_awvalid;
+  input  wire                  m_axi_awready;
+  output wire [OMQ_DATA_W-1:0] m_axi_wdata;
+  output wire [OMQ_STRB_W-1:0] m_axi_wstrb;
+  output wire                  m_axi_wlast;
+  output wire                  m_axi_wvalid;
+  input  wire                  m_axi_wready;
+  input  wire [  OMQ_ID_W-1:0] m_axi_bid;
+  input  wire [OMQ_RESP_W-1:0] m_axi_bresp;
+  input  wire                  m_axi_bvalid;
+  output wire                  m_axi_bready;
+
+  // Configuration and phases
+  input  wire                       cmd_cfg_valid_i;
+  input  wire [OMQ_CFG_INDEX_W-1:0] cmd_cfg_index_i;
+  input  wire [     OMQ_DATA_W-1:0] cmd_cfg_data_i;
+  input  wire                       cmd_phase_start_i;
+  input  wire [     OMQ_MODE_W-1:0] cmd_phase_mode_i;
+  input  wire                       cmd_phase_drain_i;
+  input  wire                       cmd_wr_flush_i;
+  output wire                       wr_done_o;
+  output wire                       wr_ack_o;
+  output wire                       wr_err_o;
+  output wire [         CODE_W-1:0] wr_err_code_o;
+
+  // Selected batch stream
+  input  wire                      flt_sel_valid_i;
+  output wire                      flt_sel_ready_o;
+  input  wire [   OMQ_BATCH_W-1:0] flt_sel_data_i;
+  input  wire [    OMQ_NULL_W-1:0] flt_sel_null_i;
+  input  wire [     OMQ_LANES-1:0] flt_sel_lanes_i;
+  input  wire [     OMQ_LANES-1:0] flt_sel_mask_i;
+  input  wire [     OMQ_ROW_W-1:0] flt_sel_row_i;
+  input  wire [OMQ_BEAT_IDX_W-1:0] flt_sel_beat_i;
+  input  wire                      flt_sel_last_beat_i;
+  input  wire                      flt_sel_last_batch_i;
+
+  // Sink records
+  input  wire                       snk_rec_valid_i;
+  output wire                       snk_rec_ready_o;
+  input  wire [     OMQ_DATA_W-1:0] snk_rec_data_i;
+  input  wire [OMQ_REC_BYTES_W-1:0] snk_rec_bytes_i;
+  input  wire [OMQ_REC_COUNT_W-1:0] snk_rec_count_i;
+
+  // Completion record
+  input  wire                   cmd_cmpl_valid_i;
+  output wire                   cmd_cmpl_ready_o;
+  input  wire [ OMQ_ADDR_W-1:0] cmd_cmpl_addr_i;
+  input  wire [ OMQ_DATA_W-1:0] cmd_cmpl_data_i;
+  output wire                   wr_cmpl_done_o;
+  output wire [ OMQ_RESP_W-1:0] wr_cmpl_resp_o;
+  output wire [OMQ_COUNT_W-1:0] wr_rows_out_o;
 
   localparam integer BLOCK_W = OMQ_ADDR_W - 7;
   localparam integer BYTE_PACKS = 9;
@@ -213,6 +280,7 @@ module omq_wr (
   // ==========================================================================
 
   reg wr_filter_q;
+  reg wr_sink_q;
   reg wr_drain_q;
   reg wr_err_q;
   reg wr_err_out_q;
@@ -221,6 +289,8 @@ module omq_wr (
   reg wr_ack_q;
 
   wire cmp_empty;
+  wire snk_empty;
+  wire snk_cap_err;
   wire cmp_cap_err;
   wire pack_idle;
   wire buf_busy;
@@ -236,13 +306,14 @@ module omq_wr (
   wire write_idle;
 
   assign flushing   = (wr_state_q == ST_FLUSH);
-  assign err_new    = !wr_err_q && !flushing && (axi_berr || cmp_cap_err);
+  assign err_new    = !wr_err_q && !flushing && (axi_berr || cmp_cap_err || snk_cap_err);
   assign write_idle = !aq_valid && buf_rd_idle && !buf_busy;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_state_q    <= ST_IDLE;
       wr_filter_q   <= 1'b0;
+      wr_sink_q     <= 1'b0;
       wr_drain_q    <= 1'b0;
       wr_err_q      <= 1'b0;
       wr_err_out_q  <= 1'b0;
@@ -270,10 +341,11 @@ module omq_wr (
               wr_state_q  <= ST_RUN;
               wr_drain_q  <= 1'b0;
               wr_filter_q <= (wr_opcode_q == OMQ_OP_FILTER) && (cmd_phase_mode_i == OMQ_MODE_SCAN);
+              wr_sink_q   <= (wr_opcode_q == OMQ_OP_JOIN) && (cmd_phase_mode_i == OMQ_MODE_PROBE);
             end
           end
           ST_RUN: begin
-            if (wr_drain_q && cmp_empty) begin
+            if (wr_drain_q && cmp_empty && snk_empty) begin
               wr_state_q <= ST_FINAL;
             end
           end
@@ -324,12 +396,19 @@ module omq_wr (
   wire [  63:0] cmp_nul_bits;
   wire [  31:0] cmp_nul_count;
   wire [  31:0] cmp_rows;
+  wire          sel_on;
+  wire          sel_ready;
+
+  // The selected batch stream also feeds omq_hsh, so it is taken only in a
+  // FILTER scan
+  assign sel_on          = wr_filter_q && (wr_state_q != ST_IDLE);
+  assign flt_sel_ready_o = sel_ready && sel_on;
 
   omq_wr_cmp u_cmp (
     .clk             (clk),
     .rst_n           (rst_n),
-    .flt_sel_valid_i (flt_sel_valid_i),
-    .flt_sel_ready_o (flt_sel_ready_o),
+    .flt_sel_valid_i (flt_sel_valid_i && sel_on),
+    .flt_sel_ready_o (sel_ready),
     .flt_sel_data_i  (flt_sel_data_i),
     .flt_sel_null_i  (flt_sel_null_i),
     .flt_sel_lanes_i (flt_sel_lanes_i),
@@ -363,7 +442,40 @@ module omq_wr (
     .cmp_empty_o     (cmp_empty)
   );
 
-  assign wr_rows_out_o = {16'd0, cmp_rows};
+  // ==========================================================================
+  // Sink records
+  // ==========================================================================
+
+  wire                       snk_en;
+  wire [     OMQ_DATA_W-1:0] snk_data;
+  wire [OMQ_REC_BYTES_W-1:0] snk_bytes;
+  wire [      OMQ_ROW_W-1:0] snk_rows;
+
+  omq_wr_snk u_snk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .snk_run_i       ((wr_state_q == ST_RUN) && wr_sink_q),
+    .snk_drop_i      (wr_err_q || flushing),
+    .snk_clear_i     (flushing),
+    .snk_adv_i       (!cmp_stall),
+    .snk_cap_load_i  (cfg_header),
+    .snk_cap_i       (cmd_cfg_data_i[OMQ_HDR_CAPACITY*8+:OMQ_ROW_W]),
+    .snk_rows_clear_i(cmd_phase_start_i && (wr_state_q == ST_IDLE) && wr_new_job_q),
+    .snk_rec_valid_i (snk_rec_valid_i),
+    .snk_rec_ready_o (snk_rec_ready_o),
+    .snk_rec_data_i  (snk_rec_data_i),
+    .snk_rec_bytes_i (snk_rec_bytes_i),
+    .snk_rec_count_i (snk_rec_count_i),
+    .snk_en_o        (snk_en),
+    .snk_data_o      (snk_data),
+    .snk_bytes_o     (snk_bytes),
+    .snk_rows_o      (snk_rows),
+    .snk_cap_err_o   (snk_cap_err),
+    .snk_empty_o     (snk_empty)
+  );
+
+  assign wr_rows_out_o = {{(OMQ_COUNT_W - OMQ_ROW_W) {1'b0}},
+                          (wr_opcode_q == OMQ_OP_JOIN) ? snk_rows : cmp_rows};
 
   // ==========================================================================
   // Packing registers
@@ -383,9 +495,11 @@ module omq_wr (
   wire [BYTE_PACKS*256-1:0] byte_data;
   wire [  BYTE_PACKS*6-1:0] byte_bytes;
 
-  assign byte_en    = {cmp_val_en, cmp_sel_en};
-  assign byte_data  = {cmp_val_data, cmp_sel_data};
-  assign byte_bytes = {cmp_val_bytes, cmp_sel_bytes};
+  // Sink records share the primary stream with the selection vector, and
+  // the two never run in the same phase
+  assign byte_en    = {cmp_val_en, cmp_sel_en || snk_en};
+  assign byte_data  = {cmp_val_data, snk_en ? snk_data : cmp_sel_data};
+  assign byte_bytes = {cmp_val_bytes, snk_en ? snk_bytes : cmp_sel_bytes};
 
   genvar pack;
   generate
