@@ -1,0 +1,219 @@
+// ============================================================================
+// omq_tbl_lock.v : in-flight lock table of the hash table
+// ============================================================================
+
+module omq_tbl_lock (
+  clk,
+  rst_n,
+  clear_i,
+  lck_port_entry_i,
+  lck_port_hit_o,
+  lck_lock_i,
+  lck_unlock_i,
+  lck_take_i,
+  lck_take_entry_i,
+  lck_free_o,
+  lck_valid_o,
+  lck_entry_o
+);
+
+  `include "omq_cfg.vh"
+
+  localparam integer PORTS = OMQ_TBL_PORTS;
+  localparam integer LANES = OMQ_KEY_LANES;
+  localparam integer PLACES = OMQ_TBL_LOCKS;
+  localparam integer IDX_W = OMQ_TBL_IDX_W;
+  localparam integer COUNT_W = $clog2(PLACES + 1);
+  localparam integer INSERTS = LANES + PORTS;
+
+  input wire clk;
+  input wire rst_n;
+  input wire clear_i;
+  input wire [PORTS*IDX_W-1:0] lck_port_entry_i;
+  output reg [PORTS-1:0] lck_port_hit_o;
+  input wire [PORTS-1:0] lck_lock_i;
+  input wire [PORTS-1:0] lck_unlock_i;
+  input wire [LANES-1:0] lck_take_i;
+  input wire [LANES*IDX_W-1:0] lck_take_entry_i;
+  output reg [COUNT_W-1:0] lck_free_o;
+  output wire [PLACES-1:0] lck_valid_o;
+  output wire [PLACES*IDX_W-1:0] lck_entry_o;
+
+  // Table
+  reg     [     PLACES-1:0] lck_valid_q;
+  reg     [      IDX_W-1:0] lck_entry_q       [ 0:PLACES-1];
+  reg     [     PLACES-1:0] lck_valid_d;
+  reg     [      IDX_W-1:0] lck_entry_d       [ 0:PLACES-1];
+
+  // Last cycle's grants, applied to the table in this cycle
+  reg     [      PORTS-1:0] lck_lock_s1;
+  reg     [      PORTS-1:0] lck_unlock_s1;
+  reg     [      LANES-1:0] lck_take_s1;
+  reg     [PORTS*IDX_W-1:0] lck_port_entry_s1;
+  reg     [LANES*IDX_W-1:0] lck_take_entry_s1;
+  reg     [    INSERTS-1:0] lck_ins_valid;
+  reg     [      IDX_W-1:0] lck_ins_entry     [0:INSERTS-1];
+  reg     [    COUNT_W-1:0] lck_ins_rank      [0:INSERTS-1];
+  reg     [    COUNT_W-1:0] lck_ins_count;
+  reg     [     PLACES-1:0] lck_release;
+  reg     [    COUNT_W-1:0] lck_place_rank    [ 0:PLACES-1];
+  reg     [    COUNT_W-1:0] lck_open;
+  integer                   look_port;
+  integer                   look_place;
+  integer                   look_ins;
+  integer                   open_place;
+  integer                   rel_port;
+  integer                   rel_place;
+  integer                   rank_ins;
+  integer                   rank_place;
+  integer                   next_place;
+  integer                   next_ins;
+  integer                   store_place;
+
+  // ==========================================================================
+  // Grant stage
+  // ==========================================================================
+
+  // Inserts and releases are registered first, so that the place search is
+  // off the grant path. Lookups see the table and this stage together.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lck_lock_s1   <= {PORTS{1'b0}};
+      lck_unlock_s1 <= {PORTS{1'b0}};
+      lck_take_s1   <= {LANES{1'b0}};
+    end else if (clear_i) begin
+      lck_lock_s1   <= {PORTS{1'b0}};
+      lck_unlock_s1 <= {PORTS{1'b0}};
+      lck_take_s1   <= {LANES{1'b0}};
+    end else begin
+      lck_lock_s1   <= lck_lock_i;
+      lck_unlock_s1 <= lck_unlock_i;
+      lck_take_s1   <= lck_take_i;
+    end
+  end
+
+  always @(posedge clk) begin
+    lck_port_entry_s1 <= lck_port_entry_i;
+    lck_take_entry_s1 <= lck_take_entry_i;
+  end
+
+  // Takes first, then the ports in order
+  always @(*) begin
+    for (rank_ins = 0; rank_ins < INSERTS; rank_ins = rank_ins + 1) begin
+      if (rank_ins < LANES) begin
+        lck_ins_valid[rank_ins] = lck_take_s1[rank_ins];
+        lck_ins_entry[rank_ins] = lck_take_entry_s1[rank_ins*IDX_W+:IDX_W];
+      end else begin
+        lck_ins_valid[rank_ins] = lck_lock_s1[rank_ins-LANES];
+        lck_ins_entry[rank_ins] = lck_port_entry_s1[(rank_ins-LANES)*IDX_W+:IDX_W];
+      end
+    end
+    lck_ins_rank[0] = {COUNT_W{1'b0}};
+    for (rank_ins = 1; rank_ins < INSERTS; rank_ins = rank_ins + 1) begin
+      lck_ins_rank[rank_ins] = lck_ins_rank[rank_ins-1] +
+                               {{(COUNT_W - 1) {1'b0}}, lck_ins_valid[rank_ins-1]};
+    end
+    lck_ins_count = lck_ins_rank[INSERTS-1] + {{(COUNT_W - 1) {1'b0}}, lck_ins_valid[INSERTS-1]};
+    lck_place_rank[0] = {COUNT_W{1'b0}};
+    for (rank_place = 1; rank_place < PLACES; rank_place = rank_place + 1) begin
+      lck_place_rank[rank_place] = lck_place_rank[rank_place-1] +
+                                   {{(COUNT_W - 1) {1'b0}}, !lck_valid_q[rank_place-1]};
+    end
+  end
+
+  // Places released by last cycle's unlocking writes
+  always @(*) begin
+    lck_release = {PLACES{1'b0}};
+    for (rel_place = 0; rel_place < PLACES; rel_place = rel_place + 1) begin
+      for (rel_port = 0; rel_port < PORTS; rel_port = rel_port + 1) begin
+        if (lck_unlock_s1[rel_port] && lck_valid_q[rel_place] &&
+            (lck_entry_q[rel_place] == lck_port_entry_s1[rel_port*IDX_W+:IDX_W])) begin
+          lck_release[rel_place] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Lookup
+  // ==========================================================================
+
+  always @(*) begin
+    lck_port_hit_o = {PORTS{1'b0}};
+    for (look_port = 0; look_port < PORTS; look_port = look_port + 1) begin
+      for (look_place = 0; look_place < PLACES; look_place = look_place + 1) begin
+        if (lck_valid_q[look_place] && !lck_release[look_place] &&
+            (lck_entry_q[look_place] == lck_port_entry_i[look_port*IDX_W+:IDX_W])) begin
+          lck_port_hit_o[look_port] = 1'b1;
+        end
+      end
+      for (look_ins = 0; look_ins < INSERTS; look_ins = look_ins + 1) begin
+        if (lck_ins_valid[look_ins] &&
+            (lck_ins_entry[look_ins] == lck_port_entry_i[look_port*IDX_W+:IDX_W])) begin
+          lck_port_hit_o[look_port] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Free places once this stage is applied
+  always @(*) begin
+    lck_open = {COUNT_W{1'b0}};
+    for (open_place = 0; open_place < PLACES; open_place = open_place + 1) begin
+      lck_open = lck_open + {{(COUNT_W - 1) {1'b0}},
+                             !lck_valid_q[open_place] || lck_release[open_place]};
+    end
+    lck_free_o = lck_open - lck_ins_count;
+  end
+
+  // ==========================================================================
+  // Table update
+  // ==========================================================================
+
+  // The k-th insert goes to the k-th place that was free at the start of
+  // the cycle. The free count above leaves room for every insert.
+  always @(*) begin
+    for (next_place = 0; next_place < PLACES; next_place = next_place + 1) begin
+      lck_valid_d[next_place] = lck_valid_q[next_place] && !lck_release[next_place];
+      lck_entry_d[next_place] = lck_entry_q[next_place];
+      if (!lck_valid_q[next_place]) begin
+        for (next_ins = 0; next_ins < INSERTS; next_ins = next_ins + 1) begin
+          if (lck_ins_valid[next_ins] && (lck_ins_rank[next_ins] == lck_place_rank[next_place])) begin
+            lck_valid_d[next_place] = 1'b1;
+            lck_entry_d[next_place] = lck_ins_entry[next_ins];
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lck_valid_q <= {PLACES{1'b0}};
+    end else if (clear_i) begin
+      lck_valid_q <= {PLACES{1'b0}};
+    end else begin
+      lck_valid_q <= lck_valid_d;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (store_place = 0; store_place < PLACES; store_place = store_place + 1) begin
+      lck_entry_q[store_place] <= lck_entry_d[store_place];
+    end
+  end
+
+  // ==========================================================================
+  // Places for the allocator
+  // ==========================================================================
+
+  genvar out_place;
+  generate
+    for (out_place = 0; out_place < PLACES; out_place = out_place + 1) begin : g_out
+      assign lck_entry_o[out_place*IDX_W+:IDX_W] = lck_entry_q[out_place];
+    end
+  endgenerate
+
+  assign lck_valid_o = lck_valid_q;
+
+endmodule
