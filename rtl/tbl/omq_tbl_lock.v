@@ -173,6 +173,7 @@ module omq_tbl_lock (
   // The k-th insert goes to the k-th place that was free at the start of
   // the cycle. The free count above leaves room for every insert.
   always @(*) begin
+    next_ins = 0;
     for (next_place = 0; next_place < PLACES; next_place = next_place + 1) begin
       lck_valid_d[next_place] = lck_valid_q[next_place] && !lck_release[next_place];
       lck_entry_d[next_place] = lck_entry_q[next_place];
