@@ -682,8 +682,10 @@ not INT64 or DECIMAL64 is BAD_JOB.
 
 When a job ends with a code other than OK, its output regions are undefined
 and memory outside them and the completion record is not written. An output
-region holds min(CAPACITY, ROWS_A) records at most, and the engine never
-writes past CAPACITY records. An error reported by a unit after the job's
+region holds at most CAPACITY records, and at most as many as the job can
+produce: ROWS_A for FILTER, GROUPBY and SORT, ROWS_B for semi and anti
+joins, and ROWS_B x max(ROWS_A, 1) for inner and left outer joins. The
+engine never writes past CAPACITY records. An error reported by a unit after the job's
 last write has its response is ignored.
 
 8. Memory ordering

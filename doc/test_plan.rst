@@ -62,6 +62,33 @@ acceptance       One million rows against a 200-cycle memory with random
                  stalls, checked by the model and by NumPy
 bw_*             Read-port bandwidth at 25 percent selectivity and a
                  200-cycle memory for the column sets of the design review
+join_inner,      Random joins of one type in batches over the four rings:
+join_left,       one to four key columns of mixed widths, probe keys of
+join_semi,       other types of the same width, nulls on both sides,
+join_anti        duplicates, uniform and Zipf-like keys, CAPACITY, with
+                 stalls and out-of-order returns. The output is sorted into
+                 the model's order before the byte comparison, and ROWS_OUT
+                 and the record compare exactly.
+join_directed    A chain of 200 consecutive rows of one key, null keys on
+                 both sides with zero stored under them and zero as a key,
+                 empty build and probe sides, a 16,384-row build, 64 keys
+                 on one home probed with absent keys of that home,
+                 multiples of 16,384 and a two-column key with a constant
+                 low column (both under 20 cycles a row), CAPACITY, every
+                 malformed JOIN including UNSUPPORTED partitioned joins
+join_reset       Reset while PROBE runs, then a join whose keys share the
+                 old keys' homes and whose probe holds the old keys
+join_epoch       Twenty joins back to back across the epoch wrap, each
+                 probing keys that an earlier job built
+join_errors      SLVERR and DECERR on a build key read, a probe key read
+                 and an output write, each followed by a clean join
+join_abort       Abort in BUILD_A, BUILD_B and PROBE, then a join on
+                 another ring
+join_probe_rate  8,192 distinct int64 build keys and 65,536 probe rows
+                 that all hit: at least 1.6 rows a cycle on the key stream
+                 and at most 1.25 table reads a row
+join_probe_half  The same with half of the probe keys absent, failing below
+                 1.6 rows a cycle and reporting the reads a row
 ================ ==========================================================
 
 4. Planned cases
@@ -73,15 +100,9 @@ when its unit lands.
 =========================================== ================================
 Case                                        Unit
 =========================================== ================================
-Join keys of two int64 columns with a       omq_hsh, omq_join
-constant low column, and strided int64
-keys (multiples of 16,384): rows spread
-over homes and partitions
-Join, reset in mid-probe, then a join with  omq_tbl, omq_join
-different keys: no stale match
-More than 16 join jobs in a row across the  omq_tbl
-epoch wrap, with stale keys equal to new
-ones
+Strided int64 keys and a two-column key     omq_part
+with a constant low column spread over
+the 64 partitions
 One group of 65,536 rows of -2^63 under     omq_agg
 three SUMs: overflow flag set
 Group-by with null keys in one and two key  omq_agg
@@ -90,9 +111,6 @@ columns, and one-group, 1,000-group and
 Sort by two nullable keys with random data  omq_srt
 under the nulls: nulls tie and the next
 key decides
-Skewed join build (one key in 100           omq_join, omq_tbl
-consecutive rows, both lanes) and many
-displaced keys on one home
 Q-channel request with an aborted ring      omq_pwr
 holding descriptors, and accept around
 register writes and job starts

@@ -49,6 +49,9 @@ package omq_gen_pkg;
     int unsigned     n_out;
     omq_region_t     out_regions     [17];
     int unsigned     selected;
+    int unsigned     rows_b;
+    int unsigned     keys;
+    int unsigned     jtype;
     byte unsigned    intended;
     int unsigned     caps_needed;
     string           text;
@@ -88,7 +91,7 @@ package omq_gen_pkg;
   localparam int unsigned OMQ_CAP_GIVEN  = 3;
 
   // CAPS of this build and of a full build
-  localparam int unsigned OMQ_CAPS_BUILD = 32'h01;
+  localparam int unsigned OMQ_CAPS_BUILD = 32'h03;
   localparam int unsigned OMQ_CAPS_ALL   = 32'h1F;
 
   // --------------------------------------------------------------------------
@@ -994,6 +997,7 @@ package omq_gen_pkg;
     omq_gen_set_desc(mem, info, OMQ_DESC_FLAGS, 1, 0);
     omq_gen_set_desc(mem, info, OMQ_DESC_SCR_ADDR, 8, scratch);
     omq_gen_set_desc(mem, info, OMQ_DESC_SCR_SIZE, 8, 4096);
+    omq_gen_set_desc(mem, info, OMQ_DESC_ROWS_B, 4, info.rows);
     omq_gen_set_desc(mem, info, OMQ_DESC_JOB_LEN, 4, OMQ_JOB_MAX_BYTES);
     omq_gen_set_job(mem, info, OMQ_HDR_NCOLS, 1, 8);
     omq_gen_set_job(mem, info, OMQ_HDR_NLEAVES, 1, 0);
@@ -1009,7 +1013,7 @@ package omq_gen_pkg;
     info.opcode = opcode;
   endfunction
 
-  // variant 0 JOIN, 1 GROUPBY, 2 SORT, 3 LIKE leaf
+  // variant 0 partitioned JOIN, 1 GROUPBY, 2 SORT, 3 LIKE leaf
   function automatic void omq_gen_unsupported(ref omq_mem_t mem, ref omq_region_t used[$],
                                               input omq_gen_knobs_t knobs,
                                               input longint unsigned desc_addr,
@@ -1023,6 +1027,10 @@ package omq_gen_pkg;
     end
     omq_gen_base(mem, used, knobs, desc_addr, info);
     omq_gen_operator(mem, used, knobs, info, OMQ_OP_JOIN + variant);
+    if (variant == 0) begin
+      if (omq_gen_chance(50)) omq_gen_set_desc(mem, info, OMQ_DESC_FLAGS, 1, 8'h04);
+      else omq_gen_set_desc(mem, info, OMQ_DESC_ROWS_A, 4, OMQ_TBL_ENTRIES + omq_gen_range(1, 4096));
+    end
     omq_gen_extra_fault(mem, info);
     omq_gen_mark(info, OMQ_ST_UNSUPPORTED, 1 << OMQ_CAPS_FILTER);
   endfunction
@@ -1279,6 +1287,563 @@ package omq_gen_pkg;
       end
     endcase
     omq_gen_mark(info, OMQ_ST_BAD_JOB, caps_needed);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // JOIN jobs
+  // --------------------------------------------------------------------------
+
+  // Layout of a JOIN job. Build keys are columns 0 to keys - 1, probe keys
+  // columns 4 to 3 + keys, every other column below ncols is a filler.
+  typedef struct {
+    int unsigned  rows_a;
+    int unsigned  rows_b;
+    int unsigned  keys;
+    int unsigned  jtype;
+    int unsigned  ncols;
+    byte unsigned type_code [8];
+    bit           nullable  [8];
+    int unsigned  cap_mode;
+    int unsigned  capacity;
+  } omq_gen_join_spec_t;
+
+  // Key values: a pool of distinct build tuples, drawn uniformly or with a
+  // Zipf-like skew, and probe rows that hit the pool at hit_pct
+  typedef struct {
+    int unsigned pool;
+    bit          skewed;
+    int unsigned hit_pct;
+    int unsigned null_pct;
+    int unsigned zero_null_pct;
+  } omq_gen_key_knobs_t;
+
+  localparam int unsigned OMQ_GEN_JOIN_BAD = 16;
+
+  function automatic void omq_gen_join_plain_spec(input int unsigned rows_a,
+                                                  input int unsigned rows_b,
+                                                  input int unsigned keys,
+                                                  input byte unsigned type_code,
+                                                  input int unsigned jtype,
+                                                  output omq_gen_join_spec_t spec);
+    spec.rows_a   = rows_a;
+    spec.rows_b   = rows_b;
+    spec.keys     = keys;
+    spec.jtype    = jtype;
+    spec.ncols    = 4 + keys;
+    spec.cap_mode = OMQ_CAP_ENOUGH;
+    spec.capacity = 0;
+    for (int c = 0; c < 8; c++) begin
+      spec.type_code[c] = c % 4 < keys ? type_code : OMQ_TYPE_INT32;
+      spec.nullable[c]  = 1'b0;
+    end
+  endfunction
+
+  function automatic omq_gen_key_knobs_t omq_gen_key_default(input int unsigned pool);
+    omq_gen_key_knobs_t kk;
+    kk.pool          = pool;
+    kk.skewed        = 1'b0;
+    kk.hit_pct       = 70;
+    kk.null_pct      = 10;
+    kk.zero_null_pct = 50;
+    return kk;
+  endfunction
+
+  // Another type of the same width
+  function automatic byte unsigned omq_gen_same_width(input byte unsigned type_code);
+    case (omq_ref_width(type_code))
+      1:       return OMQ_TYPE_INT8;
+      2:       return OMQ_TYPE_INT16;
+      4:       return omq_gen_chance(50) ? OMQ_TYPE_INT32 : OMQ_TYPE_DATE;
+      default: begin
+        case ($urandom % 3)
+          0:       return OMQ_TYPE_INT64;
+          1:       return OMQ_TYPE_DECIMAL64;
+          default: return OMQ_TYPE_DOUBLE;
+        endcase
+      end
+    endcase
+  endfunction
+
+  // One to four key columns of mixed widths, 16 bytes at most, probe types
+  // of the same widths, nullable columns and fillers of any type
+  function automatic void omq_gen_join_random_spec(input omq_gen_knobs_t knobs,
+                                                   input int unsigned jtype,
+                                                   output omq_gen_join_spec_t spec);
+    int unsigned width = 0;
+    omq_gen_join_plain_spec(omq_gen_rows(knobs), omq_gen_rows(knobs), omq_gen_range(1, 4),
+                            OMQ_TYPE_INT32, jtype, spec);
+    for (int c = 0; c < spec.keys; c++) begin
+      byte unsigned t = $urandom % 7;
+      while (width + omq_ref_width(t) + (spec.keys - 1 - c) > OMQ_MAX_KEY_BYTES) t = $urandom % 3;
+      width += omq_ref_width(t);
+      spec.type_code[c]     = t;
+      spec.type_code[4+c]   = omq_gen_same_width(t);
+      spec.nullable[c]      = omq_gen_chance(knobs.nullable_pct);
+      spec.nullable[4+c]    = omq_gen_chance(knobs.nullable_pct);
+    end
+    spec.ncols = omq_gen_range(4 + spec.keys, 8);
+    for (int c = 0; c < 8; c++)
+      if (c % 4 >= spec.keys) begin
+        spec.type_code[c] = $urandom % 8;
+        spec.nullable[c]  = omq_gen_chance(30);
+      end
+    if (omq_gen_chance(knobs.exact_cap_pct)) spec.cap_mode = OMQ_CAP_EXACT;
+    if (omq_gen_chance(knobs.small_cap_pct)) spec.cap_mode = OMQ_CAP_SMALL;
+  endfunction
+
+  // Index into a pool of size entries, log-uniform when skewed so that the
+  // first entries take most of the draws
+  function automatic int unsigned omq_gen_pick(input int unsigned size, input bit skewed);
+    real         u;
+    int unsigned idx;
+    if (!skewed) return $urandom % size;
+    u   = $urandom / 4294967296.0;
+    idx = int'($floor($exp(u * $ln(size + 1.0)))) - 1;
+    return idx >= size ? size - 1 : idx;
+  endfunction
+
+  function automatic omq_key_t omq_gen_tuple_key(input omq_gen_join_spec_t spec,
+                                                 input longint unsigned raw[4]);
+    int unsigned         widths[4];
+    bit                  valid[4];
+    bit [OMQ_KEY_NULL_W-1:0] nulls;
+    for (int c = 0; c < 4; c++) begin
+      widths[c] = omq_ref_width(spec.type_code[c]);
+      valid[c]  = 1'b1;
+    end
+    return omq_ref_join_key(spec.keys, widths, raw, valid, nulls);
+  endfunction
+
+  // Key column values of both sides, indexed c x rows + r. A null row holds
+  // zero at zero_null_pct and junk otherwise.
+  function automatic void omq_gen_join_keys(input omq_gen_join_spec_t spec,
+                                            input omq_gen_key_knobs_t kk,
+                                            ref longint unsigned build[], ref bit build_ok[],
+                                            ref longint unsigned probe[], ref bit probe_ok[]);
+    longint unsigned pool[$];
+    bit              seen[omq_key_t];
+    int unsigned     spread[4];
+    int unsigned     tuples = 0;
+    for (int c = 0; c < 4; c++) spread[c] = $urandom % 3;
+
+    // Distinct tuples
+    for (int attempt = 0; attempt < 4 * kk.pool + 16 && tuples < kk.pool; attempt++) begin
+      longint unsigned raw[4];
+      omq_key_t        key;
+      for (int c = 0; c < 4; c++)
+        raw[c] = c < spec.keys ? omq_gen_value(spec.type_code[c], spread[c]) : 0;
+      key = omq_gen_tuple_key(spec, raw);
+      if (seen.exists(key)) continue;
+      seen[key] = 1'b1;
+      for (int c = 0; c < 4; c++) pool.push_back(raw[c]);
+      tuples++;
+    end
+
+    // Build side from the pool
+    build    = new[spec.keys * spec.rows_a];
+    build_ok = new[spec.keys * spec.rows_a];
+    for (int unsigned r = 0; r < spec.rows_a; r++) begin
+      int unsigned idx = tuples == 0 ? 0 : omq_gen_pick(tuples, kk.skewed);
+      for (int c = 0; c < spec.keys; c++) begin
+        int unsigned i = c * spec.rows_a + r;
+        build[i]    = tuples == 0 ? omq_gen_value(spec.type_code[c], 1) : pool[4*idx+c];
+        build_ok[i] = !(spec.nullable[c] && omq_gen_chance(kk.null_pct));
+        if (!build_ok[i] && omq_gen_chance(kk.zero_null_pct)) build[i] = 0;
+      end
+    end
+
+    // Probe side, hits from the pool and fresh values otherwise
+    probe    = new[spec.keys * spec.rows_b];
+    probe_ok = new[spec.keys * spec.rows_b];
+    for (int unsigned r = 0; r < spec.rows_b; r++) begin
+      bit          hit = tuples > 0 && omq_gen_chance(kk.hit_pct);
+      int unsigned idx = hit ? omq_gen_pick(tuples, kk.skewed) : 0;
+      for (int c = 0; c < spec.keys; c++) begin
+        int unsigned i = c * spec.rows_b + r;
+        probe[i]    = hit ? pool[4*idx+c] : omq_gen_value(spec.type_code[4+c], spread[c]);
+        probe_ok[i] = !(spec.nullable[4+c] && omq_gen_chance(kk.null_pct));
+        if (!probe_ok[i] && omq_gen_chance(kk.zero_null_pct)) probe[i] = 0;
+      end
+    end
+  endfunction
+
+  // Keys of one side as the model forms them
+  function automatic void omq_gen_side_keys(input omq_gen_join_spec_t spec, input int unsigned first,
+                                            input int unsigned rows, ref longint unsigned values[],
+                                            ref bit valid[], ref omq_key_t key[],
+                                            ref bit is_null[]);
+    int unsigned widths[4];
+    for (int c = 0; c < 4; c++) widths[c] = omq_ref_width(spec.type_code[first+c]);
+    key     = new[rows];
+    is_null = new[rows];
+    for (int unsigned r = 0; r < rows; r++) begin
+      longint unsigned         raw[4];
+      bit                      ok[4];
+      bit [OMQ_KEY_NULL_W-1:0] nulls;
+      for (int c = 0; c < 4; c++) begin
+        raw[c] = c < spec.keys ? values[c*rows+r] : 0;
+        ok[c]  = c < spec.keys ? valid[c*rows+r] : 1'b1;
+      end
+      key[r]     = omq_ref_join_key(spec.keys, widths, raw, ok, nulls);
+      is_null[r] = nulls != 0;
+    end
+  endfunction
+
+  function automatic longint unsigned omq_gen_join_count(input omq_gen_join_spec_t spec,
+                                                         ref longint unsigned build[],
+                                                         ref bit build_ok[],
+                                                         ref longint unsigned probe[],
+                                                         ref bit probe_ok[]);
+    omq_key_t        build_key[];
+    bit              build_null[];
+    omq_key_t        probe_key[];
+    bit              probe_null[];
+    longint unsigned records[$];
+    omq_gen_side_keys(spec, 0, spec.rows_a, build, build_ok, build_key, build_null);
+    omq_gen_side_keys(spec, 4, spec.rows_b, probe, probe_ok, probe_key, probe_null);
+    omq_ref_join_records(spec.jtype, build_key, build_null, probe_key, probe_null, records);
+    return records.size();
+  endfunction
+
+  // One column and its bitmap in memory, values indexed c x rows + r
+  function automatic void omq_gen_put_column(ref omq_mem_t mem, ref omq_region_t used[$],
+                                             input omq_gen_knobs_t knobs, input int unsigned c,
+                                             input byte unsigned type_code, input bit nullable,
+                                             input int unsigned rows,
+                                             ref longint unsigned values[], ref bit valid[],
+                                             output longint unsigned values_addr,
+                                             output longint unsigned nulls_addr);
+    int unsigned     width = omq_ref_width(type_code);
+    longint unsigned column[];
+    byte unsigned    bitmap[];
+    column = new[rows];
+    for (int unsigned r = 0; r < rows; r++) column[r] = values[c*rows+r];
+    values_addr = omq_gen_alloc(used, knobs, width * rows);
+    omq_gen_fill_random(mem, values_addr, width * rows + 128);
+    omq_mem_write_values(mem, values_addr, rows, width, column);
+    nulls_addr = omq_gen_rand64() & 64'h0000_FFFF_FFFF_FF80;
+    if (!nullable) return;
+    bitmap = new[(rows + 7) / 8];
+    foreach (bitmap[i]) bitmap[i] = $urandom;
+    for (int unsigned r = 0; r < rows; r++) bitmap[r/8][r%8] = valid[c*rows+r];
+    nulls_addr = omq_gen_alloc(used, knobs, bitmap.size());
+    omq_gen_fill_random(mem, nulls_addr, bitmap.size() + 128);
+    omq_mem_write_bytes(mem, nulls_addr, bitmap.size(), bitmap);
+  endfunction
+
+  // Places a JOIN job: key columns, fillers, job block and descriptor
+  function automatic void omq_gen_join_build(ref omq_mem_t mem, ref omq_region_t used[$],
+                                             input omq_gen_knobs_t knobs,
+                                             input longint unsigned desc_addr,
+                                             input omq_gen_join_spec_t spec,
+                                             ref longint unsigned build[], ref bit build_ok[],
+                                             ref longint unsigned probe[], ref bit probe_ok[],
+                                             output omq_gen_info_t info);
+    int unsigned     width = omq_ref_join_width(spec.jtype);
+    longint unsigned count;
+    longint unsigned bound;
+    longint unsigned records;
+    longint unsigned scratch;
+    byte unsigned    block[];
+    omq_desc_t       desc;
+
+    info.desc_addr   = desc_addr;
+    info.opcode      = OMQ_OP_JOIN;
+    info.rows        = spec.rows_a;
+    info.rows_b      = spec.rows_b;
+    info.keys        = spec.keys;
+    info.jtype       = spec.jtype;
+    info.ncols       = spec.ncols;
+    info.nleaves     = 0;
+    info.nnodes      = 0;
+    info.n_out       = 0;
+    info.intended    = OMQ_ST_OK;
+    info.caps_needed = 1 << OMQ_CAPS_JOIN;
+
+    // Capacity from the record count
+    count         = omq_gen_join_count(spec, build, build_ok, probe, probe_ok);
+    info.selected = count;
+    case (spec.cap_mode)
+      OMQ_CAP_EXACT: info.capacity = count;
+      OMQ_CAP_SMALL: info.capacity = count == 0 ? 0 : $urandom % count;
+      OMQ_CAP_GIVEN: info.capacity = spec.capacity;
+      default:       info.capacity = omq_gen_chance(80) ? count + ($urandom % 64) : 32'hFFFF_FFFF;
+    endcase
+    if (count > info.capacity) info.intended = OMQ_ST_CAPACITY;
+
+    // Output sized for what the engine may write, capped for an unbounded
+    // CAPACITY so that a large join does not take the whole window
+    bound   = spec.jtype < 2 && spec.rows_a > 1 ? longint'(spec.rows_a) * spec.rows_b : spec.rows_b;
+    records = info.capacity < bound ? info.capacity : bound;
+    if (records > count + 1024) records = count + 1024;
+    info.out_addr = omq_gen_alloc(used, knobs, width * records);
+    omq_gen_fill_random(mem, info.out_addr, width * records + 128);
+    omq_gen_add_out(info, info.out_addr, width * count);
+
+    // Columns
+    for (int c = 0; c < 8; c++) begin
+      info.col_type[c]        = spec.type_code[c];
+      info.nullable[c]        = spec.nullable[c];
+      info.project[c]         = 1'b0;
+      info.values_addr[c]     = omq_gen_rand64() & 64'h0000_FFFF_FFFF_FFFF;
+      info.nulls_addr[c]      = omq_gen_rand64() & 64'h0000_FFFF_FFFF_FFFF;
+      info.out_values_addr[c] = omq_gen_rand64() & 64'h0000_FFFF_FFFF_FFFF;
+      info.out_nulls_addr[c]  = omq_gen_rand64() & 64'h0000_FFFF_FFFF_FFFF;
+      if (c >= spec.ncols) continue;
+      if (c % 4 < spec.keys && c < 4)
+        omq_gen_put_column(mem, used, knobs, c, spec.type_code[c], spec.nullable[c], spec.rows_a,
+                           build, build_ok, info.values_addr[c], info.nulls_addr[c]);
+      else if (c % 4 < spec.keys)
+        omq_gen_put_column(mem, used, knobs, c - 4, spec.type_code[c], spec.nullable[c],
+                           spec.rows_b, probe, probe_ok, info.values_addr[c], info.nulls_addr[c]);
+      else begin
+        info.values_addr[c] = omq_gen_alloc(used, knobs, 128);
+        omq_gen_fill_random(mem, info.values_addr[c], 128);
+        if (spec.nullable[c]) begin
+          info.nulls_addr[c] = omq_gen_alloc(used, knobs, 128);
+          omq_gen_fill_random(mem, info.nulls_addr[c], 128);
+        end
+      end
+    end
+
+    // Job block: header, column table and operator section, junk elsewhere
+    block = new[OMQ_JOB_MAX_BYTES];
+    foreach (block[i]) block[i] = knobs.junk ? 8'($urandom) : 8'd0;
+    for (int i = 0; i < OMQ_SECTION_BYTES; i++) block[i] = 0;
+    block[OMQ_HDR_NCOLS]   = spec.ncols;
+    block[OMQ_HDR_NLEAVES] = 0;
+    block[OMQ_HDR_NNODES]  = 0;
+    block[OMQ_HDR_ROOT]    = knobs.junk ? 8'($urandom) : 8'd0;
+    omq_gen_put(block, OMQ_HDR_CAPACITY, 4, info.capacity);
+    omq_gen_put(block, OMQ_HDR_OUT_ADDR, 8, info.out_addr);
+    for (int c = 0; c < 8; c++) begin
+      int unsigned sec = (OMQ_SEC_COL0 + c) * OMQ_SECTION_BYTES;
+      block[OMQ_HDR_COL_TYPE+c]  = c < spec.ncols ? spec.type_code[c] |
+                                                   (spec.nullable[c] ? 8'h10 : 8'h00)
+                                                 : 8'($urandom);
+      block[OMQ_HDR_COL_SCALE+c] = $urandom % 19;
+      omq_gen_put(block, sec + OMQ_COL_VALUES, 8, info.values_addr[c]);
+      omq_gen_put(block, sec + OMQ_COL_NULLS, 8, info.nulls_addr[c]);
+      omq_gen_put(block, sec + OMQ_COL_OUT_VALUES, 8, info.out_values_addr[c]);
+      omq_gen_put(block, sec + OMQ_COL_OUT_NULLS, 8, info.out_nulls_addr[c]);
+    end
+    block[OMQ_SEC_OPER*OMQ_SECTION_BYTES+OMQ_OPER_KEYS] = spec.keys;
+    info.job_len = 32 * omq_gen_range(OMQ_SEC_OPER + 1, OMQ_SECTIONS);
+    if (omq_gen_chance(50)) info.job_len = 32 * (OMQ_SEC_OPER + 1);
+    info.job_addr = omq_gen_alloc(used, knobs, OMQ_JOB_MAX_BYTES);
+    omq_mem_write_bytes(mem, info.job_addr, OMQ_JOB_MAX_BYTES, block);
+
+    // Descriptor with a scratch area that a partitioned join would need
+    scratch           = 32 * (longint'(spec.rows_a) + spec.rows_b) + 16384;
+    desc.opcode       = OMQ_OP_JOIN;
+    desc.flags        = spec.jtype | (knobs.junk ? 8'($urandom) & 8'hF8 : 8'h00);
+    desc.job_len      = info.job_len;
+    desc.job_addr     = info.job_addr;
+    desc.rows_a       = spec.rows_a;
+    desc.rows_b       = spec.rows_b;
+    desc.scratch_addr = omq_gen_alloc(used, knobs, scratch);
+    desc.scratch_size = scratch;
+    desc.user_tag     = omq_gen_rand64();
+    if (knobs.junk) omq_gen_fill_random(mem, desc_addr & ~64'd63, 64);
+    omq_gen_write_desc(mem, desc_addr, desc);
+    info.user_tag = desc.user_tag;
+
+    info.text = $sformatf("join type %0d rows %0d x %0d keys %0d cap %0d records %0d types",
+                          spec.jtype, spec.rows_a, spec.rows_b, spec.keys, info.capacity, count);
+    for (int c = 0; c < spec.ncols; c++)
+      info.text = {info.text, $sformatf(" %0d%s", spec.type_code[c], spec.nullable[c] ? "n" : "")};
+  endfunction
+
+  // Random JOIN of the given type
+  function automatic void omq_gen_join(ref omq_mem_t mem, ref omq_region_t used[$],
+                                       input omq_gen_knobs_t knobs,
+                                       input longint unsigned desc_addr, input int unsigned jtype,
+                                       input bit skewed, output omq_gen_info_t info);
+    omq_gen_join_spec_t spec;
+    omq_gen_key_knobs_t kk;
+    longint unsigned    build[];
+    bit                 build_ok[];
+    longint unsigned    probe[];
+    bit                 probe_ok[];
+    omq_gen_join_random_spec(knobs, jtype, spec);
+    kk          = omq_gen_key_default(omq_gen_range(1, spec.rows_a + 1));
+    kk.skewed   = skewed;
+    kk.hit_pct  = omq_gen_range(0, 100);
+    kk.null_pct = omq_gen_null_pct(knobs);
+
+    // Few keys over a short build, so that the output stays small
+    if (omq_gen_chance(25)) begin
+      kk.pool     = omq_gen_range(1, 8);
+      spec.rows_a = spec.rows_a > 64 ? 64 : spec.rows_a;
+    end
+    omq_gen_join_keys(spec, kk, build, build_ok, probe, probe_ok);
+    omq_gen_join_build(mem, used, knobs, desc_addr, spec, build, build_ok, probe, probe_ok, info);
+  endfunction
+
+  // Single int64 key columns on both sides from explicit values
+  function automatic void omq_gen_join_int64(ref omq_mem_t mem, ref omq_region_t used[$],
+                                             input omq_gen_knobs_t knobs,
+                                             input longint unsigned desc_addr,
+                                             input int unsigned jtype,
+                                             ref longint unsigned build[],
+                                             ref longint unsigned probe[],
+                                             output omq_gen_info_t info);
+    omq_gen_join_spec_t spec;
+    bit                 build_ok[];
+    bit                 probe_ok[];
+    omq_gen_join_plain_spec(build.size(), probe.size(), 1, OMQ_TYPE_INT64, jtype, spec);
+    build_ok = new[build.size()];
+    probe_ok = new[probe.size()];
+    foreach (build_ok[i]) build_ok[i] = 1'b1;
+    foreach (probe_ok[i]) probe_ok[i] = 1'b1;
+    omq_gen_join_build(mem, used, knobs, desc_addr, spec, build, build_ok, probe, probe_ok, info);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Crafted JOIN keys
+  // --------------------------------------------------------------------------
+
+  function automatic int unsigned omq_gen_home64(input longint unsigned value);
+    return omq_ref_home({64'd0, value});
+  endfunction
+
+  // Distinct int64 keys whose home slot is home
+  function automatic void omq_gen_home_keys(input int unsigned home, input int unsigned count,
+                                            ref longint unsigned keys[$]);
+    bit taken[longint unsigned];
+    keys.delete();
+    while (keys.size() < count) begin
+      longint unsigned value = omq_gen_rand64();
+      if (omq_gen_home64(value) != home || taken.exists(value)) continue;
+      taken[value] = 1'b1;
+      keys.push_back(value);
+    end
+  endfunction
+
+  // For every int64 key another one of the same home, none of them equal
+  // to a key of the list or to each other
+  function automatic void omq_gen_home_mates(ref longint unsigned keys[$],
+                                             ref longint unsigned mates[$]);
+    longint unsigned spare[];
+    bit              have[];
+    bit              taken[longint unsigned];
+    spare = new[OMQ_TBL_ENTRIES];
+    have  = new[OMQ_TBL_ENTRIES];
+    foreach (keys[i]) taken[keys[i]] = 1'b1;
+    for (int i = 0; i < 4 * OMQ_TBL_ENTRIES; i++) begin
+      longint unsigned value = omq_gen_rand64();
+      int unsigned     home  = omq_gen_home64(value);
+      if (taken.exists(value)) continue;
+      spare[home] = value;
+      have[home]  = 1'b1;
+    end
+    mates.delete();
+    foreach (keys[i]) begin
+      int unsigned home = omq_gen_home64(keys[i]);
+      while (!have[home] || taken.exists(spare[home])) begin
+        longint unsigned value = omq_gen_rand64();
+        if (omq_gen_home64(value) == home) begin
+          spare[home] = value;
+          have[home]  = 1'b1;
+        end
+      end
+      taken[spare[home]] = 1'b1;
+      mates.push_back(spare[home]);
+      have[home] = 1'b0;
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Malformed JOIN jobs
+  // --------------------------------------------------------------------------
+
+  // Variants, with the status expected:
+  //    0 key columns of 17 to 24 bytes      KEY_WIDE
+  //    1 NLEAVES 1 with a sound leaf        BAD_JOB
+  //    2 NCOLS 3 + KEYS                     BAD_JOB
+  //    3 STRING build key                   BAD_JOB
+  //    4 STRING probe key                   BAD_JOB
+  //    5 probe key narrower than its build  BAD_JOB
+  //    6 KEYS 0                             BAD_JOB
+  //    7 KEYS above 4                       BAD_JOB
+  //    8 OUT_ADDR not 128-byte aligned      BAD_JOB
+  //    9 key VALUES not aligned             BAD_JOB
+  //   10 key NULLS not aligned              BAD_JOB
+  //   11 JOB_LEN unusable                   BAD_JOB
+  //   12 SCRATCH_ADDR at or above 2^48      BAD_JOB
+  //   13 ROWS_A above 16,384                UNSUPPORTED
+  //   14 FLAGS bit 2                        UNSUPPORTED
+  //   15 filler type code above 7           BAD_JOB
+  function automatic void omq_gen_join_bad(ref omq_mem_t mem, ref omq_region_t used[$],
+                                           input omq_gen_knobs_t knobs,
+                                           input longint unsigned desc_addr,
+                                           input int unsigned variant,
+                                           output omq_gen_info_t info);
+    omq_gen_join_spec_t spec;
+    omq_gen_key_knobs_t kk;
+    longint unsigned    build[];
+    bit                 build_ok[];
+    longint unsigned    probe[];
+    bit                 probe_ok[];
+    int unsigned        keys   = variant == 0 ? 2 : omq_gen_range(1, 2);
+    byte unsigned       status = OMQ_ST_BAD_JOB;
+    int unsigned        oper   = OMQ_SEC_OPER * OMQ_SECTION_BYTES;
+    omq_gen_join_plain_spec(omq_gen_range(1, 100), omq_gen_range(1, 100), keys,
+                            variant == 0 ? OMQ_TYPE_INT64 : OMQ_TYPE_INT32, $urandom % 4, spec);
+    spec.nullable[0] = 1'b1;
+    spec.nullable[4] = omq_gen_chance(50);
+    kk = omq_gen_key_default(20);
+    omq_gen_join_keys(spec, kk, build, build_ok, probe, probe_ok);
+    omq_gen_join_build(mem, used, knobs, desc_addr, spec, build, build_ok, probe, probe_ok, info);
+    case (variant)
+      0: begin
+        byte unsigned t = OMQ_TYPE_INT8 + $urandom % 4;
+        omq_gen_set_job(mem, info, oper + OMQ_OPER_KEYS, 1, 3);
+        omq_gen_set_job(mem, info, OMQ_HDR_COL_TYPE + 2, 1, t);
+        omq_gen_set_job(mem, info, OMQ_HDR_COL_TYPE + 6, 1, t);
+        status = OMQ_ST_KEY_WIDE;
+      end
+      1: begin
+        int unsigned leaf = OMQ_SEC_LEAF0 * OMQ_SECTION_BYTES;
+        omq_gen_set_job(mem, info, OMQ_HDR_NLEAVES, 1, 1);
+        omq_gen_set_job(mem, info, OMQ_HDR_NNODES, 1, 0);
+        omq_gen_set_job(mem, info, OMQ_HDR_ROOT, 1, 0);
+        omq_gen_set_job(mem, info, leaf + OMQ_LEAF_COLUMN, 1, 0);
+        omq_gen_set_job(mem, info, leaf + OMQ_LEAF_OPER, 1, OMQ_CMP_EQ);
+      end
+      2: omq_gen_set_job(mem, info, OMQ_HDR_NCOLS, 1, 3 + keys);
+      3: omq_gen_set_job(mem, info, OMQ_HDR_COL_TYPE + $urandom % keys, 1, OMQ_TYPE_STRING);
+      4: omq_gen_set_job(mem, info, OMQ_HDR_COL_TYPE + 4 + $urandom % keys, 1, OMQ_TYPE_STRING);
+      5: omq_gen_set_job(mem, info, OMQ_HDR_COL_TYPE + 4, 1,
+                         omq_gen_chance(50) ? OMQ_TYPE_INT16 : OMQ_TYPE_INT8);
+      6: omq_gen_set_job(mem, info, oper + OMQ_OPER_KEYS, 1, 0);
+      7: begin
+        omq_gen_set_job(mem, info, oper + OMQ_OPER_KEYS, 1, omq_gen_range(5, 255));
+        omq_gen_set_job(mem, info, OMQ_HDR_NCOLS, 1, 8);
+        for (int c = 0; c < 8; c++) omq_gen_set_job(mem, info, OMQ_HDR_COL_TYPE + c, 1, OMQ_TYPE_INT32);
+      end
+      8: omq_gen_set_job(mem, info, OMQ_HDR_OUT_ADDR, 8, info.out_addr + 32 * omq_gen_range(1, 3));
+      9: begin
+        int unsigned col = omq_gen_chance(50) ? 0 : 4;
+        omq_gen_set_job(mem, info, (OMQ_SEC_COL0 + col) * OMQ_SECTION_BYTES + OMQ_COL_VALUES, 8,
+                        info.values_addr[col] + (64'h1 << omq_gen_range(0, 6)));
+      end
+      10: omq_gen_set_job(mem, info, OMQ_SEC_COL0 * OMQ_SECTION_BYTES + OMQ_COL_NULLS, 8,
+                          info.nulls_addr[0] + (64'h1 << omq_gen_range(0, 6)));
+      11: omq_gen_set_desc(mem, info, OMQ_DESC_JOB_LEN, 4,
+                           omq_gen_chance(50) ? 0 : info.job_len + omq_gen_range(1, 31));
+      12: omq_gen_set_desc(mem, info, OMQ_DESC_SCR_ADDR, 8, 64'h1 << omq_gen_range(48, 63));
+      13, 14: begin
+        if (variant == 13)
+          omq_gen_set_desc(mem, info, OMQ_DESC_ROWS_A, 4,
+                           omq_gen_chance(50) ? OMQ_TBL_ENTRIES + 1 : omq_gen_range(16385, 1 << 24));
+        else omq_gen_set_desc(mem, info, OMQ_DESC_FLAGS, 1, spec.jtype | 8'h04);
+        if (omq_gen_chance(50)) omq_gen_set_desc(mem, info, OMQ_DESC_JOB_LEN, 4, 0);
+        status = OMQ_ST_UNSUPPORTED;
+      end
+      default: omq_gen_set_job(mem, info, OMQ_HDR_COL_TYPE + 3, 1, omq_gen_range(8, 15));
+    endcase
+    omq_gen_mark(info, status, 1 << OMQ_CAPS_JOIN);
   endfunction
 
 endpackage

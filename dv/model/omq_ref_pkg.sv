@@ -451,6 +451,7 @@ package omq_ref_pkg;
     if (!is_op) return OMQ_ST_BAD_OPCODE;
 
     if (!caps[desc.opcode-1]) return OMQ_ST_UNSUPPORTED;
+    if (desc.opcode == OMQ_OP_JOIN && omq_ref_join_partitioned(desc)) return OMQ_ST_UNSUPPORTED;
     for (int l = 0; l < leaves; l++)
       if (omq_ref_is_like(job.leaf_op[l])) likes++;
     if (likes > 0 && !caps[OMQ_CAPS_LIKE]) return OMQ_ST_UNSUPPORTED;
@@ -488,12 +489,6 @@ package omq_ref_pkg;
         if ((agg & 8'h7) == OMQ_AGG_SUM && omq_ref_type(job, (agg >> 4) & 8'h7) == OMQ_TYPE_DOUBLE)
           return OMQ_ST_SUM_DOUBLE;
       end
-    end
-
-    // Scratch size, decidable only when partitioning is forced
-    if (desc.opcode == OMQ_OP_JOIN && desc.flags[OMQ_FLAG_PARTITION]) begin
-      longint unsigned need = 32 * (longint'(desc.rows_a) + longint'(desc.rows_b)) + 16384;
-      if (desc.scratch_size < need) return OMQ_ST_SCRATCH_SMALL;
     end
 
     return omq_ref_check_fields(desc, job);
@@ -569,10 +564,13 @@ package omq_ref_pkg;
     if (keys < 1 || keys > OMQ_MAX_KEY_COLS) return OMQ_ST_BAD_JOB;
     case (desc.opcode)
       OMQ_OP_JOIN: begin
+        if (job.nleaves != 0) return OMQ_ST_BAD_JOB;
         for (int k = 0; k < keys; k++) begin
           if (k >= ncols || 4 + k >= ncols) return OMQ_ST_BAD_JOB;
           if (omq_ref_type(job, k) == OMQ_TYPE_STRING) return OMQ_ST_BAD_JOB;
           if (omq_ref_type(job, 4 + k) == OMQ_TYPE_STRING) return OMQ_ST_BAD_JOB;
+          if (omq_ref_width(omq_ref_type(job, k)) != omq_ref_width(omq_ref_type(job, 4 + k)))
+            return OMQ_ST_BAD_JOB;
         end
       end
       OMQ_OP_GROUPBY: begin
@@ -627,7 +625,10 @@ package omq_ref_pkg;
     longint unsigned rows = desc.rows_a;
     int unsigned     ncols = job.ncols > OMQ_MAX_COLS ? OMQ_MAX_COLS : job.ncols;
     if (!omq_ref_block_usable(desc)) return;
-    if (desc.opcode == OMQ_OP_JOIN) rows = longint'(desc.rows_a) * (desc.rows_b + 1);
+    if (desc.opcode == OMQ_OP_JOIN) begin
+      rows = desc.rows_b;
+      if ((desc.flags & 8'h3) < 2 && desc.rows_a > 1) rows = longint'(desc.rows_a) * desc.rows_b;
+    end
     records = job.capacity < rows ? job.capacity : rows;
     case (desc.opcode)
       OMQ_OP_FILTER: begin
@@ -937,6 +938,194 @@ package omq_ref_pkg;
   endfunction
 
   // --------------------------------------------------------------------------
+  // JOIN
+  // --------------------------------------------------------------------------
+
+  typedef bit [OMQ_KEY_W-1:0] omq_key_t;
+
+  localparam int unsigned OMQ_NO_MATCH = 32'hFFFF_FFFF;
+
+  function automatic bit omq_ref_join_partitioned(input omq_desc_t desc);
+    return desc.rows_a > OMQ_TBL_ENTRIES || desc.flags[OMQ_FLAG_PARTITION];
+  endfunction
+
+  function automatic int unsigned omq_ref_join_type(input omq_desc_t desc);
+    return desc.flags & 8'h3;
+  endfunction
+
+  function automatic int unsigned omq_ref_join_width(input int unsigned jtype);
+    return jtype == OMQ_JOIN_INNER || jtype == OMQ_JOIN_LEFT ? 8 : 4;
+  endfunction
+
+  // One half of the key times its constant, the 128-bit product folded
+  function automatic bit [63:0] omq_ref_hash_half(input bit [63:0] half, input bit [63:0] mul);
+    bit [127:0] product = {64'd0, half} * {64'd0, mul};
+    return product[127:64] ^ product[63:0];
+  endfunction
+
+  function automatic bit [OMQ_HASH_W-1:0] omq_ref_hash(input omq_key_t key);
+    return omq_ref_hash_half(key[63:0], OMQ_HASH_MUL_LO) ^
+           omq_ref_hash_half(key[127:64], OMQ_HASH_MUL_HI);
+  endfunction
+
+  function automatic int unsigned omq_ref_home(input omq_key_t key);
+    bit [OMQ_HASH_W-1:0] hash = omq_ref_hash(key);
+    return hash[OMQ_HASH_FP_LO-1:OMQ_HASH_HOME_LO];
+  endfunction
+
+  // Key with one raw column value placed at byte pos
+  function automatic omq_key_t omq_ref_key_put(input omq_key_t key, input int unsigned pos,
+                                               input int unsigned width,
+                                               input longint unsigned raw);
+    for (int b = 0; b < width; b++) key[8*(pos+b)+:8] = 8'(raw >> (8 * b));
+    return key;
+  endfunction
+
+  // Normalized key of one row: columns at their widths from byte 0, zero
+  // above the last one. A null column stays zero and sets its null bit.
+  function automatic omq_key_t omq_ref_join_key(input int unsigned keys,
+                                                input int unsigned widths[4],
+                                                input longint unsigned raw[4],
+                                                input bit valid[4],
+                                                output bit [OMQ_KEY_NULL_W-1:0] nulls);
+    omq_key_t    key = '0;
+    int unsigned pos = 0;
+    nulls = '0;
+    for (int c = 0; c < keys; c++) begin
+      if (valid[c]) key = omq_ref_key_put(key, pos, widths[c], raw[c]);
+      else nulls[c] = 1'b1;
+      pos += widths[c];
+    end
+    return key;
+  endfunction
+
+  // Keys of one side from memory, first being column 0 or 4
+  function automatic void omq_ref_join_side(ref omq_mem_t mem, input omq_job_t job,
+                                            input int unsigned first,
+                                            input longint unsigned rows, ref omq_key_t key[],
+                                            ref bit is_null[]);
+    int unsigned keys = job.oper[OMQ_OPER_KEYS];
+    int unsigned pos  = 0;
+    key     = new[rows];
+    is_null = new[rows];
+    foreach (key[r]) begin
+      key[r]     = '0;
+      is_null[r] = 1'b0;
+    end
+    for (int c = 0; c < keys; c++) begin
+      int unsigned     col   = first + c;
+      int unsigned     width = omq_ref_width(omq_ref_type(job, col));
+      longint unsigned values[];
+      bit              valid[];
+      omq_mem_read_values(mem, job.values[col], rows, width, values);
+      if (omq_ref_nullable(job, col)) omq_mem_read_bitmap(mem, job.nulls[col], rows, valid);
+      for (longint unsigned r = 0; r < rows; r++) begin
+        if (omq_ref_nullable(job, col) && !valid[r]) is_null[r] = 1'b1;
+        else key[r] = omq_ref_key_put(key[r], pos, width, values[r]);
+      end
+      pos += width;
+    end
+  endfunction
+
+  // Records in the model's order, ascending probe row and then build row.
+  // Pairs hold the probe id in bits 31:0 and the build id in bits 63:32.
+  function automatic void omq_ref_join_records(input int unsigned jtype, ref omq_key_t build_key[],
+                                               ref bit build_null[], ref omq_key_t probe_key[],
+                                               ref bit probe_null[],
+                                               ref longint unsigned records[$]);
+    int first[omq_key_t];
+    int next_row[];
+    records.delete();
+
+    // Chains in ascending build row
+    next_row = new[build_key.size()];
+    for (int r = build_key.size() - 1; r >= 0; r--) begin
+      next_row[r] = -1;
+      if (build_null[r]) continue;
+      if (first.exists(build_key[r])) next_row[r] = first[build_key[r]];
+      first[build_key[r]] = r;
+    end
+
+    // Probe rows
+    foreach (probe_key[p]) begin
+      int          b = -1;
+      bit [31:0]   probe_id = p;
+      if (!probe_null[p] && first.exists(probe_key[p])) b = first[probe_key[p]];
+      case (jtype)
+        OMQ_JOIN_INNER, OMQ_JOIN_LEFT: begin
+          if (b < 0 && jtype == OMQ_JOIN_LEFT) records.push_back({OMQ_NO_MATCH, probe_id});
+          for (; b >= 0; b = next_row[b]) records.push_back({32'(b), probe_id});
+        end
+        OMQ_JOIN_SEMI: if (b >= 0) records.push_back({32'd0, probe_id});
+        default:       if (b < 0) records.push_back({32'd0, probe_id});
+      endcase
+    end
+  endfunction
+
+  function automatic void omq_ref_join_bytes(ref longint unsigned records[$],
+                                             input int unsigned width, ref byte unsigned out[]);
+    out = new[width * records.size()];
+    foreach (records[i]) for (int b = 0; b < width; b++) out[width*i+b] = 8'(records[i] >> (8 * b));
+  endfunction
+
+  // Expected JOIN output, status OK or CAPACITY
+  function automatic void omq_ref_join(ref omq_mem_t mem, input omq_desc_t desc,
+                                       input omq_job_t job, ref omq_mem_t exp_data,
+                                       ref omq_mask_t exp_mask, output byte unsigned status,
+                                       output longint unsigned rows_out);
+    int unsigned     jtype = omq_ref_join_type(desc);
+    int unsigned     width = omq_ref_join_width(jtype);
+    omq_key_t        build_key[];
+    bit              build_null[];
+    omq_key_t        probe_key[];
+    bit              probe_null[];
+    longint unsigned records[$];
+    byte unsigned    out[];
+
+    omq_ref_join_side(mem, job, 0, desc.rows_a, build_key, build_null);
+    omq_ref_join_side(mem, job, 4, desc.rows_b, probe_key, probe_null);
+    omq_ref_join_records(jtype, build_key, build_null, probe_key, probe_null, records);
+    rows_out = records.size();
+    if (rows_out > job.capacity) begin
+      status   = OMQ_ST_CAPACITY;
+      rows_out = 0;
+      return;
+    end
+    status = OMQ_ST_OK;
+    omq_ref_join_bytes(records, width, out);
+    omq_exp_put_bytes(exp_data, exp_mask, job.out_addr, out.size(), out);
+  endfunction
+
+  // Puts the first count records of a JOIN output in memory into the model's
+  // order, so that an output in free order compares byte for byte. Other
+  // opcodes are left alone.
+  function automatic void omq_ref_join_canon(ref omq_mem_t mem, input longint unsigned desc_addr,
+                                             input longint unsigned count);
+    omq_desc_t       desc;
+    omq_job_t        job;
+    int unsigned     width;
+    byte unsigned    raw[];
+    longint unsigned order[$];
+    omq_ref_load(mem, desc_addr, desc, job);
+    if (desc.opcode != OMQ_OP_JOIN || count == 0) return;
+    width = omq_ref_join_width(omq_ref_join_type(desc));
+    omq_mem_read_bytes(mem, job.out_addr, width * count, raw);
+
+    // Sort on probe id first
+    for (longint unsigned i = 0; i < count; i++) begin
+      bit [31:0] probe_id = 0;
+      bit [31:0] build_id = 0;
+      for (int b = 0; b < 4; b++) probe_id[8*b+:8] = raw[width*i+b];
+      if (width == 8) for (int b = 0; b < 4; b++) build_id[8*b+:8] = raw[width*i+4+b];
+      order.push_back({probe_id, build_id});
+    end
+    order.sort();
+    foreach (order[i]) order[i] = {order[i][31:0], order[i][63:32]};
+    omq_ref_join_bytes(order, width, raw);
+    omq_mem_write_bytes(mem, job.out_addr, raw.size(), raw);
+  endfunction
+
+  // --------------------------------------------------------------------------
   // Job
   // --------------------------------------------------------------------------
 
@@ -960,6 +1149,7 @@ package omq_ref_pkg;
     if (status == OMQ_ST_OK) begin
       case (desc.opcode)
         OMQ_OP_FILTER: omq_ref_filter(mem, desc, job, exp_data, exp_mask, status, rows_out);
+        OMQ_OP_JOIN:   omq_ref_join(mem, desc, job, exp_data, exp_mask, status, rows_out);
         default: $fatal(1, "omq_ref_run: no model for opcode %0d", desc.opcode);
       endcase
     end

@@ -10,8 +10,10 @@ module tb_top;
   import omq_gen_pkg::*;
   import omq_tb_pkg::*;
 
+`include "omq_stream.vh"
+
   // Build constants
-  localparam bit [31:0] CAPS = 32'h0000_0001;
+  localparam bit [31:0] CAPS = 32'h0000_0003;
   localparam longint unsigned WIN_BASE = 64'h0000_1000_0000;
   localparam longint unsigned WIN_BYTES = 64'h0000_4000_0000;
   localparam real BW_TARGET = 90.0;
@@ -336,6 +338,35 @@ module tb_top;
       tb_error("AXI4-Lite transfer accepted before the Q-channel reached run");
   end
 
+  // Key stream and table reads of the PROBE phase. cmd_phase_mode reads
+  // PROBE from before the phase starts until the next job sets its first
+  // phase, so counting while it reads PROBE takes in the whole phase.
+  longint unsigned probe_rows;
+  longint unsigned probe_first;
+  longint unsigned probe_last;
+  longint unsigned probe_reads;
+  bit              probe_seen;
+  wire             probe_phase = u_dut.cmd_phase_mode == OMQ_MODE_PROBE;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      probe_rows  <= 0;
+      probe_first <= 0;
+      probe_last  <= 0;
+      probe_reads <= 0;
+      probe_seen  <= 1'b0;
+    end else begin
+      if (probe_phase && u_dut.hsh_key_valid && u_dut.hsh_key_ready && u_dut.hsh_key_lanes != 0)
+      begin
+        if (!probe_seen) probe_first <= cycle;
+        probe_seen <= 1'b1;
+        probe_last <= cycle;
+        probe_rows <= probe_rows + $countones(u_dut.hsh_key_lanes);
+      end
+      if (probe_phase) probe_reads <= probe_reads + $countones(u_dut.u_tbl.tbl_bank_rd);
+    end
+  end
+
   // Watchdog
   always @(posedge clk) begin
     if (cycle > max_cycles) begin
@@ -479,6 +510,8 @@ module tb_top;
     foreach (jobs[i]) begin
       check_record(jobs[i]);
       if (jobs[i].status == OMQ_ST_OK) ok_jobs++;
+      if (jobs[i].status == OMQ_ST_OK)
+        omq_ref_join_canon(tb_mem, jobs[i].desc_addr, jobs[i].rows_out);
     end
     foreach (exp_mask[k]) expected += $countones(exp_mask[k]);
     mismatches = check_image(tag, exp_data, exp_mask, dontcare);
@@ -541,6 +574,17 @@ module tb_top;
       "bw_one_int8":     test_bandwidth("one_int8", 5, 25.0);
       "capacity_sweep":  test_capacity_sweep();
       "qchannel_sweep":  test_qchannel_sweep();
+      "join_inner":      test_join_random(OMQ_JOIN_INNER);
+      "join_left":       test_join_random(OMQ_JOIN_LEFT);
+      "join_semi":       test_join_random(OMQ_JOIN_SEMI);
+      "join_anti":       test_join_random(OMQ_JOIN_ANTI);
+      "join_directed":   test_join_directed();
+      "join_reset":      test_join_reset();
+      "join_epoch":      test_join_epoch();
+      "join_errors":     test_join_errors();
+      "join_abort":      test_join_abort();
+      "join_probe_rate": test_join_probe("rate", 0);
+      "join_probe_half": test_join_probe("half", 50);
       default:           tb_error($sformatf("unknown test %s", test_name));
     endcase
 

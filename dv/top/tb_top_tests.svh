@@ -1233,3 +1233,547 @@ task automatic test_qchannel_sweep();
   $display("Q-channel sweep: %0d requests, %0d denied, qactive watched for %0d cycles", requests,
            u_qch.denies, watched);
 endtask
+
+// ==========================================================================
+// JOIN
+// ==========================================================================
+
+// Run every posted job, check them and start afresh
+task automatic join_check(input string tag, input longint unsigned limit = 1_000_000);
+  for (int r = 0; r < 4; r++) u_host.write_tail(r);
+  wait_drain(limit);
+  void'(check_jobs(tag));
+  expect_clear();
+  mem_clear_data();
+  jobs.delete();
+endtask
+
+// One job alone, timed from its TAIL write to its record's write response
+task automatic join_timed(input string tag, input int ring, input omq_gen_info_t info,
+                          output longint unsigned cycles);
+  job_t            job;
+  longint unsigned start;
+  expect_job(ring, {tag, ": ", info.text}, job);
+  start = cycle;
+  u_host.write_tail(ring);
+  wait_drain(4_000_000);
+  cycles = 0;
+  foreach (record_events[i])
+    if (record_events[i].ring == ring && record_events[i].b_cycle != 0)
+      cycles = record_events[i].b_cycle - start;
+  if (cycles == 0) tb_error($sformatf("%s: no completion record seen", tag));
+  void'(check_jobs(tag));
+  expect_clear();
+  mem_clear_data();
+  jobs.delete();
+endtask
+
+function automatic void distinct_keys(input int unsigned count, ref longint unsigned keys[$],
+                                      ref bit taken[longint unsigned]);
+  keys.delete();
+  while (keys.size() < count) begin
+    longint unsigned value;
+    value = omq_gen_rand64();
+    if (taken.exists(value)) continue;
+    taken[value] = 1'b1;
+    keys.push_back(value);
+  end
+endfunction
+
+function automatic longint unsigned fresh_key(ref bit taken[longint unsigned]);
+  longint unsigned value;
+  do value = omq_gen_rand64(); while (taken.exists(value));
+  return value;
+endfunction
+
+// Random joins of one type in batches over the four rings
+task automatic test_join_random(input int unsigned jtype);
+  omq_gen_info_t info;
+  max_cycles     = 20_000_000;
+  bring_up(4);
+  knobs.max_rows = 1500;
+  for (int batch = 0; batch < 8; batch++) begin
+    expect_clear();
+    mem_clear_data();
+    jobs.delete();
+    memory_stress(batch % 4 == 0 ? 0 : 15);
+    u_mem.rd_latency = $urandom_range(1, 250);
+    for (int i = 0; i < 6; i++) begin
+      int ring;
+      ring = $urandom_range(3);
+      omq_gen_join(tb_mem, used, knobs, next_desc(ring), jtype, i % 2, info);
+      post_job(ring, info, 1'b0);
+    end
+    join_check($sformatf("join type %0d batch %0d", jtype, batch), 4_000_000);
+  end
+endtask
+
+task automatic test_join_directed();
+  omq_gen_info_t      info;
+  omq_gen_join_spec_t spec;
+  omq_gen_key_knobs_t kk;
+  longint unsigned    build      [];
+  bit                 build_ok   [];
+  longint unsigned    probe      [];
+  bit                 probe_ok   [];
+  longint unsigned    keys       [$];
+  longint unsigned    mates      [$];
+  bit                 taken      [longint unsigned];
+  longint unsigned    cycles;
+  longint unsigned    reference;
+  longint unsigned    bound;
+  int unsigned        rows;
+  max_cycles = 40_000_000;
+  bring_up(4);
+  memory_stress(10);
+  expect_clear();
+  mem_clear_data();
+  jobs.delete();
+
+  // Chain of 200 consecutive rows of one key among 100 other keys
+  distinct_keys(101, keys, taken);
+  build = new[300];
+  foreach (build[i]) build[i] = i >= 50 && i < 250 ? keys[0] : keys[1+(i<50 ? i : i-200)];
+  probe = new[40];
+  foreach (probe[i]) probe[i] = i < 8 ? keys[0] : i < 30 ? keys[1+$urandom%100] : fresh_key(taken);
+  for (int jtype = 0; jtype < 4; jtype++) begin
+    omq_gen_join_int64(tb_mem, used, knobs, next_desc(0), jtype, build, probe, info);
+    post_job(0, info, 1'b0);
+  end
+  join_check("duplicate chain");
+
+  // Null keys on both sides, zero stored under them and zero as a key
+  omq_gen_join_plain_spec(7, 6, 1, OMQ_TYPE_INT32, OMQ_JOIN_INNER, spec);
+  spec.nullable[0] = 1'b1;
+  spec.nullable[4] = 1'b1;
+  build            = '{0, 0, 5, 0, 0, 7, 0};
+  build_ok         = '{1, 0, 1, 0, 1, 1, 0};
+  probe            = '{0, 0, 0, 5, 0, 9};
+  probe_ok         = '{0, 1, 0, 1, 1, 0};
+  for (int jtype = 0; jtype < 4; jtype++) begin
+    spec.jtype = jtype;
+    omq_gen_join_build(tb_mem, used, knobs, next_desc(0), spec, build, build_ok, probe, probe_ok,
+                       info);
+    post_job(0, info, 1'b0);
+  end
+  omq_gen_join_plain_spec(200, 200, 2, OMQ_TYPE_INT16, OMQ_JOIN_LEFT, spec);
+  spec.type_code[1] = OMQ_TYPE_INT64;
+  spec.type_code[5] = OMQ_TYPE_DOUBLE;
+  for (int c = 0; c < 8; c++) spec.nullable[c] = c % 4 < 2;
+  kk               = omq_gen_key_default(4);
+  kk.null_pct      = 40;
+  kk.zero_null_pct = 100;
+  for (int jtype = 0; jtype < 4; jtype++) begin
+    spec.jtype = jtype;
+    omq_gen_join_keys(spec, kk, build, build_ok, probe, probe_ok);
+    omq_gen_join_build(tb_mem, used, knobs, next_desc(0), spec, build, build_ok, probe, probe_ok,
+                       info);
+    post_job(0, info, 1'b0);
+  end
+  join_check("null keys");
+
+  // Empty build side, then empty probe side
+  taken.delete();
+  distinct_keys(50, keys, taken);
+  for (int side = 0; side < 2; side++)
+    for (int jtype = 0; jtype < 4; jtype++) begin
+      build = new[side == 0 ? 0 : 50];
+      probe = new[side == 0 ? 50 : 0];
+      foreach (build[i]) build[i] = keys[i];
+      foreach (probe[i]) probe[i] = keys[i];
+      omq_gen_join_int64(tb_mem, used, knobs, next_desc(0), jtype, build, probe, info);
+      post_job(0, info, 1'b0);
+    end
+  join_check("empty side");
+
+  // A build that fills all 16,384 entries
+  taken.delete();
+  distinct_keys(OMQ_TBL_ENTRIES, keys, taken);
+  build = new[OMQ_TBL_ENTRIES];
+  probe = new[4096];
+  foreach (build[i]) build[i] = keys[i];
+  foreach (probe[i]) probe[i] = i % 2 ? keys[$urandom%OMQ_TBL_ENTRIES] : fresh_key(taken);
+  omq_gen_join_int64(tb_mem, used, knobs, next_desc(0), OMQ_JOIN_INNER, build, probe, info);
+  post_job(0, info, 1'b0);
+  omq_gen_join_int64(tb_mem, used, knobs, next_desc(0), OMQ_JOIN_ANTI, build, probe, info);
+  post_job(0, info, 1'b0);
+  join_check("full table", 8_000_000);
+
+  // Every build key on one home, probed with them and with absent keys of
+  // the same home
+  omq_gen_home_keys($urandom % OMQ_TBL_ENTRIES, 64, keys);
+  omq_gen_home_mates(keys, mates);
+  build = new[128];
+  probe = new[128];
+  foreach (build[i]) build[i] = keys[(i*37)%64];
+  foreach (probe[i]) probe[i] = i % 2 ? keys[i/2] : mates[i/2];
+  for (int jtype = 0; jtype < 4; jtype++) begin
+    omq_gen_join_int64(tb_mem, used, knobs, next_desc(0), jtype, build, probe, info);
+    post_job(0, info, 1'b0);
+  end
+  join_check("one home");
+
+  // Crafted keys against random keys of the same counts, on a quiet memory
+  memory_stress(0);
+  u_mem.rd_latency = 200;
+  rows             = 4096;
+
+  // Twenty cycles a row of either side, and a fixed allowance for the
+  // descriptor fetch, the read latency and the last write responses
+  bound            = 20 * 2 * rows + 4000;
+  taken.delete();
+  distinct_keys(rows, keys, taken);
+  build = new[rows];
+  probe = new[rows];
+  foreach (build[i]) build[i] = keys[i];
+  foreach (probe[i]) probe[i] = i % 2 ? keys[$urandom%rows] : fresh_key(taken);
+  omq_gen_join_int64(tb_mem, used, knobs, next_desc(0), OMQ_JOIN_INNER, build, probe, info);
+  join_timed("random int64 keys", 0, info, reference);
+
+  foreach (build[i]) build[i] = 64'(OMQ_TBL_ENTRIES) * i;
+  foreach (probe[i]) probe[i] = 64'(OMQ_TBL_ENTRIES) * (i % 2 ? $urandom % rows : rows + i);
+  omq_gen_join_int64(tb_mem, used, knobs, next_desc(0), OMQ_JOIN_INNER, build, probe, info);
+  join_timed("multiples of 16,384", 0, info, cycles);
+  $display("join timing: multiples of 16,384 took %0d cycles, random keys %0d, bound %0d", cycles,
+           reference, bound);
+  if (cycles > bound)
+    tb_error($sformatf("multiples of 16,384: %0d cycles, above %0d", cycles, bound));
+
+  omq_gen_join_plain_spec(rows, rows, 2, OMQ_TYPE_INT64, OMQ_JOIN_INNER, spec);
+  build    = new[2 * rows];
+  build_ok = new[2 * rows];
+  probe    = new[2 * rows];
+  probe_ok = new[2 * rows];
+  foreach (build_ok[i]) build_ok[i] = 1'b1;
+  foreach (probe_ok[i]) probe_ok[i] = 1'b1;
+  for (int unsigned r = 0; r < rows; r++) begin
+    build[r]      = 64'h0123_4567_89AB_CDEF;
+    probe[r]      = 64'h0123_4567_89AB_CDEF;
+    build[rows+r] = keys[r];
+    probe[rows+r] = r % 2 ? keys[$urandom%rows] : fresh_key(taken);
+  end
+  omq_gen_join_build(tb_mem, used, knobs, next_desc(0), spec, build, build_ok, probe, probe_ok,
+                     info);
+  join_timed("constant low column", 0, info, cycles);
+  $display("join timing: constant low column took %0d cycles, random keys %0d, bound %0d", cycles,
+           reference, bound);
+  if (cycles > bound)
+    tb_error($sformatf("constant low column: %0d cycles, above %0d", cycles, bound));
+  if (reference > bound)
+    tb_error($sformatf("random int64 keys: %0d cycles, above %0d", reference, bound));
+  memory_stress(10);
+
+  // CAPACITY below, at and above the record count
+  for (int mode = 0; mode < 3; mode++) begin
+    omq_gen_join_plain_spec(300, 300, 1, OMQ_TYPE_INT32, mode == 2 ? OMQ_JOIN_LEFT : OMQ_JOIN_INNER,
+                            spec);
+    spec.cap_mode = mode == 1 ? OMQ_CAP_EXACT : OMQ_CAP_SMALL;
+    kk            = omq_gen_key_default(100);
+    kk.hit_pct    = 100;
+    omq_gen_join_keys(spec, kk, build, build_ok, probe, probe_ok);
+    omq_gen_join_build(tb_mem, used, knobs, next_desc(0), spec, build, build_ok, probe, probe_ok,
+                       info);
+    post_job(0, info, 1'b0);
+    if (info.intended != (mode == 1 ? OMQ_ST_OK : OMQ_ST_CAPACITY))
+      tb_error($sformatf("capacity case %0d: generator aimed at status %02h", mode, info.intended));
+  end
+  join_check("capacity");
+
+  // Malformed jobs
+  for (int v = 0; v < OMQ_GEN_JOIN_BAD; v++) begin
+    omq_gen_join_bad(tb_mem, used, knobs, next_desc(0), v, info);
+    post_job(0, info, 1'b0);
+    if (v % 8 == 7) join_check($sformatf("malformed join up to %0d", v));
+  end
+endtask
+
+// Reset while the probe runs, then keys of the same homes and the old keys
+// probed again
+task automatic test_join_reset();
+  omq_gen_info_t   info;
+  job_t            job;
+  bit              ok;
+  longint unsigned keys    [$];
+  longint unsigned mates   [$];
+  bit              taken   [longint unsigned];
+  longint unsigned build   [];
+  longint unsigned probe   [];
+  max_cycles = 20_000_000;
+  bring_up(4);
+  for (int n = 0; n < 4; n++) begin
+    int ring;
+    int unsigned waited;
+    ring = n % 4;
+    expect_clear();
+    mem_clear_data();
+    jobs.delete();
+    memory_stress(n % 2 ? 10 : 0);
+    taken.delete();
+    distinct_keys(2000, keys, taken);
+    build = new[2000];
+    probe = new[16000];
+    foreach (build[i]) build[i] = keys[i];
+    foreach (probe[i]) probe[i] = keys[$urandom%2000];
+    omq_gen_join_int64(tb_mem, used, knobs, next_desc(ring), OMQ_JOIN_INNER, build, probe, info);
+    expect_job(ring, info.text, job);
+    u_host.write_tail(ring);
+    waited = 0;
+    while (!probe_phase && waited < 4_000_000) begin
+      @(posedge clk);
+      waited++;
+    end
+    u_host.wait_cycles($urandom_range(20, 600));
+    if (!probe_phase) tb_error($sformatf("join reset %0d: PROBE not running at the reset", n));
+
+    rst_n <= 1'b0;
+    u_host.wait_cycles(5);
+    if (!u_mem.idle()) tb_error("memory model still busy in reset");
+    rst_n <= 1'b1;
+    u_qch.to_run(ok);
+
+    expect_clear();
+    mem_clear_data();
+    jobs.delete();
+    for (int r = 0; r < 4; r++) u_host.ring_setup(r, ring_base_addr(r), 4, ring_cmpl_addr(r));
+    u_host.write32(OMQ_REG_INT_ENABLE, 32'hff);
+    u_host.write32(OMQ_REG_CTRL, 32'h1);
+    omq_gen_home_mates(keys, mates);
+    build = new[2000];
+    probe = new[4000];
+    foreach (build[i]) build[i] = mates[i];
+    foreach (probe[i]) probe[i] = i % 2 ? keys[$urandom%2000] : mates[$urandom%2000];
+    omq_gen_join_int64(tb_mem, used, knobs, next_desc((n + 1) % 4), n % 2 ? OMQ_JOIN_ANTI :
+                       OMQ_JOIN_INNER, build, probe, info);
+    post_job((n + 1) % 4, info, 1'b0);
+    join_check($sformatf("join after reset %0d", n), 4_000_000);
+  end
+endtask
+
+// Twenty joins back to back across the epoch wrap. Job j probes its own
+// keys and the keys of job j - 15, which had the same epoch before the wrap,
+// or of an earlier job.
+task automatic test_join_epoch();
+  omq_gen_info_t   info;
+  longint unsigned history [$];
+  longint unsigned keys    [$];
+  bit              taken   [longint unsigned];
+  longint unsigned build   [];
+  longint unsigned probe   [];
+  int unsigned     per_job = 300;
+  max_cycles = 20_000_000;
+  bring_up(5);
+  memory_stress(10);
+  expect_clear();
+  mem_clear_data();
+  jobs.delete();
+  for (int j = 0; j < 20; j++) begin
+    distinct_keys(per_job, keys, taken);
+    build = new[per_job];
+    probe = new[2 * per_job];
+    foreach (build[i]) build[i] = keys[i];
+    foreach (probe[i]) begin
+      int old;
+      old = j >= 15 ? j - 15 : j > 0 ? $urandom % j : -1;
+      if (i % 2 == 0 || old < 0) probe[i] = keys[$urandom%per_job];
+      else probe[i] = history[old*per_job+$urandom%per_job];
+    end
+    foreach (keys[i]) history.push_back(keys[i]);
+    omq_gen_join_int64(tb_mem, used, knobs, next_desc(0), j % 4, build, probe, info);
+    post_job(0, info, 1'b0);
+  end
+  join_check("epoch wrap", 10_000_000);
+endtask
+
+// Read errors on build and probe keys and a write error on the output,
+// each followed by a clean join
+task automatic test_join_errors();
+  omq_gen_info_t   info;
+  longint unsigned keys  [$];
+  bit              taken [longint unsigned];
+  longint unsigned build [];
+  longint unsigned probe [];
+  max_cycles = 20_000_000;
+  bring_up(4);
+  memory_stress(5);
+  for (int n = 0; n < 6; n++) begin
+    int                    kind;
+    job_t                  job;
+    longint unsigned       addr;
+    bit              [1:0] resp;
+    byte unsigned          status;
+    kind = n % 3;
+    resp = n < 3 ? 2'b10 : 2'b11;
+    expect_clear();
+    mem_clear_data();
+    jobs.delete();
+    err_clear();
+    taken.delete();
+    distinct_keys(3000, keys, taken);
+    build = new[3000];
+    probe = new[3000];
+    foreach (build[i]) build[i] = keys[i];
+    foreach (probe[i]) probe[i] = keys[$urandom%3000];
+    omq_gen_join_int64(tb_mem, used, knobs, next_desc(0), OMQ_JOIN_INNER, build, probe, info);
+    case (kind)
+      0:       addr = info.values_addr[0] + 128 * omq_gen_range(2, 40);
+      1:       addr = info.values_addr[4] + 128 * omq_gen_range(2, 40);
+      default: addr = info.out_addr + 128 * omq_gen_range(1, 40) + 32;
+    endcase
+    if (kind == 2) status = resp == 2'b10 ? OMQ_ST_WRITE_SLVERR : OMQ_ST_WRITE_DECERR;
+    else status = resp == 2'b10 ? OMQ_ST_READ_SLVERR : OMQ_ST_READ_DECERR;
+    err_add(addr, 32, resp, kind == 2);
+
+    job.ring      = 0;
+    job.index     = u_host.ring_tail[0];
+    job.slot      = u_host.ring_slot(0, job.index);
+    job.desc_addr = next_desc(0);
+    job.status    = status;
+    job.rows_out  = 0;
+    job.text      = $sformatf("join error kind %0d at 0x%0h: %s", kind, addr, info.text);
+    omq_ref_out_regions(tb_mem, job.desc_addr, dontcare);
+    omq_ref_record(tb_mem, job.desc_addr, 0, job.slot, u_host.ring_cmpl[0], status, 0, 1'b1,
+                   exp_data, exp_mask);
+    jobs.push_back(job);
+    u_host.ring_tail[0]++;
+    u_host.write_tail(0);
+    wait_drain(4_000_000);
+    void'(check_jobs(job.text));
+
+    expect_clear();
+    jobs.delete();
+    err_clear();
+    omq_gen_join(tb_mem, used, knobs, next_desc(0), $urandom % 4, n % 2, info);
+    post_job(0, info, 1'b0);
+    join_check($sformatf("join after error kind %0d", kind), 4_000_000);
+  end
+endtask
+
+// Abort in BUILD_A, BUILD_B and PROBE, then a join on another ring
+task automatic test_join_abort();
+  bit [OMQ_MODE_W-1:0] phases [3];
+  int unsigned         landed [3];
+  omq_gen_info_t       info;
+  longint unsigned     keys   [$];
+  bit                  taken  [longint unsigned];
+  longint unsigned     build  [];
+  longint unsigned     probe  [];
+  phases     = '{OMQ_MODE_BUILD_A, OMQ_MODE_BUILD_B, OMQ_MODE_PROBE};
+  landed     = '{0, 0, 0};
+  max_cycles = 40_000_000;
+  bring_up(4);
+  check_reads_drained = 1'b1;
+  u_host.max_delay    = 0;
+  for (int n = 0; n < 12; n++) begin
+    int                  target;
+    int                  ring;
+    int                  other;
+    int unsigned         waited;
+    job_t                job;
+    bit [OMQ_MODE_W-1:0] start_mode;
+    bit [OMQ_MODE_W-1:0] end_mode;
+    bit [255:0]          seen;
+    target = n % 3;
+    ring   = $urandom_range(3);
+    other  = (ring + 1 + $urandom_range(2)) % 4;
+    expect_clear();
+    mem_clear_data();
+    jobs.delete();
+    memory_stress(n % 2 ? 10 : 0);
+    taken.delete();
+    distinct_keys(8000, keys, taken);
+    build = new[8000];
+    probe = new[8000];
+    foreach (build[i]) build[i] = keys[i];
+    foreach (probe[i]) probe[i] = i % 2 ? keys[$urandom%8000] : fresh_key(taken);
+    omq_gen_join_int64(tb_mem, used, knobs, next_desc(ring), OMQ_JOIN_INNER, build, probe, info);
+    exp_data.delete();
+    exp_mask.delete();
+    expect_job(ring, info.text, job);
+    u_host.write_tail(ring);
+
+    // The mode of the previous job stays until BUILD_A, so wait for that first
+    waited = 0;
+    while (u_dut.cmd_phase_mode != OMQ_MODE_BUILD_A && waited < 4_000_000) begin
+      @(posedge clk);
+      waited++;
+    end
+    while (u_dut.cmd_phase_mode != phases[target] && waited < 4_000_000) begin
+      @(posedge clk);
+      waited++;
+    end
+    case (target)
+      0:       u_host.wait_cycles($urandom_range(10, 400));
+      1:       u_host.wait_cycles($urandom_range(6, 60));
+      default: u_host.wait_cycles($urandom_range(10, 1000));
+    endcase
+    start_mode = u_dut.cmd_phase_mode;
+    u_host.ring_abort(ring);
+    end_mode = u_dut.cmd_phase_mode;
+    wait_drain(4_000_000);
+    u_host.expect32(u_host.ring_reg(ring, OMQ_RING_HEAD), (job.index + 1) & 16'hffff, 32'hffff);
+    settle_abort($sformatf("join abort %0d", n), job, exp_data, exp_mask);
+    seen = '0;
+    if (tb_mem.exists((u_host.ring_cmpl[ring] + 32 * job.slot) >> 5))
+      seen = tb_mem[(u_host.ring_cmpl[ring] + 32 * job.slot) >> 5];
+    if (seen[8*OMQ_CMPL_STATUS+:8] == OMQ_ST_ABORTED && start_mode == phases[target] &&
+        end_mode == phases[target])
+      landed[target]++;
+
+    omq_gen_join(tb_mem, used, knobs, next_desc(other), $urandom % 4, n % 2, info);
+    post_job(other, info);
+    wait_drain(4_000_000);
+    void'(check_jobs($sformatf("join abort %0d", n)));
+    if (record_events.size() != 2)
+      tb_error($sformatf("join abort %0d: %0d completion records, expected 2", n,
+                         record_events.size()));
+    u_host.ring_ctrl(ring, 0, 1'b1);
+  end
+  $display("join abort: %0d in BUILD_A, %0d in BUILD_B, %0d in PROBE", landed[0], landed[1],
+           landed[2]);
+  foreach (landed[i])
+    if (landed[i] == 0) tb_error($sformatf("join abort: no abort landed in phase mode %0d",
+                                           phases[i]));
+endtask
+
+// Probe rate and table reads a row over an 8,192-key build at 50 percent
+// load, miss_pct of the probe keys absent from the build
+task automatic test_join_probe(input string name, input int unsigned miss_pct);
+  omq_gen_info_t   info;
+  job_t            job;
+  longint unsigned keys  [$];
+  bit              taken [longint unsigned];
+  longint unsigned build [];
+  longint unsigned probe [];
+  real             rate;
+  real             reads;
+  max_cycles = 8_000_000;
+  bring_up(4);
+  memory_stress(0);
+  u_mem.rd_latency = 200;
+  expect_clear();
+  distinct_keys(8192, keys, taken);
+  build = new[8192];
+  probe = new[65536];
+  foreach (build[i]) build[i] = keys[i];
+  foreach (probe[i]) probe[i] = omq_gen_chance(miss_pct) ? fresh_key(taken) : keys[$urandom%8192];
+  omq_gen_join_int64(tb_mem, used, knobs, next_desc(0), OMQ_JOIN_INNER, build, probe, info);
+  expect_job(0, info.text, job);
+  u_host.write_tail(0);
+  wait_drain(4_000_000);
+  void'(check_jobs({"probe ", name}));
+
+  if (probe_rows != probe.size())
+    tb_error($sformatf("probe %s: %0d rows on the key stream in PROBE, expected %0d", name,
+                       probe_rows, probe.size()));
+  rate  = probe_rows / real'(probe_last - probe_first + 1);
+  reads = probe_reads / real'(probe.size());
+  $display("PROBE_RATE %s %0.3f", name, rate);
+  $display("PROBE_READS %s %0.3f", name, reads);
+  $display("probe %s: %0d rows from cycle %0d to %0d, %0d table reads, %0d records", name,
+           probe_rows, probe_first, probe_last, probe_reads, job.rows_out);
+  if (rate < 1.6) tb_error($sformatf("probe %s: %0.3f rows a cycle, below 1.6", name, rate));
+  if (reads > 1.25 && miss_pct == 0)
+    tb_error($sformatf("probe %s: %0.3f table reads a row, above 1.25", name, reads));
+  else if (reads > 1.25)
+    $display("probe %s: %0.3f table reads a row is above the 1.25 bound", name, reads);
+endtask

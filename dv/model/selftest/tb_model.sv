@@ -578,6 +578,331 @@ module tb_model;
   endtask
 
   // ==========================================================================
+  // JOIN
+  // ==========================================================================
+
+  // Job over explicit key values, c x rows + r, on a layout from spec
+  function automatic void join_job(ref run_t run, input omq_gen_join_spec_t spec,
+                                   input longint unsigned build[], input bit build_ok[],
+                                   input longint unsigned probe[], input bit probe_ok[]);
+    longint unsigned b[];
+    bit              b_ok[];
+    longint unsigned p[];
+    bit              p_ok[];
+    fresh(run);
+    b    = build;
+    b_ok = build_ok;
+    p    = probe;
+    p_ok = probe_ok;
+    spec.rows_a = b.size() / spec.keys;
+    spec.rows_b = p.size() / spec.keys;
+    omq_gen_join_build(run.mem, run.used, knobs, DESC, spec, b, b_ok, p, p_ok, run.info);
+  endfunction
+
+  // Records as the model writes them, pairs as {build, probe}
+  function automatic void expect_join(ref run_t run, input longint unsigned records[],
+                                      input string text);
+    int unsigned width = omq_ref_join_width(run.info.jtype);
+    check(run.status == OMQ_ST_OK, $sformatf("%s: status %02h", text, run.status));
+    check(run.rows_out == records.size(), $sformatf("%s: rows_out %0d, expected %0d", text,
+                                                    run.rows_out, records.size()));
+    foreach (records[i])
+      check(exp_read(run, run.info.out_addr + width * i, width) == records[i],
+            $sformatf("%s: record %0d is %h, expected %h", text, i,
+                      exp_read(run, run.info.out_addr + width * i, width), records[i]));
+    check(!exp_has(run, run.info.out_addr + width * records.size()),
+          $sformatf("%s: output too long", text));
+    expect_record(run, OMQ_ST_OK, run.info.rows + run.info.rows_b, records.size(), text);
+    check(exp_bytes(run) == width * records.size() + 32,
+          $sformatf("%s: %0d bytes expected", text, exp_bytes(run)));
+  endfunction
+
+  function automatic longint unsigned pair(input int unsigned probe_id,
+                                           input int unsigned build_id);
+    return {build_id, probe_id};
+  endfunction
+
+  task automatic test_join_hash();
+    omq_key_t                key;
+    int unsigned             widths[4];
+    longint unsigned         raw[4];
+    bit                      valid[4];
+    bit [OMQ_KEY_NULL_W-1:0] nulls;
+    longint unsigned         home_keys[$];
+    longint unsigned         mates[$];
+    bit                      distinct[longint unsigned];
+
+    // Products worked by hand: 2 x C, C x 2^32, (2^64 - 1) x C
+    check(omq_ref_hash(128'd0) == 64'h0, "hash of zero");
+    check(omq_ref_hash(128'd1) == 64'h9E37_79B9_7F4A_7C15, "hash of 1");
+    check(omq_ref_hash(128'd1 << 64) == 64'hC2B2_AE3D_27D4_EB4F, "hash of 2^64");
+    check(omq_ref_hash({64'd1, 64'd1}) == 64'h5C85_D784_589E_975A, "hash of 2^64 + 1");
+    check(omq_ref_hash(128'd2) == 64'h3C6E_F372_FE94_F82B, "hash of 2");
+    check(omq_ref_hash(128'd1 << 32) == 64'h7F4A_7C15_9E37_79B9, "hash of 2^32");
+    check(omq_ref_hash({64'd0, 64'hFFFF_FFFF_FFFF_FFFF}) == 64'hFFFF_FFFF_FFFF_FFFF,
+          "hash of 2^64 - 1");
+    check(omq_ref_home(128'd1) == 14'h3C15, "home of 1");
+
+    // INT16 0x1234, INT8 0xAB, INT32 0xDEADBEEF
+    widths = '{2, 1, 4, 8};
+    raw    = '{64'h1234, 64'hAB, 64'hDEAD_BEEF, 64'h5555};
+    valid  = '{1, 1, 1, 1};
+    key    = omq_ref_join_key(3, widths, raw, valid, nulls);
+    check(key == 128'h00DE_ADBE_EFAB_1234 && nulls == 4'b000,
+          $sformatf("three-column key %h", key));
+    valid = '{1, 0, 1, 1};
+    key   = omq_ref_join_key(3, widths, raw, valid, nulls);
+    check(key == 128'h00DE_ADBE_EF00_1234 && nulls == 4'b010,
+          $sformatf("key with a null column %h nulls %b", key, nulls));
+    widths = '{8, 8, 0, 0};
+    raw    = '{64'h1111_2222_3333_4444, 64'h8000_0000_0000_0001, 0, 0};
+    valid  = '{1, 1, 1, 1};
+    key    = omq_ref_join_key(2, widths, raw, valid, nulls);
+    check(key == 128'h8000_0000_0000_0001_1111_2222_3333_4444, "two int64 key halves");
+
+    // Crafted keys
+    omq_gen_home_keys(14'h2A5, 40, home_keys);
+    foreach (home_keys[i]) begin
+      check(omq_gen_home64(home_keys[i]) == 14'h2A5, "home key on its home");
+      distinct[home_keys[i]] = 1'b1;
+    end
+    check(distinct.size() == 40, "home keys distinct");
+    omq_gen_home_mates(home_keys, mates);
+    check(mates.size() == home_keys.size(), "one mate per key");
+    foreach (mates[i]) begin
+      check(omq_gen_home64(mates[i]) == omq_gen_home64(home_keys[i]), "mate on the same home");
+      check(!distinct.exists(mates[i]), "mate differs from every key");
+      distinct[mates[i]] = 1'b1;
+    end
+    check(distinct.size() == 80, "mates distinct");
+  endtask
+
+  task automatic test_join_cases();
+    omq_gen_join_spec_t spec;
+    run_t               run;
+    longint unsigned    exp[];
+    string              names[4] = '{"inner", "left", "semi", "anti"};
+
+    // INT32, nullable on both sides, zero under the nulls and a real zero
+    omq_gen_join_plain_spec(0, 0, 1, OMQ_TYPE_INT32, OMQ_JOIN_INNER, spec);
+    spec.nullable[0] = 1'b1;
+    spec.nullable[4] = 1'b1;
+    for (int jtype = 0; jtype < 4; jtype++) begin
+      spec.jtype = jtype;
+      join_job(run, spec, '{5, 7, 5, 0, 0}, '{1, 1, 1, 0, 1}, '{5, 0, 0, 9, 7}, '{1, 1, 0, 1, 1});
+      run_job(run, OMQ_CAPS_BUILD);
+      case (jtype)
+        OMQ_JOIN_INNER: exp = '{pair(0, 0), pair(0, 2), pair(1, 4), pair(4, 1)};
+        OMQ_JOIN_LEFT:
+        exp = '{pair(0, 0), pair(0, 2), pair(1, 4), pair(2, OMQ_NO_MATCH),
+                pair(3, OMQ_NO_MATCH), pair(4, 1)};
+        OMQ_JOIN_SEMI:  exp = '{0, 1, 4};
+        default:        exp = '{2, 3};
+      endcase
+      expect_join(run, exp, {"int32 ", names[jtype]});
+    end
+
+    // CAPACITY one below and exactly at the count
+    spec.jtype = OMQ_JOIN_INNER;
+    join_job(run, spec, '{5, 7, 5, 0, 0}, '{1, 1, 1, 0, 1}, '{5, 0, 0, 9, 7}, '{1, 1, 0, 1, 1});
+    omq_mem_wr(run.mem, run.info.job_addr + OMQ_HDR_CAPACITY, 4, 3);
+    run_job(run, OMQ_CAPS_BUILD);
+    check(run.status == OMQ_ST_CAPACITY && run.rows_out == 0,
+          $sformatf("join capacity 3: %02h", run.status));
+    expect_record(run, OMQ_ST_CAPACITY, 0, 0, "join capacity");
+    check(exp_bytes(run) == 32, "join capacity writes only the record");
+    check(run.dontcare.size() > 0 && run.dontcare[0].base == run.info.out_addr &&
+          run.dontcare[0].bytes == 24, "join capacity region");
+    omq_mem_wr(run.mem, run.info.job_addr + OMQ_HDR_CAPACITY, 4, 4);
+    run_job(run, OMQ_CAPS_BUILD);
+    check(run.status == OMQ_ST_OK && run.rows_out == 4, "join capacity 4");
+    run_job(run, 32'h1);
+    check(run.status == OMQ_ST_UNSUPPORTED, "join without CAPS bit 1");
+
+    // Doubles compare as bits, and an INT64 probe matches a DOUBLE build
+    omq_gen_join_plain_spec(0, 0, 1, OMQ_TYPE_DOUBLE, OMQ_JOIN_INNER, spec);
+    join_job(run, spec, '{64'h0, 64'h7FF8_0000_0000_0000, 64'hFFF8_0000_0000_0000},
+             '{1, 1, 1},
+             '{64'h8000_0000_0000_0000, 64'h7FF8_0000_0000_0000, 64'h7FF0_0000_0000_0001, 64'h0},
+             '{1, 1, 1, 1});
+    run_job(run, OMQ_CAPS_BUILD);
+    exp = '{pair(1, 1), pair(3, 0)};
+    expect_join(run, exp, "double bits");
+    spec.type_code[4] = OMQ_TYPE_INT64;
+    spec.jtype        = OMQ_JOIN_SEMI;
+    join_job(run, spec, '{$realtobits(1.0)}, '{1}, '{64'h3FF0_0000_0000_0000, 64'd1}, '{1, 1});
+    run_job(run, OMQ_CAPS_BUILD);
+    exp = '{0};
+    expect_join(run, exp, "int64 probe of a double build");
+
+    // INT32 and INT8 build keys against DATE and INT8 probe keys
+    omq_gen_join_plain_spec(0, 0, 2, OMQ_TYPE_INT32, OMQ_JOIN_INNER, spec);
+    spec.type_code[1] = OMQ_TYPE_INT8;
+    spec.type_code[4] = OMQ_TYPE_DATE;
+    spec.type_code[5] = OMQ_TYPE_INT8;
+    spec.nullable[5]  = 1'b1;
+    join_job(run, spec, '{1, 1, 32'h100, 8'hFF, 8'h01, 8'h00}, '{1, 1, 1, 1, 1, 1},
+             '{1, 1, 32'h100, 1, 32'h100, 8'hFF, 8'h7F, 8'h00, 8'h01, 8'h00},
+             '{1, 1, 1, 1, 1, 1, 1, 1, 1, 0});
+    run_job(run, OMQ_CAPS_BUILD);
+    exp = '{pair(0, 0), pair(2, 2), pair(3, 1)};
+    expect_join(run, exp, "two-column key");
+    spec.jtype = OMQ_JOIN_ANTI;
+    join_job(run, spec, '{1, 1, 32'h100, 8'hFF, 8'h01, 8'h00}, '{1, 1, 1, 1, 1, 1},
+             '{1, 1, 32'h100, 1, 32'h100, 8'hFF, 8'h7F, 8'h00, 8'h01, 8'h00},
+             '{1, 1, 1, 1, 1, 1, 1, 1, 1, 0});
+    run_job(run, OMQ_CAPS_BUILD);
+    exp = '{1, 4};
+    expect_join(run, exp, "two-column key anti");
+
+    // Empty build side, then empty probe side
+    omq_gen_join_plain_spec(0, 0, 1, OMQ_TYPE_INT16, OMQ_JOIN_INNER, spec);
+    spec.nullable[4] = 1'b1;
+    for (int jtype = 0; jtype < 4; jtype++) begin
+      spec.jtype = jtype;
+      join_job(run, spec, '{}, '{}, '{1, 2, 0}, '{1, 1, 0});
+      run_job(run, OMQ_CAPS_BUILD);
+      case (jtype)
+        OMQ_JOIN_LEFT: exp = '{pair(0, OMQ_NO_MATCH), pair(1, OMQ_NO_MATCH), pair(2, OMQ_NO_MATCH)};
+        OMQ_JOIN_ANTI: exp = '{0, 1, 2};
+        default:       exp = '{};
+      endcase
+      expect_join(run, exp, {"empty build ", names[jtype]});
+      join_job(run, spec, '{1, 2}, '{1, 1}, '{}, '{});
+      run_job(run, OMQ_CAPS_BUILD);
+      exp = '{};
+      expect_join(run, exp, {"empty probe ", names[jtype]});
+    end
+
+    // A build of exactly the table's entries is not partitioned
+    begin
+      longint unsigned build[];
+      longint unsigned probe[];
+      omq_gen_info_t   info;
+      fresh(run);
+      build = new[OMQ_TBL_ENTRIES];
+      probe = new[3];
+      foreach (build[i]) build[i] = 64'd3 * i;
+      probe = '{64'd3, 64'd4, 64'd3 * (OMQ_TBL_ENTRIES - 1)};
+      omq_gen_join_int64(run.mem, run.used, knobs, DESC, OMQ_JOIN_INNER, build, probe, run.info);
+      run_job(run, OMQ_CAPS_BUILD);
+      exp = '{pair(0, 1), pair(2, OMQ_TBL_ENTRIES - 1)};
+      expect_join(run, exp, "full table");
+      omq_mem_wr(run.mem, DESC + OMQ_DESC_ROWS_A, 4, OMQ_TBL_ENTRIES + 1);
+      run_job(run, OMQ_CAPS_BUILD);
+      check(run.status == OMQ_ST_UNSUPPORTED, "16,385 build rows");
+    end
+
+    // Output in another order sorts back to the model's
+    begin
+      omq_mem_t        shuffled;
+      byte unsigned    raw[];
+      longint unsigned values[];
+      omq_gen_join_plain_spec(0, 0, 1, OMQ_TYPE_INT32, OMQ_JOIN_LEFT, spec);
+      spec.nullable[4] = 1'b1;
+      join_job(run, spec, '{5, 7, 5, 0, 0}, '{1, 1, 1, 0, 1}, '{5, 0, 0, 9, 7}, '{1, 1, 0, 1, 1});
+      run_job(run, OMQ_CAPS_BUILD);
+      shuffled = run.mem;
+      apply(shuffled, run.exp_data, run.exp_mask);
+      omq_mem_read_values(shuffled, run.info.out_addr, 6, 8, values);
+      values.reverse();
+      omq_mem_write_values(shuffled, run.info.out_addr, 6, 8, values);
+      omq_ref_join_canon(shuffled, DESC, 6);
+      for (int i = 0; i < 48; i++)
+        check(omq_mem_rd8(shuffled, run.info.out_addr + i) ==
+              exp_read(run, run.info.out_addr + i, 1), $sformatf("canonical byte %0d", i));
+    end
+  endtask
+
+  task automatic test_join_malformed();
+    run_t run;
+    for (int rep = 0; rep < 10; rep++)
+      for (int v = 0; v < OMQ_GEN_JOIN_BAD; v++) begin
+        fresh(run);
+        omq_gen_join_bad(run.mem, run.used, knobs, DESC, v, run.info);
+        run_job(run, OMQ_CAPS_BUILD);
+        check(run.status == run.info.intended, $sformatf("join bad %0d: status %02h, expected %02h",
+                                                         v, run.status, run.info.intended));
+        check(exp_bytes(run) == 32, $sformatf("join bad %0d: only the record", v));
+        expect_record(run, run.status, 0, 0, $sformatf("join bad %0d", v));
+        run_job(run, 32'h1);
+        check(run.status == OMQ_ST_UNSUPPORTED,
+              $sformatf("join bad %0d without JOIN: status %02h", v, run.status));
+      end
+  endtask
+
+  task automatic test_join();
+    test_join_hash();
+    test_join_cases();
+    test_join_malformed();
+  endtask
+
+  // Random jobs against a nested-loop join of the generated values
+  task automatic test_join_random();
+    int unsigned jobs = 300;
+    int unsigned by_status[int];
+    void'($value$plusargs("JOBS=%d", jobs));
+    knobs.max_rows = 400;
+    for (int unsigned n = 0; n < jobs; n++) begin
+      omq_gen_join_spec_t spec;
+      omq_gen_key_knobs_t kk;
+      run_t               run;
+      longint unsigned    build[];
+      bit                 build_ok[];
+      longint unsigned    probe[];
+      bit                 probe_ok[];
+      longint unsigned    exp[$];
+      int unsigned        width;
+      string              text;
+      fresh(run);
+      omq_gen_join_random_spec(knobs, n % 4, spec);
+      kk          = omq_gen_key_default(omq_gen_range(1, spec.rows_a + 1));
+      kk.skewed   = n % 8 >= 4;
+      kk.hit_pct  = omq_gen_range(0, 100);
+      kk.null_pct = omq_gen_null_pct(knobs);
+      omq_gen_join_keys(spec, kk, build, build_ok, probe, probe_ok);
+      omq_gen_join_build(run.mem, run.used, knobs, DESC, spec, build, build_ok, probe, probe_ok,
+                         run.info);
+      run_job(run, OMQ_CAPS_BUILD);
+      text = $sformatf("join %0d: %s", n, run.info.text);
+      by_status[run.status]++;
+      check(run.status == run.info.intended, $sformatf("%s: status %02h", text, run.status));
+
+      // Nested loop, column by column at the key widths
+      for (int unsigned p = 0; p < spec.rows_b; p++) begin
+        int unsigned hits = 0;
+        for (int unsigned b = 0; b < spec.rows_a; b++) begin
+          bit equal = 1'b1;
+          for (int c = 0; c < spec.keys; c++) begin
+            int unsigned w = omq_ref_width(spec.type_code[c]);
+            longint unsigned m = w == 8 ? 64'hFFFF_FFFF_FFFF_FFFF : (64'h1 << (8 * w)) - 1;
+            if (!build_ok[c*spec.rows_a+b] || !probe_ok[c*spec.rows_b+p] ||
+                ((build[c*spec.rows_a+b] ^ probe[c*spec.rows_b+p]) & m) != 0)
+              equal = 1'b0;
+          end
+          if (!equal) continue;
+          hits++;
+          if (spec.jtype < 2) exp.push_back(pair(p, b));
+        end
+        if (spec.jtype == OMQ_JOIN_LEFT && hits == 0) exp.push_back(pair(p, OMQ_NO_MATCH));
+        if (spec.jtype == OMQ_JOIN_SEMI && hits > 0) exp.push_back(p);
+        if (spec.jtype == OMQ_JOIN_ANTI && hits == 0) exp.push_back(p);
+      end
+      check(run.info.selected == exp.size(), $sformatf("%s: count %0d, nested loop %0d", text,
+                                                       run.info.selected, exp.size()));
+      if (run.status != OMQ_ST_OK) continue;
+      width = omq_ref_join_width(spec.jtype);
+      foreach (exp[i])
+        if (exp_read(run, run.info.out_addr + width * i, width) != exp[i]) begin
+          check(0, $sformatf("%s: record %0d differs", text, i));
+          break;
+        end
+      check(exp_bytes(run) == width * exp.size() + 32, {text, ": byte count"});
+    end
+    foreach (by_status[s]) $display("join random: status %02h in %0d jobs", s, by_status[s]);
+  endtask
+
+  // ==========================================================================
   // Test selection
   // ==========================================================================
 
@@ -594,6 +919,8 @@ module tb_model;
       "malformed": test_malformed();
       "numpy":     test_numpy();
       "perf":      test_perf();
+      "join":        test_join();
+      "join_random": test_join_random();
       default:     check(0, {"unknown test ", test_name});
     endcase
     $display("%0d checks, %0d failed", checks, errors);
