@@ -503,6 +503,7 @@ module tb_tbl;
   int claim_rate = 0;
   bit start_pending = 1'b0;
   bit sweep_traffic = 1'b0;
+  logic [LANES-1:0] take_force = '0;
 
   function automatic req_t unlock_request(input int entry, input bit pair);
     req_t req;
@@ -554,8 +555,9 @@ module tb_tbl;
         park_take       = 1'b0;
       end else begin
         cmd_phase_start = 1'b0;
-        alloc_take[0]   = alloc_valid[0] && ($urandom_range(99) < take_rate);
-        alloc_take[1]   = alloc_take[0] && alloc_valid[1] && ($urandom_range(99) < take_rate);
+        alloc_take[0]   = (alloc_valid[0] && ($urandom_range(99) < take_rate)) || take_force[0];
+        alloc_take[1]   = (alloc_take[0] && alloc_valid[1] && ($urandom_range(99) < take_rate)) ||
+            take_force[1];
         park_take       = park_valid && ($urandom_range(99) < park_take_rate);
       end
       #1;
@@ -712,6 +714,119 @@ module tb_tbl;
     if (model_epoch != 2) fail($sformatf("model epoch %0d after 17 jobs", model_epoch));
   endtask
 
+  // A take and a locking read of the same entry in one cycle. The read must
+  // lose and wait for the unlocking write, which comes from the next port.
+  task automatic race_case(input int lane, input int port);
+    int                entry;
+    int                writer = (port + 1) % PORTS;
+    int                hold = $urandom_range(2, 8);
+    int                guard = 0;
+    longint            granted;
+    logic [TAG_W-1:0]  tag = TAG_W'($urandom);
+    logic [PAIR_W-1:0] data = '0;
+    logic [PAIR_W-1:0] expected = '0;
+
+    // Offer on the lane
+    do begin
+      @(posedge clk);
+      #1;
+      guard++;
+    end while (!(alloc_valid[0] && alloc_valid[lane]) && guard < 1000);
+    if (!alloc_valid[lane]) begin
+      fail($sformatf("no allocator offer on lane %0d", lane));
+      return;
+    end
+
+    // Take and locking read together
+    entry               = int'(alloc_entry[lane*IDX_W+:IDX_W]);
+    take_force          = (lane == 0) ? 2'b01 : 2'b11;
+    client[port]        = unlock_request(entry, 1'b0);
+    client[port].write  = 1'b0;
+    client[port].lock   = 1'b1;
+    client[port].unlock = 1'b0;
+    client[port].tag    = tag;
+    @(negedge clk);
+    #2;
+    take_force = '0;
+    for (int slot = client_owed[PORTS-1].size() - 1; slot >= 0; slot--) begin
+      if (client_owed[PORTS-1][slot] == entry) client_owed[PORTS-1].delete(slot);
+    end
+    if (req_ready[port]) begin
+      fail($sformatf("port %0d: locking read of entry %0d granted with its take on lane %0d",
+                     port, entry, lane));
+      return;
+    end
+
+    // Held by the take's lock
+    repeat (hold) begin
+      @(negedge clk);
+      #2;
+      if (req_ready[port]) begin
+        fail($sformatf("port %0d: locking read of taken entry %0d granted while locked", port,
+                       entry));
+        return;
+      end
+    end
+
+    // Unlocking write
+    for (int word = 0; word < ENT_W / 32; word++) data[word*32+:32] = $urandom;
+    data[PARKED]         = 1'b0;
+    client[writer]       = unlock_request(entry, 1'b0);
+    client[writer].wdata = data;
+    guard                = 0;
+    do begin
+      @(negedge clk);
+      #2;
+      if (req_ready[port]) begin
+        fail($sformatf("port %0d: locking read of taken entry %0d granted before its unlock",
+                       port, entry));
+        return;
+      end
+      guard++;
+    end while (client[writer].valid && guard < 100);
+    if (client[writer].valid) begin
+      fail($sformatf("port %0d: unlocking write of entry %0d never granted", writer, entry));
+      return;
+    end
+
+    // Read follows the write
+    guard = 0;
+    while (client[port].valid && guard < 100) begin
+      @(negedge clk);
+      #2;
+      guard++;
+    end
+    if (client[port].valid) begin
+      fail($sformatf("port %0d: locking read of entry %0d never granted", port, entry));
+      return;
+    end
+    granted = cycle;
+
+    // Data of the unlocking write
+    expected[ENT_W-1:0] = {data[ENT_W-1:4], 4'(model_epoch)};
+    while (cycle < granted + longint'(RD_LAT)) begin
+      @(negedge clk);
+      #2;
+    end
+    if (rsp_valid[port] !== 1'b1 || rsp_tag[port*TAG_W+:TAG_W] !== tag ||
+        rsp_data[port*PAIR_W+:PAIR_W] !== expected)
+      fail($sformatf("port %0d: locking read of entry %0d did not return the unlocking write",
+                     port, entry));
+  endtask
+
+  task automatic run_take_race();
+    take_rate = 0;
+    phase(MODE_BUILD_A);
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int port = 0; port < PORTS; port++) begin
+        race_case(lane, port);
+        settle();
+      end
+    end
+    $display("take_race: %0d races, %0d cycles of locking reads held", LANES * PORTS,
+             stat_lock_held);
+  endtask
+
   initial begin
     string test;
     int    seed;
@@ -766,6 +881,7 @@ module tb_tbl;
         take_rate = 50;
         run_random(cycles / 4);
       end
+      "take_race": run_take_race();
       default:   fail($sformatf("unknown +TEST=%s", test));
     endcase
     ticks(10);
