@@ -20,6 +20,7 @@ rtl/common/omq_sync.v
 // Command unit
 rtl/cmd/omq_cmd.v
 rtl/cmd/omq_cmd_arb.v
+rtl/cmd/omq_cmd_fetch.v
 rtl/cmd/omq_cmd_regs.v
 rtl/cmd/omq_cmd_seq.v
 rtl/cmd/omq_cmd_val.v
@@ -55,6 +56,34 @@ rtl/wr/omq_wr_bpack.v
 rtl/wr/omq_wr_buf.v
 rtl/wr/omq_wr_cmp.v
 rtl/wr/omq_wr_pack.v
+rtl/wr/omq_wr_snk.v
+
+// Key and hash unit
+rtl/hsh/omq_hsh.v
+rtl/hsh/omq_hsh_buf.v
+rtl/hsh/omq_hsh_cfg.v
+rtl/hsh/omq_hsh_mul.v
+
+// Hash table
+rtl/tbl/omq_tbl.v
+rtl/tbl/omq_tbl_alloc.v
+rtl/tbl/omq_tbl_bmp.v
+rtl/tbl/omq_tbl_lock.v
+rtl/tbl/omq_tbl_walk.v
+
+// Join unit
+rtl/join/omq_join.v
+rtl/join/omq_join_bld.v
+rtl/join/omq_join_bld_ctx.v
+rtl/join/omq_join_bld_high.v
+rtl/join/omq_join_bld_rsp.v
+rtl/join/omq_join_out.v
+rtl/join/omq_join_prb.v
+rtl/join/omq_join_prb_dec.v
+rtl/join/omq_join_prb_pick.v
+rtl/join/omq_join_prb_req.v
+rtl/join/omq_join_prb_rot.v
+rtl/join/omq_join_prb_two.v
 
 // Top level
 rtl/top/omq_top.v

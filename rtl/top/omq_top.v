@@ -182,6 +182,52 @@ module omq_top (
   wire [OMQ_BEAT_IDX_W-1:0] flt_sel_beat;
   wire                   flt_sel_last_beat;
   wire                   flt_sel_last_batch;
+  wire                   wr_sel_ready;
+  wire                   hsh_sel_ready;
+
+  // Sink records into omq_wr
+  wire                       snk_rec_valid;
+  wire                       snk_rec_ready;
+  wire [     OMQ_DATA_W-1:0] snk_rec_data;
+  wire [OMQ_REC_BYTES_W-1:0] snk_rec_bytes;
+  wire [OMQ_REC_COUNT_W-1:0] snk_rec_count;
+
+  // Key stream
+  wire                                    hsh_key_valid;
+  wire                                    hsh_key_ready;
+  wire [                 OMQ_KEY_LANES-1:0] hsh_key_lanes;
+  wire [      OMQ_KEY_LANES*OMQ_HASH_W-1:0] hsh_key_hash;
+  wire [       OMQ_KEY_LANES*OMQ_KEY_W-1:0] hsh_key_data;
+  wire [  OMQ_KEY_LANES*OMQ_KEY_NULL_W-1:0] hsh_key_null;
+  wire [       OMQ_KEY_LANES*OMQ_ROW_W-1:0] hsh_key_row;
+  // Aggregate inputs have no consumer until the group-by unit is present
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [OMQ_KEY_LANES*OMQ_MAX_AGGS*OMQ_AGG_W-1:0] hsh_key_agg;
+  wire [     OMQ_KEY_LANES*OMQ_MAX_AGGS-1:0] hsh_key_agg_null;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                                    hsh_key_last;
+  wire                                    join_key_ready;
+
+  // Hash table ports
+  wire [                 OMQ_TBL_PORTS-1:0] tbl_req_valid;
+  wire [                 OMQ_TBL_PORTS-1:0] tbl_req_write;
+  wire [                 OMQ_TBL_PORTS-1:0] tbl_req_pair;
+  wire [                 OMQ_TBL_PORTS-1:0] tbl_req_lock;
+  wire [                 OMQ_TBL_PORTS-1:0] tbl_req_unlock;
+  wire [   OMQ_TBL_PORTS*OMQ_TBL_IDX_W-1:0] tbl_req_entry;
+  wire [  OMQ_TBL_PORTS*OMQ_TBL_PAIR_W-1:0] tbl_req_wdata;
+  wire [   OMQ_TBL_PORTS*OMQ_TBL_TAG_W-1:0] tbl_req_tag;
+  wire [                 OMQ_TBL_PORTS-1:0] tbl_req_ready;
+  wire [                 OMQ_TBL_PORTS-1:0] tbl_rsp_valid;
+  wire [   OMQ_TBL_PORTS*OMQ_TBL_TAG_W-1:0] tbl_rsp_tag;
+  wire [  OMQ_TBL_PORTS*OMQ_TBL_PAIR_W-1:0] tbl_rsp_data;
+  wire                                    tbl_busy;
+  wire [                 OMQ_KEY_LANES-1:0] tbl_alloc_valid;
+  wire [   OMQ_KEY_LANES*OMQ_TBL_IDX_W-1:0] tbl_alloc_entry;
+  wire [                 OMQ_KEY_LANES-1:0] tbl_alloc_take;
+  wire                                    tbl_park_valid;
+  wire [                 OMQ_TBL_IDX_W-1:0] tbl_park_entry;
+  wire                                    tbl_park_take;
 
   // Unit status
   wire       rd_done;
@@ -194,14 +240,24 @@ module omq_top (
   wire       wr_ack;
   wire       wr_err;
   wire [7:0] wr_err_code;
+  wire       hsh_done;
+  wire       hsh_ack;
+  wire       join_done;
+  wire       join_ack;
 
   // Units of later releases acknowledge at once
-  assign unit_done = {6'b111111, wr_done, flt_done, rd_done};
-  assign unit_ack  = {6'b111111, wr_ack, flt_ack, rd_ack};
+  assign unit_done = {3'b111, join_done, hsh_done, 1'b1, wr_done, flt_done, rd_done};
+  assign unit_ack  = {3'b111, join_ack, hsh_ack, 1'b1, wr_ack, flt_ack, rd_ack};
   assign unit_err  = {6'b000000, wr_err, 1'b0, rd_err};
   assign unit_err_code = {48'd0, wr_err_code, 8'd0, rd_err_code};
 
   assign rd_str_ready = 1'b1;
+
+  // Only the receiver that takes part in a phase raises its ready
+  assign flt_sel_ready = wr_sel_ready || hsh_sel_ready;
+
+  // Only the join takes keys and table ports in this release
+  assign hsh_key_ready = join_key_ready;
 
   // ==========================================================================
   // Command unit
@@ -361,6 +417,122 @@ module omq_top (
   );
 
   // ==========================================================================
+  // Keys and hash
+  // ==========================================================================
+
+  omq_hsh u_hsh (
+    .clk                  (clk),
+    .rst_n                (top_rst_n),
+    .cmd_cfg_valid_i      (cmd_cfg_valid),
+    .cmd_cfg_index_i      (cmd_cfg_index),
+    .cmd_cfg_data_i       (cmd_cfg_data),
+    .cmd_phase_start_i    (cmd_phase_start),
+    .cmd_phase_mode_i     (cmd_phase_mode),
+    .cmd_phase_flush_i    (cmd_phase_flush),
+    .hsh_done_o           (hsh_done),
+    .hsh_ack_o            (hsh_ack),
+    .flt_sel_valid_i      (flt_sel_valid),
+    .flt_sel_data_i       (flt_sel_data),
+    .flt_sel_null_i       (flt_sel_null),
+    .flt_sel_lanes_i      (flt_sel_lanes),
+    .flt_sel_mask_i       (flt_sel_mask),
+    .flt_sel_row_i        (flt_sel_row),
+    .flt_sel_beat_i       (flt_sel_beat),
+    .flt_sel_last_beat_i  (flt_sel_last_beat),
+    .flt_sel_last_batch_i (flt_sel_last_batch),
+    .hsh_sel_ready_o      (hsh_sel_ready),
+    .hsh_key_valid_o      (hsh_key_valid),
+    .hsh_key_lanes_o      (hsh_key_lanes),
+    .hsh_key_hash_o       (hsh_key_hash),
+    .hsh_key_data_o       (hsh_key_data),
+    .hsh_key_null_o       (hsh_key_null),
+    .hsh_key_row_o        (hsh_key_row),
+    .hsh_key_agg_o        (hsh_key_agg),
+    .hsh_key_agg_null_o   (hsh_key_agg_null),
+    .hsh_key_last_o       (hsh_key_last),
+    .hsh_key_ready_i      (hsh_key_ready)
+  );
+
+  // ==========================================================================
+  // Hash table
+  // ==========================================================================
+
+  omq_tbl u_tbl (
+    .clk               (clk),
+    .rst_n             (top_rst_n),
+    .cmd_phase_start_i (cmd_phase_start),
+    .cmd_phase_mode_i  (cmd_phase_mode),
+    .tbl_busy_o        (tbl_busy),
+    .tbl_req_valid_i   (tbl_req_valid),
+    .tbl_req_write_i   (tbl_req_write),
+    .tbl_req_pair_i    (tbl_req_pair),
+    .tbl_req_lock_i    (tbl_req_lock),
+    .tbl_req_unlock_i  (tbl_req_unlock),
+    .tbl_req_entry_i   (tbl_req_entry),
+    .tbl_req_wdata_i   (tbl_req_wdata),
+    .tbl_req_tag_i     (tbl_req_tag),
+    .tbl_req_ready_o   (tbl_req_ready),
+    .tbl_rsp_valid_o   (tbl_rsp_valid),
+    .tbl_rsp_tag_o     (tbl_rsp_tag),
+    .tbl_rsp_data_o    (tbl_rsp_data),
+    .tbl_alloc_valid_o (tbl_alloc_valid),
+    .tbl_alloc_entry_o (tbl_alloc_entry),
+    .tbl_alloc_take_i  (tbl_alloc_take),
+    .tbl_park_valid_o  (tbl_park_valid),
+    .tbl_park_entry_o  (tbl_park_entry),
+    .tbl_park_take_i   (tbl_park_take)
+  );
+
+  // ==========================================================================
+  // Join
+  // ==========================================================================
+
+  omq_join u_join (
+    .clk               (clk),
+    .rst_n             (top_rst_n),
+    .cmd_cfg_valid_i   (cmd_cfg_valid),
+    .cmd_cfg_index_i   (cmd_cfg_index),
+    .cmd_cfg_data_i    (cmd_cfg_data),
+    .cmd_phase_start_i (cmd_phase_start),
+    .cmd_phase_mode_i  (cmd_phase_mode),
+    .cmd_phase_flush_i (cmd_phase_flush),
+    .join_done_o       (join_done),
+    .join_ack_o        (join_ack),
+    .hsh_key_valid_i   (hsh_key_valid),
+    .hsh_key_lanes_i   (hsh_key_lanes),
+    .hsh_key_hash_i    (hsh_key_hash),
+    .hsh_key_data_i    (hsh_key_data),
+    .hsh_key_null_i    (hsh_key_null),
+    .hsh_key_row_i     (hsh_key_row),
+    .hsh_key_last_i    (hsh_key_last),
+    .join_key_ready_o  (join_key_ready),
+    .join_req_valid_o  (tbl_req_valid),
+    .join_req_write_o  (tbl_req_write),
+    .join_req_pair_o   (tbl_req_pair),
+    .join_req_lock_o   (tbl_req_lock),
+    .join_req_unlock_o (tbl_req_unlock),
+    .join_req_entry_o  (tbl_req_entry),
+    .join_req_wdata_o  (tbl_req_wdata),
+    .join_req_tag_o    (tbl_req_tag),
+    .tbl_req_ready_i   (tbl_req_ready),
+    .tbl_rsp_valid_i   (tbl_rsp_valid),
+    .tbl_rsp_tag_i     (tbl_rsp_tag),
+    .tbl_rsp_data_i    (tbl_rsp_data),
+    .tbl_busy_i        (tbl_busy),
+    .tbl_alloc_valid_i (tbl_alloc_valid),
+    .tbl_alloc_entry_i (tbl_alloc_entry),
+    .join_alloc_take_o (tbl_alloc_take),
+    .tbl_park_valid_i  (tbl_park_valid),
+    .tbl_park_entry_i  (tbl_park_entry),
+    .join_park_take_o  (tbl_park_take),
+    .snk_rec_valid_o   (snk_rec_valid),
+    .snk_rec_data_o    (snk_rec_data),
+    .snk_rec_bytes_o   (snk_rec_bytes),
+    .snk_rec_count_o   (snk_rec_count),
+    .snk_rec_ready_i   (snk_rec_ready)
+  );
+
+  // ==========================================================================
   // Write DMA
   // ==========================================================================
 
@@ -397,7 +569,7 @@ module omq_top (
     .wr_err_o             (wr_err),
     .wr_err_code_o        (wr_err_code),
     .flt_sel_valid_i      (flt_sel_valid),
-    .flt_sel_ready_o      (flt_sel_ready),
+    .flt_sel_ready_o      (wr_sel_ready),
     .flt_sel_data_i       (flt_sel_data),
     .flt_sel_null_i       (flt_sel_null),
     .flt_sel_lanes_i      (flt_sel_lanes),
@@ -406,6 +578,11 @@ module omq_top (
     .flt_sel_beat_i       (flt_sel_beat),
     .flt_sel_last_beat_i  (flt_sel_last_beat),
     .flt_sel_last_batch_i (flt_sel_last_batch),
+    .snk_rec_valid_i      (snk_rec_valid),
+    .snk_rec_ready_o      (snk_rec_ready),
+    .snk_rec_data_i       (snk_rec_data),
+    .snk_rec_bytes_i      (snk_rec_bytes),
+    .snk_rec_count_i      (snk_rec_count),
     .cmd_cmpl_valid_i     (cmd_cmpl_valid),
     .cmd_cmpl_ready_o     (cmd_cmpl_ready),
     .cmd_cmpl_addr_i      (cmd_cmpl_addr),
