@@ -48,19 +48,24 @@ elab:
 # Tests
 # ----------------------------------------------------------------------------
 
+TEST_LIST ?= dv/tests.list
+
+# Benches and mutant copies share one compiler cache, which make clean removes
+CCACHE_DIR ?= $(abspath $(BUILD)/ccache)
+
 test:
 	python3 dv/header/check_header.py
-	dv/run_tests.sh
+	CCACHE_DIR=$(CCACHE_DIR) dv/run_tests.sh $(TEST_LIST)
 
 # ----------------------------------------------------------------------------
 # Mutants
 # ----------------------------------------------------------------------------
 
 # Units whose share of the mutant table runs in CI
-MUTANT_UNITS ?= cmd rd flt wr
+MUTANT_UNITS ?= cmd rd flt wr tbl
 
 mutants:
-	dv/mutants/run.sh $(MUTANT_UNITS)
+	CCACHE_DIR=$(CCACHE_DIR) dv/mutants/run.sh $(MUTANT_UNITS)
 
 # ----------------------------------------------------------------------------
 # Formatting and cleanup

@@ -4,9 +4,12 @@
 # ============================================================================
 #
 # Usage: dv/run_tests.sh [list] (default dv/tests.list). TESTS=<regex>
-# limits the run to lines that match, TEST_TIMEOUT sets the seconds per test
+# limits the run to lines that match, TEST_TIMEOUT sets the seconds per test,
 # KNOWN_ISSUES the file that must name every xfail test and SIM_DIR the
-# build folder.
+# build folder. JOBS sets how many tests run at once (default nproc) and
+# BUILD_JOBS the Verilator -j of each bench build. OBJCACHE names the
+# compiler cache for the C++ builds: ccache when found if unset, none if
+# empty, and a run that names one it cannot find fails.
 
 set -u
 cd "$(dirname "$0")/.."
@@ -16,42 +19,51 @@ filter=${TESTS:-}
 limit=${TEST_TIMEOUT:-600}
 known=${KNOWN_ISSUES:-doc/known_issues.rst}
 sim=${SIM_DIR:-build/sim}
-verilator_flags=(--binary --timing --assert --x-assign unique --x-initial unique
-  -Irtl/include -Wno-fatal -j 4)
+jobs=${JOBS:-$(nproc)}
+build_jobs=${BUILD_JOBS:-$jobs}
 
-declare -A built
-declare -A seen
-rows=()
-failed=0
+# Verilator groups the C++ files by -j unless told not to, and a mutant copy
+# built with another -j would then miss every object in the compiler cache
+verilator_flags=(--binary --timing --assert --x-assign unique --x-initial unique
+  -Irtl/include -Wno-fatal -j "$build_jobs" --output-groups 0)
 
 [[ -f $list ]] || { echo "run_tests: $list not found"; exit 1; }
 command -v verilator >/dev/null || { echo "run_tests: verilator not found"; exit 1; }
+[[ $jobs =~ ^[1-9][0-9]*$ && $build_jobs =~ ^[1-9][0-9]*$ ]] ||
+  { echo "run_tests: JOBS and BUILD_JOBS must be positive integers"; exit 1; }
 
-# Build a bench once, return its state
-build_bench() {
-  local bench=$1 dir=$sim/$1
-  if [[ -z ${built[$bench]:-} ]]; then
-    mkdir -p "$dir"
-    if [[ -f dv/$bench/$bench.f ]] &&
-      verilator "${verilator_flags[@]}" -f "dv/$bench/$bench.f" --top-module "tb_$bench" \
-        --Mdir "$dir" -o "tb_$bench" >"$dir/build.log" 2>&1; then
-      built[$bench]=ok
-    else
-      built[$bench]=fail
-      echo "run_tests: bench $bench failed to build, see $dir/build.log"
-    fi
-  fi
-  [[ ${built[$bench]} == ok ]]
-}
+# ----------------------------------------------------------------------------
+# Compiler cache
+# ----------------------------------------------------------------------------
 
-# Pass needs exit code 0, TEST PASSED on the last line of the bench's own
-# output and no error line. Verilator's closing report lines start with "- ".
-check_log() {
-  local log=$1 code=$2
-  [[ $code -eq 0 ]] || return 1
-  grep -qE 'ERROR|%Error|Assertion failed' "$log" && return 1
-  grep -v '^- ' "$log" | grep -v '^[[:space:]]*$' | tail -n 1 | grep -q 'TEST PASSED'
-}
+if [[ -z ${OBJCACHE+set} ]]; then
+  OBJCACHE=$(command -v ccache >/dev/null && echo ccache)
+fi
+if [[ -n $OBJCACHE ]]; then
+  command -v "$OBJCACHE" >/dev/null || { echo "run_tests: $OBJCACHE not found"; exit 1; }
+
+  # The compiler runs inside each bench folder, so a relative cache folder
+  # would give every bench and every mutant copy a cache of its own
+  CCACHE_DIR=${CCACHE_DIR:-build/ccache}
+  [[ $CCACHE_DIR == /* ]] || CCACHE_DIR=$PWD/$CCACHE_DIR
+  mkdir -p "$CCACHE_DIR"
+  export CCACHE_DIR
+fi
+export OBJCACHE
+
+# ----------------------------------------------------------------------------
+# Test list
+# ----------------------------------------------------------------------------
+
+declare -A seen
+declare -A bench_state
+benches=()
+test_bench=()
+test_name=()
+test_args=()
+test_xfail=()
+test_seed=()
+failed=0
 
 while read -r line || [[ -n $line ]]; do
   line=${line%%#*}
@@ -66,7 +78,6 @@ while read -r line || [[ -n $line ]]; do
   fi
   bench=${words[0]}
   name=${words[1]:-}
-  args=("${words[@]:2}")
 
   if [[ -z $name ]]; then
     echo "run_tests: line without a test name: $line"
@@ -80,23 +91,56 @@ while read -r line || [[ -n $line ]]; do
   fi
   seen[$bench/$name]=1
 
-  # Fixed seed from the line itself
-  seed=$(( $(printf '%s' "$bench ${words[*]:1}" | cksum | cut -d' ' -f1) % 1000000 + 1 ))
-  log=$sim/$bench/$name.log
-  start=$SECONDS
-
-  if build_bench "$bench"; then
-    timeout "$limit" "$sim/$bench/tb_$bench" +verilator+rand+reset+2 +verilator+seed+$seed \
-      "${args[@]}" >"$log" 2>&1
-    code=$?
-    if check_log "$log" $code; then passed=1; else passed=0; fi
-    [[ $code -eq 124 ]] && echo "Timed out after $limit s" >>"$log"
-  else
-    passed=0
-    echo "Bench did not build" >"$log"
+  if [[ -z ${bench_state[$bench]:-} ]]; then
+    bench_state[$bench]=pending
+    benches+=("$bench")
   fi
 
-  if [[ $xfail -eq 1 ]]; then
+  # Fixed seed from the line itself
+  test_seed+=($(( $(printf '%s' "$bench ${words[*]:1}" | cksum | cut -d' ' -f1) % 1000000 + 1 )))
+  test_bench+=("$bench")
+  test_name+=("$name")
+  test_args+=("${words[*]:2}")
+  test_xfail+=("$xfail")
+done <"$list"
+
+# ----------------------------------------------------------------------------
+# Bench builds and test runs
+# ----------------------------------------------------------------------------
+
+build_bench() {
+  local bench=$1 dir=$sim/$1
+  mkdir -p "$dir"
+  [[ -f dv/$bench/$bench.f ]] &&
+    verilator "${verilator_flags[@]}" -f "dv/$bench/$bench.f" --top-module "tb_$bench" \
+      --Mdir "$dir" -o "tb_$bench" >"$dir/build.log" 2>&1
+}
+
+# Pass needs exit code 0, TEST PASSED on the last line of the bench's own
+# output and no error line. Verilator's closing report lines start with "- ".
+check_log() {
+  local log=$1 code=$2
+  [[ $code -eq 0 ]] || return 1
+  grep -qE 'ERROR|%Error|Assertion failed' "$log" && return 1
+  grep -v '^- ' "$log" | grep -v '^[[:space:]]*$' | tail -n 1 | grep -q 'TEST PASSED'
+}
+
+run_test() {
+  local bench=$1 seed=$2 log=$3 code
+  local args=()
+  read -ra args <<<"$4"
+  timeout "$limit" "$sim/$bench/tb_$bench" +verilator+rand+reset+2 +verilator+seed+$seed \
+    "${args[@]}" >"$log" 2>&1
+  code=$?
+  [[ $code -eq 124 ]] && echo "Timed out after $limit s" >>"$log"
+  check_log "$log" $code
+}
+
+# Result of one test from its pass flag, printed as it comes in
+declare -a rows
+finish_test() {
+  local index=$1 passed=$2 time=$3 name=${test_name[$1]} result
+  if [[ ${test_xfail[$index]} -eq 1 ]]; then
     if ! grep -qw -- "$name" "$known" 2>/dev/null; then
       result="FAIL (xfail not in $known)"
       failed=1
@@ -112,12 +156,82 @@ while read -r line || [[ -n $line ]]; do
     result=FAIL
     failed=1
   fi
+  rows[index]=$(printf '%-14s %-32s %8s %6ss  %s' "${test_bench[index]}" "$name" \
+    "${test_seed[index]}" "$time" "$result")
+  echo "${rows[index]}"
+}
 
-  rows+=("$(printf '%-14s %-32s %8s %6ss  %s' "$bench" "$name" "$seed" $((SECONDS - start)) "$result")")
-  echo "${rows[-1]}"
-done <"$list"
+# Every bench builds at once. A test starts once its bench is built and one
+# of the JOBS slots is free, taking the earliest such line of the list.
+declare -A job_bench
+declare -A job_test
+declare -A job_start
+for bench in "${benches[@]}"; do
+  build_bench "$bench" &
+  job_bench[$!]=$bench
+done
 
+# Stop the builds and tests still running when interrupted
+trap 'kill $(jobs -p) 2>/dev/null; exit 1' INT TERM
+
+waiting=("${!test_name[@]}")
+running=0
+
+while [[ ${#waiting[@]} -gt 0 || $running -gt 0 ]]; do
+  started=0
+  if [[ $running -lt $jobs ]]; then
+    for slot in "${!waiting[@]}"; do
+      index=${waiting[slot]}
+      bench=${test_bench[index]}
+      case ${bench_state[$bench]} in
+        ok)
+          run_test "$bench" "${test_seed[index]}" "$sim/$bench/${test_name[index]}.log" \
+            "${test_args[index]}" &
+          job_test[$!]=$index
+          job_start[$!]=$SECONDS
+          running=$((running + 1))
+          ;;
+        fail)
+          echo "Bench did not build" >"$sim/$bench/${test_name[index]}.log"
+          finish_test "$index" 0 0
+          ;;
+        *)
+          continue
+          ;;
+      esac
+      unset 'waiting[slot]'
+      started=1
+      break
+    done
+  fi
+  [[ $started -eq 1 ]] && continue
+
+  # Nothing can start, so collect the next build or test that ends
+  wait -n -p pid
+  code=$?
+  if [[ -z ${pid:-} ]]; then
+    echo "run_tests: lost track of a build or test"
+    exit 1
+  fi
+  if [[ -n ${job_bench[$pid]:-} ]]; then
+    bench=${job_bench[$pid]}
+    if [[ $code -eq 0 ]]; then
+      bench_state[$bench]=ok
+    else
+      bench_state[$bench]=fail
+      echo "run_tests: bench $bench failed to build, see $sim/$bench/build.log"
+    fi
+  else
+    running=$((running - 1))
+    finish_test "${job_test[$pid]}" $((code == 0)) $((SECONDS - job_start[$pid]))
+  fi
+  unset pid
+done
+
+# ----------------------------------------------------------------------------
 # Summary
+# ----------------------------------------------------------------------------
+
 echo
 printf '%-14s %-32s %8s %7s  %s\n' Bench Test Seed Time Result
 printf '%s\n' "${rows[@]}"

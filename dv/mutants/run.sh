@@ -8,18 +8,35 @@
 # watchdog. A build error or a wall-clock time-out is reported as such and
 # counts as not killed. Exits non-zero if any selected mutant is not killed,
 # unless its waiver column gives the reason it is equivalent, or starts with
-# "known:" and the known-issues list names it.
+# "known:" and the known-issues list names it. MUTANT_JOBS sets how many
+# copies build and run at once and MUTANT_BUILD_JOBS the Verilator -j of
+# each (defaults from nproc).
 
 set -u
 cd "$(dirname "$0")/../.."
 
 table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 work=${MUTANT_DIR:-build/mutants}
-jobs=${MUTANT_JOBS:-4}
+cores=$(nproc)
+build_jobs=${MUTANT_BUILD_JOBS:-2}
+jobs=${MUTANT_JOBS:-$(( cores / build_jobs > 0 ? cores / build_jobs : 1 ))}
 units=" $* "
 
 [[ -f $table ]] || { echo "mutants: $table not found"; exit 1; }
+command -v verilator >/dev/null || { echo "mutants: verilator not found"; exit 1; }
 mkdir -p "$work"
+
+# Every copy shares the cache of the main tree
+if [[ -z ${OBJCACHE+set} ]]; then
+  OBJCACHE=$(command -v ccache >/dev/null && echo ccache)
+fi
+if [[ -n $OBJCACHE ]]; then
+  command -v "$OBJCACHE" >/dev/null || { echo "mutants: $OBJCACHE not found"; exit 1; }
+  CCACHE_DIR=${CCACHE_DIR:-build/ccache}
+  [[ $CCACHE_DIR == /* ]] || CCACHE_DIR=$PWD/$CCACHE_DIR
+  export CCACHE_DIR
+fi
+export OBJCACHE
 
 run_one() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 bench=$6 test=$7
@@ -41,7 +58,7 @@ run_one() {
     "$copy/$file" >"$copy/$file.new" && mv "$copy/$file.new" "$copy/$file"
 
   (cd "$copy" && SIM_DIR=build/sim TESTS="^$bench $test( |\$)" TEST_TIMEOUT=900 \
-    dv/run_tests.sh >run.log 2>&1)
+    JOBS=1 BUILD_JOBS=$build_jobs dv/run_tests.sh >run.log 2>&1)
   local log=$copy/build/sim/$bench/$test.log
   if grep -q 'Bench did not build' "$log" 2>/dev/null; then
     echo "$id build-error"
