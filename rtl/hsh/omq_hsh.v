@@ -61,7 +61,7 @@ module omq_hsh (
   // The side FIFO must cover the multiplier latency and the round trip of
   // its level, or the pipeline leaves bubbles at full rate.
   localparam integer MUL_LAT      = 4;
-  localparam integer FIFO_DEPTH   = 8;
+  localparam integer FIFO_DEPTH   = 10;
   localparam integer FIFO_LEVEL_W = 4;
   localparam integer HASH_PAIR_W  = L2 * OMQ_HASH_W;
 
@@ -277,13 +277,14 @@ module omq_hsh (
   // Hash pipelines
   // ==========================================================================
 
-  // The pipeline never stalls. A pair is issued only while the side FIFO
-  // has room for it after the pair ahead of it, so the side FIFO bounds the
+  // The pipeline never stalls. A pair is picked only while the side FIFO
+  // has room for it after the pairs ahead of it, so the side FIFO bounds the
   // hashes in flight. The pair register keeps the wide row mux away from
   // the FIFO load logic.
-  assign hsh_issue_ready = ({1'b0, hsh_side_level} + {{FIFO_LEVEL_W{1'b0}}, hsh_valid_s1} <
-                            FIFO_DEPTH[FIFO_LEVEL_W:0]) && !cmd_phase_flush_i;
-  assign hsh_issue = hsh_issue_valid && hsh_issue_ready;
+  assign hsh_issue_ready = ({1'b0, hsh_side_level} + {{FIFO_LEVEL_W{1'b0}}, hsh_valid_s1} +
+                            {{FIFO_LEVEL_W{1'b0}}, hsh_issue_valid} < FIFO_DEPTH[FIFO_LEVEL_W:0]) &&
+                           !cmd_phase_flush_i;
+  assign hsh_issue = hsh_issue_valid;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -139,6 +139,15 @@ module omq_hsh_buf (
   wire                      buf_issue;
   wire                      buf_step;
   wire                      buf_zero_issue;
+  wire                      buf_pick;
+  reg                       buf_pick_valid_q;
+  reg                       buf_pick_bank_q;
+  reg     [ LANE_IDX_W-1:0] buf_pick_first_q;
+  reg     [ LANE_IDX_W-1:0] buf_pick_second_q;
+  reg                       buf_pick_has_first_q;
+  reg                       buf_pick_has_second_q;
+  reg                       buf_pick_last_q;
+  reg     [     BASE_W-1:0] buf_pick_base_q;
   wire    [ ROW_DATA_W-1:0] buf_first_data;
   wire    [ ROW_DATA_W-1:0] buf_second_data;
   wire    [     BASE_W-1:0] buf_rd_row;
@@ -155,7 +164,7 @@ module omq_hsh_buf (
   // register moves the next beat to the other buffer, so ready looks there.
   assign buf_in_ready_o = (buf_inq_valid_q && buf_inq_last_beat_q) ? !buf_full_q[!buf_wr_q] :
                                                                       !buf_full_q[buf_wr_q];
-  assign buf_take       = buf_in_valid_i && buf_in_ready_o;
+  assign buf_take = buf_in_valid_i && buf_in_ready_o;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -296,18 +305,52 @@ module omq_hsh_buf (
   assign buf_issue      = buf_zero_issue || (buf_rd_full && (buf_has_first || buf_rd_last));
   assign buf_step       = buf_rd_full && !buf_flush_i && (buf_out_ready_i || !buf_issue);
 
-  assign buf_first_data  = buf_has_first ? buf_data_q[{buf_rd_q, buf_first}] : {ROW_DATA_W{1'b0}};
-  assign buf_second_data = buf_has_second ? buf_data_q[{buf_rd_q, buf_second}] : {ROW_DATA_W{1'b0}};
+  // The pick is registered and the rows are read from the buffer in the
+  // next cycle, so the wide row mux is driven from flops. The buffer cannot
+  // be written in that cycle, because its next beat waits in the input
+  // register for one more cycle.
+  assign buf_pick = buf_issue && buf_out_ready_i && !buf_flush_i;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_pick_valid_q      <= 1'b0;
+      buf_pick_bank_q       <= 1'b0;
+      buf_pick_first_q      <= {LANE_IDX_W{1'b0}};
+      buf_pick_second_q     <= {LANE_IDX_W{1'b0}};
+      buf_pick_has_first_q  <= 1'b0;
+      buf_pick_has_second_q <= 1'b0;
+      buf_pick_last_q       <= 1'b0;
+      buf_pick_base_q       <= {BASE_W{1'b0}};
+    end else begin
+      buf_pick_valid_q <= buf_pick;
+      if (buf_pick) begin
+        buf_pick_bank_q       <= buf_rd_q;
+        buf_pick_first_q      <= buf_first;
+        buf_pick_second_q     <= buf_second;
+        buf_pick_has_first_q  <= !buf_zero_issue && buf_has_first;
+        buf_pick_has_second_q <= !buf_zero_issue && buf_has_second;
+        buf_pick_last_q       <= buf_zero_issue || (buf_rd_last && buf_rd_done);
+        buf_pick_base_q       <= buf_rd_row;
+      end
+    end
+  end
+
+  assign buf_first_data = buf_pick_has_first_q ? buf_data_q[{buf_pick_bank_q, buf_pick_first_q}] :
+                                                  {ROW_DATA_W{1'b0}};
+  assign buf_second_data = buf_pick_has_second_q ?
+                           buf_data_q[{buf_pick_bank_q, buf_pick_second_q}] : {ROW_DATA_W{1'b0}};
 
   // Batches start at a multiple of eight rows
-  assign buf_first_row  = buf_has_first ? {buf_rd_row, buf_first} : {OMQ_ROW_W{1'b0}};
-  assign buf_second_row = buf_has_second ? {buf_rd_row, buf_second} : {OMQ_ROW_W{1'b0}};
+  assign buf_first_row = buf_pick_has_first_q ? {buf_pick_base_q, buf_pick_first_q} :
+                                                 {OMQ_ROW_W{1'b0}};
+  assign buf_second_row = buf_pick_has_second_q ? {buf_pick_base_q, buf_pick_second_q} :
+                                                  {OMQ_ROW_W{1'b0}};
 
-  assign buf_out_valid_o = buf_issue && !buf_flush_i;
-  assign buf_out_data_o  = buf_zero_issue ? {1'b1, {(OUT_W - 1) {1'b0}}} : {
-    buf_rd_last && buf_rd_done,
-    buf_has_second,
-    buf_has_first,
+  assign buf_out_valid_o = buf_pick_valid_q && !buf_flush_i;
+  assign buf_out_data_o  = {
+    buf_pick_last_q,
+    buf_pick_has_second_q,
+    buf_pick_has_first_q,
     buf_second_data[AGG_NULL_LO+:AGGS],
     buf_first_data[AGG_NULL_LO+:AGGS],
     buf_second_data[AGG_LO+:AGGS*OMQ_AGG_W],
@@ -365,6 +408,6 @@ module omq_hsh_buf (
     end
   end
 
-  assign buf_idle_o = (buf_full_q == 2'b00) && !buf_zero_q && !buf_inq_valid_q;
+  assign buf_idle_o = (buf_full_q == 2'b00) && !buf_zero_q && !buf_inq_valid_q && !buf_pick_valid_q;
 
 endmodule

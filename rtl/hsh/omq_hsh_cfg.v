@@ -263,7 +263,7 @@ module omq_hsh_cfg (
   // ==========================================================================
 
   // Probe keys are job columns 4 to 3 + KEYS
-  assign cfg_probe_types    = {{(KEY_COLS * TYPE_W) {1'b0}},
+  assign cfg_probe_types = {{(KEY_COLS * TYPE_W) {1'b0}},
                                cfg_types_q[KEY_COLS*TYPE_W+:KEY_COLS*TYPE_W]};
   assign cfg_probe_nullable = {{KEY_COLS{1'b0}}, cfg_nullable_q[KEY_COLS+:KEY_COLS]};
 

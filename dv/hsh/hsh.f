@@ -1,0 +1,28 @@
+// ============================================================================
+// hsh.f : omq_hsh unit testbench build
+// ============================================================================
+
++incdir+rtl/include
+
+// Bench tasks stay out of line, inlining them at every call site makes the
+// bench too large to compile
+-fno-inline-funcs-eager
+
+// RTL
+rtl/common/omq_fifo.v
+rtl/common/omq_plan.v
+rtl/common/omq_prio_enc.v
+rtl/hsh/omq_hsh_cfg.v
+rtl/hsh/omq_hsh_buf.v
+rtl/hsh/omq_hsh_mul.v
+rtl/hsh/omq_hsh.v
+
+// Checkers
+dv/checkers/omq_stream_chk.sv
+dv/checkers/omq_fifo_chk.sv
+dv/checkers/omq_hsh_chk.sv
+dv/checkers/omq_hsh_bind.sv
+dv/hsh/hsh_binds.sv
+
+// Bench
+dv/hsh/tb_hsh.sv
