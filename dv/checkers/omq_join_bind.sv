@@ -1,0 +1,27 @@
+// ============================================================================
+// omq_join_bind.sv : binds the join checker to omq_join_prb
+// ============================================================================
+
+bind omq_join_prb omq_join_chk u_omq_join_chk (
+  .clk            (clk),
+  .rst_n          (rst_n),
+  .prb_jtype_i    (prb_jtype_i),
+  .prb_start_i    (prb_start_i),
+  .prb_flush_i    (prb_flush_i),
+  .prb_done_o     (prb_done_o),
+  .prb_ack_o      (prb_ack_o),
+  .hsh_key_valid_i(hsh_key_valid_i),
+  .hsh_key_lanes_i(hsh_key_lanes_i),
+  .hsh_key_null_i (hsh_key_null_i),
+  .hsh_key_row_i  (hsh_key_row_i),
+  .hsh_key_last_i (hsh_key_last_i),
+  .prb_key_ready_o(prb_key_ready_o),
+  .prb_key_take   (prb_key_take),
+  .join_mt_valid  (join_mt_valid),
+  .join_mt_ready  (join_mt_ready),
+  .join_mt_match  (join_mt_match),
+  .join_mt_end    (join_mt_end),
+  .join_mt_hit    (join_mt_hit),
+  .join_mt_probe  (join_mt_probe),
+  .join_mt_build  (join_mt_build)
+);
