@@ -62,7 +62,7 @@ test:
 # ----------------------------------------------------------------------------
 
 # Units whose share of the mutant table runs in CI
-MUTANT_UNITS ?= cmd rd flt wr tbl
+MUTANT_UNITS ?= cmd rd flt wr tbl join hsh
 
 mutants:
 	CCACHE_DIR=$(CCACHE_DIR) dv/mutants/run.sh $(MUTANT_UNITS)
