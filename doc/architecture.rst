@@ -602,6 +602,12 @@ by a lock. Two locking reads of one entry in one cycle are granted in port
 order. The clients drive every request field to zero while they have no
 phase, and the top level ORs them.
 
+tbl_req_ready is combinational from the requests and from tbl_alloc_take,
+so a client must not derive its take from ready. A write can also be held
+while the bitmap update queue is short of room. Every BUILD_A or AGGREGATE
+start clears the lock table, the update queue and the allocator's buffer, so
+a job cut off by a flush leaves no lock behind.
+
 The epoch advances at the start of every BUILD_A and AGGREGATE phase. When
 it would pass 15, and after every reset, omq_tbl sweeps the table for 2,048
 cycles, writing epoch 0 into every entry and clearing both bitmaps, and the
@@ -662,6 +668,11 @@ chain or as a new displaced key (DIR0, DIR1, or after the DIR1 entry with
 MORE set). Every change to the displaced keys of a home is made while that
 home is locked, so the home lock orders them.
 
+The build engine keeps eight rows in flight, one per context, so the home
+locks and the allocator's locked entries together never exceed the 16
+places of the lock table. Port 0 carries locking home reads, port 1 the other
+reads and ports 2 and 3 the writes.
+
 The probe engine takes two rows a cycle from the key stream into 32
 contexts. A context reads its home and compares the key. On a match it
 reports the build row and follows the duplicate chain. On a mismatch it
@@ -672,14 +683,19 @@ stage without a context.
 
 The probe engine reports matches and end markers on the match stream below,
 two lanes a cycle. Each probe row has zero or more matches and then exactly
-one end marker, and the matches of a row arrive before its end marker.
+one end marker, and the matches of a row arrive before its end marker. The
+end marker rides on the row's last match when there is one, so a row with
+one match takes one lane and an all-hit probe can still move two rows a
+cycle.
 
 ================= ===== =================================================
 Signal            Width Description
 ================= ===== =================================================
-join_mt_valid     2     Lane holds a match or an end marker
+join_mt_valid     2     Lane holds a match, an end marker or both
 join_mt_ready     1
-join_mt_end       2     The lane is the end marker of its probe row
+join_mt_match     2     The lane carries a match (join_mt_build is valid)
+join_mt_end       2     The lane ends its probe row
+join_mt_hit       2     With join_mt_end, the row had at least one match
 join_mt_probe     64    Probe row id per lane
 join_mt_build     64    Build row id per lane (matches only)
 ================= ===== =================================================

@@ -64,13 +64,19 @@ the finding in this repository, or states that the part is not built yet.
      - high
      - One null bit per key column, dropped or bypassed in joins, compared in
        group-by, carried in partition records.
-     - Not built yet (JOIN, GROUPBY). Cases are in the test plan.
+     - JOIN: top join_directed (null keys on both sides with a zero key
+       present), top join_inner, join_left, join_semi, join_anti (random
+       null keys), join nulls_empty. GROUPBY and spilled joins are not
+       built yet.
    * - 7
      - Rows in flight on one home slot (both lanes, or consecutive cycles)
        lose rows, links or directory pointers.
      - high
      - In-flight table in omq_tbl with forwarding.
-     - Not built yet (JOIN, GROUPBY). Cases are in the test plan.
+     - JOIN: join home_b2b (one home from both lanes in consecutive
+       cycles), join home_crowd and home_crowd_b (many displaced keys on one
+       home), join dup_chain, join parked_move, top join_directed (every
+       build key on one home). GROUPBY is not built yet.
    * - 8
      - The power unit accepts a Q-channel request in the cycle a tail write is
        accepted, and a disabled ring with descriptors counts as work.
@@ -83,7 +89,9 @@ the finding in this repository, or states that the part is not built yet.
        about 1.5 probes a cycle.
      - high
      - Four-bit job epoch in every entry.
-     - Not built yet (JOIN).
+     - top join_probe_rate and join_probe_half (reads per probe from the
+       bank read enables), top join_epoch (17 joins across the epoch wrap
+       with stale keys equal to new ones), join epoch_wrap, tbl wrap.
    * - 10
      - Group-by on single-port banks collides reads with older writes and
        reaches about 0.68 rows a cycle.
@@ -113,8 +121,9 @@ A second reading of the plan and the requirements gave the cases below.
      - high
      - Each key half multiplied by its own odd constant to a full product,
        both folded and XORed (Microarchitecture, section 8.2).
-     - Not built yet (omq_hsh). Two-column and strided keys are in the test
-       plan.
+     - top join_directed (a two-column key with a constant low column and
+       int64 keys that are multiples of 16,384, each under a cycle bound).
+       Partitions are not built yet.
    * - 12
      - Null sort keys ordered by the value stored under the null, so two
        nulls do not tie and the next key is ignored.
@@ -128,8 +137,7 @@ A second reading of the plan and the requirements gave the cases below.
      - high
      - Epoch 0 is never used by a job, and a sweep after every reset writes
        it everywhere and clears the bitmaps (Microarchitecture, section 8.3).
-     - Not built yet (omq_tbl). Join, reset in mid-probe, join is in the test
-       plan.
+     - top join_reset, join reset_probe, tbl reset.
    * - 14
      - Four aggregates leave 13 guard bits per SUM, so 65,536 rows of -2^63
        wrap to zero with the overflow flag clear.
@@ -152,3 +160,28 @@ A second reading of the plan and the requirements gave the cases below.
      - A 32-byte packing register per output stream ahead of the combining
        buffer, so only whole beats are written.
      - top bw_eight_int8
+
+3. Join engine
+==============
+
+The probe-rate run of the join's unit testbench gave the case below, and the
+architecture was changed.
+
+.. list-table:: Join engine
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 17
+     - The match stream of the join carried an end marker in a lane of its
+       own, so a probe row with one match took two lanes and an all-hit
+       probe moved 1.0 rows a cycle against 1.6.
+     - high
+     - The end marker rides on the row's last match (Microarchitecture,
+       section 8.3.3).
+     - join probe_rate, join probe_rate_mix, top join_probe_rate, top
+       join_probe_half
