@@ -91,11 +91,22 @@ module omq_hsh_chk (
     .data_i (chk_key_pay)
   );
 
+  // The selected-batch stream also feeds omq_wr, which takes it in a FILTER
+  // scan while this unit holds ready low. The hold rules therefore apply
+  // only once this unit has raised ready in the phase.
+  logic chk_sel_mine_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) chk_sel_mine_q <= 1'b0;
+    else if (cmd_phase_start_i || cmd_phase_flush_i) chk_sel_mine_q <= 1'b0;
+    else if (hsh_sel_ready_o) chk_sel_mine_q <= 1'b1;
+  end
+
   omq_stream_chk #(
     .WIDTH(SEL_W)
   ) u_sel_chk (
     .clk    (clk),
-    .rst_n  (chk_stream_rst_n),
+    .rst_n  (chk_stream_rst_n && chk_sel_mine_q),
     .valid_i(flt_sel_valid_i),
     .ready_i(hsh_sel_ready_o),
     .data_i (chk_sel_pay)

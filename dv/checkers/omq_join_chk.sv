@@ -50,9 +50,19 @@ module omq_join_chk #(
   int fail_count = 0;
   int caught         [string];
 
+  // A bench may run the design from its random initial state for a few
+  // cycles before the first reset, so the row scoreboard starts at the first
+  // cycle that sees reset.
+  bit chk_armed = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) chk_armed <= 1'b1;
+  end
+
   // With SELFTEST set, or the package's quiet flag, a violation is counted
   // and printed without $error so that a negative test can pass.
   task automatic report(input string rule);
+    if (!chk_armed && !SELFTEST) return;
     fail_count++;
     caught[rule]++;
     if (!SELFTEST) omq_join_chk_pkg::caught[rule]++;
