@@ -410,7 +410,9 @@ a write pointer and a capacity. Each output column and the selection vector
 first fills a 32-byte packing register, so the combining buffer is written
 only with whole beats or a final partial beat. The combining buffer holds one
 128-byte slot per stream and a slot is issued as a full aligned burst when it
-fills. The drain at the end of a phase issues the partial slots with WSTRB.
+fills. The primary output and the projected values (streams 64 to 72) have a
+second slot, so one slot fills while the other waits for its burst to be
+issued. Slots of one stream are issued in the order they filled. The drain at the end of a phase issues the partial slots with WSTRB.
 The completion record is written directly as a one-beat burst.
 
 6.2 Compaction
@@ -766,7 +768,7 @@ omq_ram_1r1w, which map arrays over 4,096 bits to ASAP7 macros.
 Memory             Organization            Macros
 ================== ======================= ============================
 Read ROB           256 x 256, 1R1W         8 x fakeregfile_128x64
-Write combining    324 x 256, 1R1W         12 x fakeregfile_128x64
+Write combining    360 x 256, 1R1W         12 x fakeregfile_128x64
 Job-block staging  32 x 256, single port   fakeram7_256x256
 Hash table         8 banks of 2,048 x 256  64 x fakeram7_256x256
 Occupancy, parked  2 x 16,384 bits, 1R1W   4 x fakeregfile_128x64

@@ -261,8 +261,10 @@ module omq_cmd_seq (
         ph_drain_sent_q <= 1'b1;
       end
 
-      // Each flush step clears the acks it waits for
-      if (seq_state_q == S_FLUSH) begin
+      // Each flush step clears the acks it waits for. The phase flush is
+      // registered on the way into S_FLUSH, because omq_wr may end the phase
+      // in the next cycle and a flush one cycle later would follow that end.
+      if ((seq_state_q == S_RUN) && (seq_state_next == S_FLUSH)) begin
         ph_flush_q <= 1'b1;
         ph_ack_q   <= {OMQ_UNITS{1'b0}};
       end else if (seq_state_q == S_WFLUSH) begin

@@ -56,9 +56,13 @@ module omq_wr_buf (
   localparam integer SOURCES = 17;
   localparam integer SOURCE_W = 5;
   localparam integer FIRST_SOURCE = 64;
+  localparam integer SPARES = 9;
+  localparam integer SLOTS = STREAMS + SPARES;
+  localparam integer SLOT_W = STREAM_W;
+  localparam integer SPARE_STEP = STREAMS - FIRST_SOURCE;
   localparam integer BLOCK_W = OMQ_ADDR_W - 7;
   localparam integer COUNT_W = 3;
-  localparam integer RAM_DEPTH = OMQ_WR_STREAMS * OMQ_BURST_BEATS;
+  localparam integer RAM_DEPTH = SLOTS * OMQ_BURST_BEATS;
   localparam integer RAM_ADDR_W = 9;
   localparam integer QUEUE_DEPTH = 16;
   localparam integer QUEUE_LEVEL_W = 5;
@@ -81,12 +85,42 @@ module omq_wr_buf (
   // has room for the whole burst and then reads one beat a cycle, so a new
   // beat written behind it never overtakes the read. Queued slots have no
   // AW yet.
+  //
+  // The byte streams (sources 0 to 8) also have a spare slot, numbered from
+  // STREAMS, and fill one slot while the other waits to be read. With one
+  // slot, the three cycles from issue to the first read held a stream that
+  // fills a beat every two cycles to four beats in eleven cycles. The two
+  // slots of a stream are read in the order they filled.
   reg  [ COUNT_W-1:0] buf_count_q      [0:STREAMS-1];
-  reg  [         1:0] buf_len_q        [0:STREAMS-1];
-  reg  [         5:0] buf_bytes_q      [0:STREAMS-1];
+  reg  [         1:0] buf_len_q        [0:SLOTS-1];
+  reg  [         5:0] buf_bytes_q      [0:SLOTS-1];
   reg  [ BLOCK_W-1:0] buf_addr_q       [0:STREAMS-1];
-  reg  [ STREAMS-1:0] buf_slot_busy_q;
-  reg  [ STREAMS-1:0] buf_queued_q;
+  reg  [   SLOTS-1:0] buf_slot_busy_q;
+  reg  [   SLOTS-1:0] buf_queued_q;
+  reg  [  SPARES-1:0] buf_fill_spare_q;
+  reg  [  SPARES-1:0] buf_head_spare_q;
+  wire [ SOURCES-1:0] fill_busy;
+  wire [ STREAMS-1:0] stream_queued;
+
+  // Slot being filled, and streams with a slot waiting to be read
+  genvar fill_source;
+  generate
+    for (fill_source = 0; fill_source < SOURCES; fill_source = fill_source + 1) begin : g_fill
+      localparam integer MAIN = FIRST_SOURCE + fill_source;
+      localparam integer SPARE = STREAMS + fill_source;
+
+      if (fill_source < SPARES) begin : g_pair
+        assign fill_busy[fill_source] = buf_fill_spare_q[fill_source] ? buf_slot_busy_q[SPARE] :
+                                                                        buf_slot_busy_q[MAIN];
+        assign stream_queued[MAIN]    = buf_queued_q[MAIN] || buf_queued_q[SPARE];
+      end else begin : g_single
+        assign fill_busy[fill_source] = buf_slot_busy_q[MAIN];
+        assign stream_queued[MAIN]    = buf_queued_q[MAIN];
+      end
+    end
+  endgenerate
+
+  assign stream_queued[FIRST_SOURCE-1:0] = buf_queued_q[FIRST_SOURCE-1:0];
 
   // Grant of a packed beat, chosen one cycle ahead of its execution. Urgent
   // sources go ahead of the round-robin order. The source being executed is
@@ -104,8 +138,7 @@ module omq_wr_buf (
   wire [SOURCE_W-1:0] grant_idx;
   wire                grant_valid;
 
-  assign grant_req    = buf_hold_valid_i & ~buf_slot_busy_q[STREAMS-1:FIRST_SOURCE] &
-                        ~buf_sel_q & {SOURCES{buf_run_i}};
+  assign grant_req    = buf_hold_valid_i & ~fill_busy & ~buf_sel_q & {SOURCES{buf_run_i}};
   assign grant_urgent = grant_req & buf_hold_urgent_i;
 
   omq_rr_arb #(
@@ -185,17 +218,24 @@ module omq_wr_buf (
 
   wire                grant_issue;
   wire [STREAM_W-1:0] grant_stream;
+  wire                grant_spare;
+  wire [  SLOT_W-1:0] grant_slot;
 
   assign grant_issue     = exec_valid && (grant_final || (grant_count == COUNT_LAST));
   assign grant_stream    = FIRST_SOURCE[STREAM_W-1:0] + {2'b00, buf_sel_idx_q};
+  assign grant_spare     = |(buf_sel_q[SPARES-1:0] & buf_fill_spare_q);
+  assign grant_slot      = grant_spare ? grant_stream + SPARE_STEP[SLOT_W-1:0] : grant_stream;
   assign buf_hold_take_o = buf_sel_q & {SOURCES{exec_valid}};
 
-  // Slot picker. A queued slot whose stream already has its next beat
-  // waiting and an urgent packing register goes first, because that stream
-  // can stall the whole compaction pipeline. Other slots are taken
-  // round-robin. AW order follows the picks, and a picked slot has no AW
-  // until the reader loads it, so an urgent slot may displace it. A slot
-  // stays queued until it is loaded and is kept out of the next choice.
+  // Slot picker, one stream at a time. A queued stream whose next beat
+  // waits on a busy slot and whose packing register is urgent goes first,
+  // because that stream can stall the whole compaction pipeline. Other
+  // streams are taken round-robin. AW order follows the picks, and a picked
+  // stream has no AW until the reader loads its oldest slot, so an urgent
+  // stream may displace it. A slot stays queued until it is loaded, and the
+  // picked stream is kept out of the next choice. A flush can leave slots
+  // queued for the clear to drop, so no pick is taken in the clear cycle,
+  // since it would later load a dropped slot.
   reg                 buf_pick_valid_q;
   reg                 buf_pick_urgent_q;
   reg  [STREAM_W-1:0] buf_pick_stream_q;
@@ -219,8 +259,9 @@ module omq_wr_buf (
     end
   end
 
-  assign pick_req    = buf_queued_q & ~pick_mask;
-  assign pick_urgent = pick_req[STREAMS-1:FIRST_SOURCE] & buf_hold_valid_i & buf_hold_urgent_i;
+  assign pick_req    = stream_queued & ~pick_mask;
+  assign pick_urgent = pick_req[STREAMS-1:FIRST_SOURCE] & buf_hold_valid_i & buf_hold_urgent_i &
+                       fill_busy;
   assign pick_swap   = buf_pick_valid_q && !buf_pick_urgent_q && urgent_any && !rd_load;
   assign pick_en     = buf_run_i && (!buf_pick_valid_q || rd_load || pick_swap);
 
@@ -255,7 +296,7 @@ module omq_wr_buf (
       buf_pick_valid_q  <= 1'b0;
       buf_pick_urgent_q <= 1'b0;
       buf_pick_stream_q <= {STREAM_W{1'b0}};
-    end else if (!buf_run_i) begin
+    end else if (!buf_run_i || buf_clear_i) begin
       buf_pick_valid_q <= 1'b0;
     end else if (pick_en) begin
       buf_pick_valid_q  <= rr_any;
@@ -266,7 +307,7 @@ module omq_wr_buf (
 
   // Slot reader
   reg                     buf_rd_valid_q;
-  reg  [    STREAM_W-1:0] buf_rd_stream_q;
+  reg  [      SLOT_W-1:0] buf_rd_slot_q;
   reg  [             1:0] buf_rd_len_q;
   reg  [             5:0] buf_rd_bytes_q;
   reg  [             1:0] buf_rd_beat_q;
@@ -280,56 +321,116 @@ module omq_wr_buf (
   assign rd_load = buf_pick_valid_q && aq_in_ready && (buf_wcredit_q <= WBUF_LOAD) &&
                    (!buf_rd_valid_q || rd_last);
 
+  // Oldest slot of the picked stream
+  reg  [SPARES-1:0] pick_pair;
+  wire              load_spare;
+  wire [SLOT_W-1:0] load_slot;
+
+  always @(*) begin : pair_decode
+    integer pair;
+
+    for (pair = 0; pair < SPARES; pair = pair + 1) begin
+      pick_pair[pair] = (buf_pick_stream_q - FIRST_SOURCE[STREAM_W-1:0] == pair[STREAM_W-1:0]);
+    end
+  end
+
+  assign load_spare = |(pick_pair & buf_head_spare_q);
+  assign load_slot  = load_spare ? buf_pick_stream_q + SPARE_STEP[SLOT_W-1:0] : buf_pick_stream_q;
+
+  // Slot issued by a grant or by the walk at the end of a phase
+  wire [  SLOTS-1:0] issue_slot;
+  wire [  SLOTS-1:0] issue_grant;
+  wire [2*SLOTS-1:0] walk_len;
+  wire [ SPARES-1:0] issue_pair;
+
+  genvar slot_index;
+  generate
+    for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin : g_issue
+      localparam integer STREAM = (slot_index < STREAMS) ? slot_index : slot_index - SPARE_STEP;
+      localparam integer PAIR = STREAM - FIRST_SOURCE;
+      localparam [STREAM_W-1:0] STREAM_ID = STREAM[STREAM_W-1:0];
+
+      wire slot_fill;
+      wire stream_grant;
+      wire stream_walk;
+
+      assign stream_grant = grant_issue && (grant_stream == STREAM_ID);
+      assign stream_walk  = buf_walk_i && (buf_count_q[STREAM] != {COUNT_W{1'b0}});
+
+      if (slot_index >= STREAMS) begin : g_spare
+        assign slot_fill        = buf_fill_spare_q[PAIR];
+        assign issue_pair[PAIR] = stream_grant || stream_walk;
+      end else if ((slot_index >= FIRST_SOURCE) && (PAIR < SPARES)) begin : g_main
+        assign slot_fill = !buf_fill_spare_q[PAIR];
+      end else begin : g_only
+        assign slot_fill = 1'b1;
+      end
+
+      assign issue_slot[slot_index]    = slot_fill && (stream_grant || stream_walk);
+      assign issue_grant[slot_index]   = slot_fill && stream_grant;
+      assign walk_len[2*slot_index+:2] = buf_count_q[STREAM][1:0] - 2'd1;
+    end
+  endgenerate
+
   // Slot state updates
   always @(posedge clk or negedge rst_n) begin : slot_update
     integer stream;
+    integer slot;
 
     if (!rst_n) begin
       for (stream = 0; stream < STREAMS; stream = stream + 1) begin
         buf_count_q[stream] <= {COUNT_W{1'b0}};
       end
-      buf_slot_busy_q <= {STREAMS{1'b0}};
-      buf_queued_q    <= {STREAMS{1'b0}};
+      buf_slot_busy_q  <= {SLOTS{1'b0}};
+      buf_queued_q     <= {SLOTS{1'b0}};
+      buf_fill_spare_q <= {SPARES{1'b0}};
+      buf_head_spare_q <= {SPARES{1'b0}};
     end else if (buf_clear_i) begin
       for (stream = 0; stream < STREAMS; stream = stream + 1) begin
         buf_count_q[stream] <= {COUNT_W{1'b0}};
       end
-      buf_slot_busy_q <= {STREAMS{1'b0}};
-      buf_queued_q    <= {STREAMS{1'b0}};
+      buf_slot_busy_q  <= {SLOTS{1'b0}};
+      buf_queued_q     <= {SLOTS{1'b0}};
+      buf_fill_spare_q <= {SPARES{1'b0}};
+      buf_head_spare_q <= {SPARES{1'b0}};
     end else begin
       for (stream = 0; stream < STREAMS; stream = stream + 1) begin
         if (exec_valid && (grant_stream == stream[STREAM_W-1:0])) begin
           buf_count_q[stream] <= grant_issue ? {COUNT_W{1'b0}} : grant_count + 3'd1;
-          if (grant_issue) begin
-            buf_slot_busy_q[stream] <= 1'b1;
-            buf_queued_q[stream]    <= 1'b1;
-          end
-        end else if (buf_walk_i && (buf_count_q[stream] != {COUNT_W{1'b0}})) begin
-          buf_count_q[stream]     <= {COUNT_W{1'b0}};
-          buf_slot_busy_q[stream] <= 1'b1;
-          buf_queued_q[stream]    <= 1'b1;
+        end else if (buf_walk_i) begin
+          buf_count_q[stream] <= {COUNT_W{1'b0}};
+        end
+      end
+
+      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+        if (issue_slot[slot]) begin
+          buf_slot_busy_q[slot] <= 1'b1;
+          buf_queued_q[slot]    <= 1'b1;
         end else begin
-          if (rd_load && (buf_pick_stream_q == stream[STREAM_W-1:0])) begin
-            buf_queued_q[stream] <= 1'b0;
+          if (rd_load && (load_slot == slot[SLOT_W-1:0])) begin
+            buf_queued_q[slot] <= 1'b0;
           end
-          if (rd_go && (buf_rd_beat_q == 2'd0) && (buf_rd_stream_q == stream[STREAM_W-1:0])) begin
-            buf_slot_busy_q[stream] <= 1'b0;
+          if (rd_go && (buf_rd_beat_q == 2'd0) && (buf_rd_slot_q == slot[SLOT_W-1:0])) begin
+            buf_slot_busy_q[slot] <= 1'b0;
           end
         end
       end
+
+      buf_fill_spare_q <= buf_fill_spare_q ^ issue_pair;
+      buf_head_spare_q <= buf_head_spare_q ^ (pick_pair & {SPARES{rd_load}});
     end
   end
 
   always @(posedge clk) begin : slot_issue
-    integer stream;
+    integer slot;
 
-    for (stream = 0; stream < STREAMS; stream = stream + 1) begin
-      if (grant_issue && (grant_stream == stream[STREAM_W-1:0])) begin
-        buf_len_q[stream]   <= grant_count[1:0];
-        buf_bytes_q[stream] <= grant_bytes;
-      end else if (buf_walk_i && (buf_count_q[stream] != {COUNT_W{1'b0}})) begin
-        buf_len_q[stream]   <= buf_count_q[stream][1:0] - 2'd1;
-        buf_bytes_q[stream] <= BEAT_BYTES;
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      if (issue_grant[slot]) begin
+        buf_len_q[slot]   <= grant_count[1:0];
+        buf_bytes_q[slot] <= grant_bytes;
+      end else if (issue_slot[slot]) begin
+        buf_len_q[slot]   <= walk_len[2*slot+:2];
+        buf_bytes_q[slot] <= BEAT_BYTES;
       end
     end
   end
@@ -353,7 +454,7 @@ module omq_wr_buf (
   // Every grant writes, because a final beat with no bytes is never formed
   always @(posedge clk) begin
     if (exec_valid) begin
-      buf_ram_waddr_q <= {grant_stream, grant_count[1:0]};
+      buf_ram_waddr_q <= {grant_slot, grant_count[1:0]};
       buf_ram_wdata_q <= grant_data;
     end
   end
@@ -370,7 +471,7 @@ module omq_wr_buf (
     .wr_addr_i(buf_ram_waddr_q),
     .wr_data_i(buf_ram_wdata_q),
     .rd_en_i  (rd_go),
-    .rd_addr_i({buf_rd_stream_q, buf_rd_beat_q}),
+    .rd_addr_i({buf_rd_slot_q, buf_rd_beat_q}),
     .rd_data_o(ram_rdata)
   );
 
@@ -382,7 +483,7 @@ module omq_wr_buf (
   wire [        1:0] pick_len;
 
   assign pick_addr = buf_addr_q[buf_pick_stream_q];
-  assign pick_len  = buf_len_q[buf_pick_stream_q];
+  assign pick_len  = buf_len_q[load_slot];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -401,15 +502,16 @@ module omq_wr_buf (
 
   always @(posedge clk) begin
     if (rd_load) begin
-      buf_rd_stream_q <= buf_pick_stream_q;
-      buf_rd_len_q    <= pick_len;
-      buf_rd_bytes_q  <= buf_bytes_q[buf_pick_stream_q];
+      buf_rd_slot_q  <= load_slot;
+      buf_rd_len_q   <= pick_len;
+      buf_rd_bytes_q <= buf_bytes_q[load_slot];
     end
   end
 
-  // Block address update, one cycle after the issue. The same stream cannot
-  // issue again within three cycles because its slot must first be granted,
-  // queued and picked.
+  // Block address update, one cycle after the load. A stream is loaded
+  // again two cycles later at the earliest, since the picked stream is left
+  // out of the choice made at its load, so the next load reads the new
+  // address.
   reg                buf_inc_valid_q;
   reg [STREAM_W-1:0] buf_inc_stream_q;
   reg [ BLOCK_W-1:0] buf_inc_addr_q;
