@@ -13,7 +13,12 @@ module-based SystemVerilog.
                  | ^  descriptors, job blocks, completion records
                  v |
  AR/R <-----> omq_rd --batch--> omq_flt --selected batch--> omq_wr <-----> AW/W/B
- (64 tags, 8 KiB reorder buffer)  (16 leaves, 3-valued tree)  (81 streams, combining)
+ (64 tags, 8 KiB reorder buffer)  (16 leaves,  |              (81 streams,  ^
+                                  3-valued     v               combining)   | records
+                                  tree)      omq_hsh --keys--> omq_join ----+
+                                             (2 hash pipes)    (32 probe contexts)
+                                                                  ^ v
+                                                               omq_tbl (8 banks, 512 KiB)
  Q-channel <--> omq_qch
 ```
 
@@ -29,7 +34,10 @@ The table below lists what this release contains.
 | Selection vector and projected columns with validity bitmaps | built |
 | Read DMA: 64 tags, two reserved tags per context plus a shared pool, 1R1W reorder buffer, packed narrow columns | built |
 | Write DMA: packing registers, 128-byte write combining, 32 bursts outstanding | built |
-| LIKE and ILIKE, JOIN, GROUPBY, SORT, radix partitioning | not built (UNSUPPORTED status) |
+| JOIN: inner, left outer, semi and anti joins of up to 16,384 build rows, one to four key columns, null keys, duplicate chains | built |
+| Hash table: eight banks of 2,048 x 256, four request ports, in-flight locks, epoch with sweep, allocator and parked walk | built |
+| Partitioned JOIN (more than 16,384 build rows, or forced) | not built (UNSUPPORTED status) |
+| LIKE and ILIKE, GROUPBY, SORT, radix partitioning | not built (UNSUPPORTED status) |
 | Q-channel power control | not built (every request is denied) |
 
 The open items are listed in the known-issues document
@@ -57,7 +65,7 @@ make lint test elab mutants
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator -Wall and slang on the shipped build (rtl/omq_top.f) |
-| `make test` | Header check, checker self-tests, leaf-module, reference-model, omq_rd unit and top-level tests with assertions on |
+| `make test` | Header check, checker self-tests, leaf-module, reference-model, omq_rd, omq_hsh, omq_tbl and omq_join unit tests and top-level tests with assertions on |
 | `make elab` | Yosys reads the whole design and fails on a latch, multiple drivers, an undriven net or a combinational loop |
 | `make mutants` | Deliberate test bugs: one-line RTL faults from dv/mutants/mutants.tsv, each applied to a copy and run against its test |
 
@@ -75,10 +83,16 @@ selectivity, against the requirement of 90 percent of the read port.
 | Eight INT32 columns | 90 % | 99.7 % | top bw_eight_int32 |
 | Four INT16 columns | 90 % | 98.8 % | top bw_four_int16 |
 | Eight INT8 columns (projected) | 90 % | 98.7 % | top bw_eight_int8 |
-| One INT8 column alone, bounded by eight rows a cycle (25 %) | 22.5 % (90 % of the bound) | 25.6 % | top bw_one_int8 |
+| One INT8 column alone, bounded by eight rows a cycle (25 %) | 22.5 % (90 % of the bound) | 27.0 % | top bw_one_int8 |
 | omq_rd alone, eight INT32 columns, out-of-order and interleaved returns | 90 % | 94.3 % | rd bw_int32x8 |
 | omq_rd alone, eight nullable INT32 columns | 90 % | 92.4 % | rd bw_null_x8 |
 | One million rows (four jobs of 250,000) with random stalls, equal to the model and to NumPy | bit for bit | 0 mismatches | top acceptance |
+| Join probe, 8,192 distinct INT64 build keys (50 % load), 65,536 probe rows all present | 1.6 rows a cycle | 1.999 rows a cycle | top join_probe_rate |
+| SRAM reads per probe row on the same run (bank read enables during PROBE) | 1.25 | 1.229 | top join_probe_rate |
+| The same build with half of the probe keys absent | 1.6 rows a cycle | 2.000 rows a cycle, 1.108 reads a row | top join_probe_half |
+| omq_tbl and omq_join alone, all probe keys present, two rows offered a cycle | 1.6 rows a cycle, 1.25 reads | 1.999 rows a cycle, 1.217 reads | join probe_rate |
 
-Synthesis and layout are not yet part of the flow (see the known-issues
-list), so no clock or area figure is claimed.
+Probe rows a cycle are counted over the key-stream transfers into omq_join
+from the first to the last row of PROBE. Synthesis and layout are not yet
+part of the flow (see the known-issues list), so no clock or area figure is
+claimed.
