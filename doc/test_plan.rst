@@ -25,6 +25,17 @@ common    Leaf modules (FIFO, skid, RAM wrappers, arbiters, Q-channel)
 model     Reference model against hand-computed cases and NumPy
 rd        omq_rd unit bench: contexts, reorder buffer, tags, flush,
           errors and bandwidth, against its own model of the batch layout
+hsh       omq_hsh unit bench: keys, hash and aggregate inputs of random
+          batches against a plain 128-bit multiply, backpressure, flush,
+          zero rows and the two-rows-a-cycle rate
+tbl       omq_tbl unit bench: four ports against a model of the table
+          port, locks, pairs, sweep at reset and wrap, allocator
+          exhaustion, claims, parked walk, a take against a locking read
+join      omq_tbl and omq_join driven directly: back-to-back rows on one
+          home from both lanes, every join type with nulls and
+          duplicates, chains, a full table, flush in each phase, reset in
+          mid-probe, epoch wrap, probe rate, and the match-stream checker
+          against planted violations
 top       omq_top with the AXI4 memory, host and Q-channel models
 ========= =============================================================
 
