@@ -3,54 +3,59 @@
 // ============================================================================
 
 module omq_rd_eng (
-    clk,
-    rst_n,
-    m_axi_arid,
-    m_axi_araddr,
-    m_axi_arlen,
-    m_axi_arsize,
-    m_axi_arburst,
-    m_axi_arcache,
-    m_axi_arprot,
-    m_axi_arvalid,
-    m_axi_arready,
-    m_axi_rid,
-    m_axi_rdata,
-    m_axi_rresp,
-    m_axi_rlast,
-    m_axi_rvalid,
-    m_axi_rready,
-    cmd_cfg_valid_i,
-    cmd_cfg_index_i,
-    cmd_cfg_data_i,
-    cmd_phase_start_i,
-    cmd_phase_mode_i,
-    cmd_phase_flush_i,
-    rd_done_o,
-    rd_ack_o,
-    rd_err_o,
-    rd_err_code_o,
-    cmd_ctl_req_valid_i,
-    cmd_ctl_req_ready_o,
-    cmd_ctl_req_addr_i,
-    cmd_ctl_req_bytes_i,
-    rd_ctl_valid_o,
-    rd_ctl_ready_i,
-    rd_ctl_data_o,
-    rd_ctl_last_o,
-    rd_ctl_resp_o,
-    eng_ctx_avail_o,
-    eng_ctx_tag_o,
-    unp_rob_rd_en_i,
-    unp_rob_rd_addr_i,
-    eng_rob_rd_data_o,
-    unp_ctx_pop_i,
-    unp_str_valid_i,
-    unp_str_col_i,
-    unp_str_first_i,
-    unp_str_limit_i,
-    unp_done_i,
-    unp_flush_ack_i
+  clk,
+  rst_n,
+  m_axi_arid,
+  m_axi_araddr,
+  m_axi_arlen,
+  m_axi_arsize,
+  m_axi_arburst,
+  m_axi_arcache,
+  m_axi_arprot,
+  m_axi_arvalid,
+  m_axi_arready,
+  m_axi_rid,
+  m_axi_rdata,
+  m_axi_rresp,
+  m_axi_rlast,
+  m_axi_rvalid,
+  m_axi_rready,
+  cmd_cfg_valid_i,
+  cmd_cfg_index_i,
+  cmd_cfg_data_i,
+  cmd_phase_start_i,
+  cmd_phase_mode_i,
+  cmd_phase_flush_i,
+  rd_done_o,
+  rd_ack_o,
+  rd_err_o,
+  rd_err_code_o,
+  cmd_ctl_req_valid_i,
+  cmd_ctl_req_ready_o,
+  cmd_ctl_req_addr_i,
+  cmd_ctl_req_bytes_i,
+  rd_ctl_valid_o,
+  rd_ctl_ready_i,
+  rd_ctl_data_o,
+  rd_ctl_last_o,
+  rd_ctl_resp_o,
+  eng_ctx_avail_o,
+  eng_ctx_tag_o,
+  unp_rob_rd_en_i,
+  unp_rob_rd_addr_i,
+  eng_rob_rd_data_o,
+  unp_ctx_pop_i,
+  unp_str_valid_i,
+  unp_str_col_i,
+  unp_str_first_i,
+  unp_str_limit_i,
+  unp_done_i,
+  unp_flush_ack_i,
+  eng_ph_ncols_o,
+  eng_ph_types_o,
+  eng_ph_rows_o,
+  eng_ph_like_o,
+  eng_like_col_o
 );
 
   `include "omq_cfg.vh"
@@ -64,71 +69,78 @@ module omq_rd_eng (
   localparam integer CODE_W = 8;
   localparam integer DATA_CTX = OMQ_RD_CTX - 1;
 
-  input  wire  clk;
-  input  wire  rst_n;
+  input wire clk;
+  input wire rst_n;
 
   // AXI4 read channels
-  output wire [  OMQ_ID_W-1:0] m_axi_arid;
+  output wire [OMQ_ID_W-1:0] m_axi_arid;
   output wire [OMQ_ADDR_W-1:0] m_axi_araddr;
-  output wire [ OMQ_LEN_W-1:0] m_axi_arlen;
-  output wire [    SIZE_W-1:0] m_axi_arsize;
-  output wire [   BURST_W-1:0] m_axi_arburst;
-  output wire [   CACHE_W-1:0] m_axi_arcache;
-  output wire [    PROT_W-1:0] m_axi_arprot;
-  output wire                  m_axi_arvalid;
-  input  wire                  m_axi_arready;
-  input  wire [  OMQ_ID_W-1:0] m_axi_rid;
-  input  wire [OMQ_DATA_W-1:0] m_axi_rdata;
-  input  wire [OMQ_RESP_W-1:0] m_axi_rresp;
-  input  wire                  m_axi_rlast;
-  input  wire                  m_axi_rvalid;
-  output wire                  m_axi_rready;
+  output wire [OMQ_LEN_W-1:0] m_axi_arlen;
+  output wire [SIZE_W-1:0] m_axi_arsize;
+  output wire [BURST_W-1:0] m_axi_arburst;
+  output wire [CACHE_W-1:0] m_axi_arcache;
+  output wire [PROT_W-1:0] m_axi_arprot;
+  output wire m_axi_arvalid;
+  input wire m_axi_arready;
+  input wire [OMQ_ID_W-1:0] m_axi_rid;
+  input wire [OMQ_DATA_W-1:0] m_axi_rdata;
+  input wire [OMQ_RESP_W-1:0] m_axi_rresp;
+  input wire m_axi_rlast;
+  input wire m_axi_rvalid;
+  output wire m_axi_rready;
 
   // Configuration and phases
-  input  wire                       cmd_cfg_valid_i;
-  input  wire [OMQ_CFG_INDEX_W-1:0] cmd_cfg_index_i;
+  input wire cmd_cfg_valid_i;
+  input wire [OMQ_CFG_INDEX_W-1:0] cmd_cfg_index_i;
   /* verilator lint_off UNUSEDSIGNAL */
   // Sections also carry fields for other units
-  input  wire [OMQ_DATA_W-1:0] cmd_cfg_data_i;
+  input wire [OMQ_DATA_W-1:0] cmd_cfg_data_i;
   /* verilator lint_on UNUSEDSIGNAL */
-  input  wire                  cmd_phase_start_i;
-  input  wire [OMQ_MODE_W-1:0] cmd_phase_mode_i;
-  input  wire                  cmd_phase_flush_i;
-  output wire                  rd_done_o;
-  output wire                  rd_ack_o;
-  output wire                  rd_err_o;
-  output wire [    CODE_W-1:0] rd_err_code_o;
+  input wire cmd_phase_start_i;
+  input wire [OMQ_MODE_W-1:0] cmd_phase_mode_i;
+  input wire cmd_phase_flush_i;
+  output wire rd_done_o;
+  output wire rd_ack_o;
+  output wire rd_err_o;
+  output wire [CODE_W-1:0] rd_err_code_o;
 
   // Control reads
-  input  wire                       cmd_ctl_req_valid_i;
-  output wire                       cmd_ctl_req_ready_o;
-  input  wire [     OMQ_ADDR_W-1:0] cmd_ctl_req_addr_i;
-  input  wire [OMQ_CTL_BYTES_W-1:0] cmd_ctl_req_bytes_i;
-  output wire                       rd_ctl_valid_o;
-  input  wire                       rd_ctl_ready_i;
-  output wire [     OMQ_DATA_W-1:0] rd_ctl_data_o;
-  output wire                       rd_ctl_last_o;
-  output wire [     OMQ_RESP_W-1:0] rd_ctl_resp_o;
+  input wire cmd_ctl_req_valid_i;
+  output wire cmd_ctl_req_ready_o;
+  input wire [OMQ_ADDR_W-1:0] cmd_ctl_req_addr_i;
+  input wire [OMQ_CTL_BYTES_W-1:0] cmd_ctl_req_bytes_i;
+  output wire rd_ctl_valid_o;
+  input wire rd_ctl_ready_i;
+  output wire [OMQ_DATA_W-1:0] rd_ctl_data_o;
+  output wire rd_ctl_last_o;
+  output wire [OMQ_RESP_W-1:0] rd_ctl_resp_o;
 
   // Unpacker
-  output wire [             DATA_CTX-1:0] eng_ctx_avail_o;
+  output wire [DATA_CTX-1:0] eng_ctx_avail_o;
   output wire [DATA_CTX*OMQ_RD_TAG_W-1:0] eng_ctx_tag_o;
-  input  wire                             unp_rob_rd_en_i;
-  input  wire [       OMQ_ROB_ADDR_W-1:0] unp_rob_rd_addr_i;
-  output wire [           OMQ_DATA_W-1:0] eng_rob_rd_data_o;
-  input  wire [             DATA_CTX-1:0] unp_ctx_pop_i;
-  input  wire                             unp_str_valid_i;
+  input wire unp_rob_rd_en_i;
+  input wire [OMQ_ROB_ADDR_W-1:0] unp_rob_rd_addr_i;
+  output wire [OMQ_DATA_W-1:0] eng_rob_rd_data_o;
+  input wire [DATA_CTX-1:0] unp_ctx_pop_i;
+  input wire unp_str_valid_i;
   /* verilator lint_off UNUSEDSIGNAL */
   // The string column is taken from the configuration; the checker compares the two
-  input  wire [OMQ_COL_W-1:0] unp_str_col_i;
+  input wire [OMQ_COL_W-1:0] unp_str_col_i;
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */
   // Reads start at the block holding offset[0]
-  input  wire [OMQ_ROW_W-1:0] unp_str_first_i;
+  input wire [OMQ_ROW_W-1:0] unp_str_first_i;
   /* verilator lint_on UNUSEDSIGNAL */
-  input  wire [OMQ_ROW_W-1:0] unp_str_limit_i;
-  input  wire                 unp_done_i;
-  input  wire                 unp_flush_ack_i;
+  input wire [OMQ_ROW_W-1:0] unp_str_limit_i;
+  input wire unp_done_i;
+  input wire unp_flush_ack_i;
+
+  // Phase view for the unpacker
+  output wire [OMQ_COL_W:0] eng_ph_ncols_o;
+  output wire [OMQ_MAX_COLS*8-1:0] eng_ph_types_o;
+  output wire [OMQ_ROW_W-1:0] eng_ph_rows_o;
+  output wire eng_ph_like_o;
+  output wire [OMQ_COL_W-1:0] eng_like_col_o;
 
   localparam integer COLS = OMQ_MAX_COLS;
   localparam integer STR_WALKER = 2 * COLS;
@@ -234,20 +246,20 @@ module omq_rd_eng (
   // The tables follow cmd_phase_mode_i, which is steady for four cycles
   // before a start, so they settle before the walkers load them. They are
   // held while the phase runs.
-  reg  [           7:0] ph_ncols_q;
-  reg  [          63:0] ph_col_type_q;
-  reg  [COLS*BLK_W-1:0] ph_val_addr_q;
-  reg  [COLS*BLK_W-1:0] ph_nul_addr_q;
-  reg  [          31:0] ph_rows_q;
-  reg                   ph_like_q;
-  reg                   rd_run_q;
-  reg                   ph_probe;
-  reg                   ph_keys_only;
-  reg                   ph_reading;
-  integer               ph_col;
+  reg     [           7:0] ph_ncols_q;
+  reg     [          63:0] ph_col_type_q;
+  reg     [COLS*BLK_W-1:0] ph_val_addr_q;
+  reg     [COLS*BLK_W-1:0] ph_nul_addr_q;
+  reg     [          31:0] ph_rows_q;
+  reg                      ph_like_q;
+  reg                      rd_run_q;
+  reg                      ph_probe;
+  reg                      ph_keys_only;
+  reg                      ph_reading;
+  integer                  ph_col;
 
   always @(*) begin
-    ph_probe     = cmd_phase_mode_i == OMQ_MODE_PROBE;
+    ph_probe = cmd_phase_mode_i == OMQ_MODE_PROBE;
     ph_keys_only = (cmd_phase_mode_i == OMQ_MODE_BUILD_A) || ph_probe;
     ph_reading   = ph_keys_only || (cmd_phase_mode_i == OMQ_MODE_SCAN) ||
                    (cmd_phase_mode_i == OMQ_MODE_AGGREGATE);
@@ -266,6 +278,13 @@ module omq_rd_eng (
       ph_like_q     <= rd_like_valid_q && !ph_keys_only;
     end
   end
+
+  // NCOLS above eight never passes validation, so four bits carry it
+  assign eng_ph_ncols_o = ph_ncols_q[OMQ_COL_W:0];
+  assign eng_ph_types_o = ph_col_type_q;
+  assign eng_ph_rows_o  = ph_rows_q;
+  assign eng_ph_like_o  = ph_like_q;
+  assign eng_like_col_o = rd_like_col_q;
 
   // Probe keys are job columns 4 and up
   always @(posedge clk) begin
@@ -295,7 +314,7 @@ module omq_rd_eng (
   reg  [COLS*CNT_W-1:0] rd_val_blocks_q;
   reg  [COLS*CNT_W-1:0] rd_nul_blocks_q;
   reg  [    COLS*2-1:0] rd_wclass_q;
-  reg  [   STR_WALKER:0] rd_act;
+  reg  [  STR_WALKER:0] rd_act;
 
   // Offsets of a string column hold rows + 1 entries
   assign rd_blk_1b  = {1'b0, ph_rows_q[31:7]} + {25'd0, |ph_rows_q[6:0]};
@@ -307,7 +326,7 @@ module omq_rd_eng (
 
   always @(posedge clk) begin
     for (col = 0; col < COLS; col = col + 1) begin
-      rd_wclass_q[col*2+:2] <= width_class(ph_col_type_q[col*8+:4]);
+      rd_wclass_q[col*2+:2]             <= width_class(ph_col_type_q[col*8+:4]);
       rd_nul_blocks_q[col*CNT_W+:CNT_W] <= {6'd0, rd_blk_bit};
       if (ph_col_type_q[col*8+:4] == OMQ_TYPE_STRING) begin
         rd_val_blocks_q[col*CNT_W+:CNT_W] <= {1'b0, rd_blk_off};
@@ -463,12 +482,12 @@ module omq_rd_eng (
   wire                     rd_rlast_unused;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign rd_rlast_unused    = m_axi_rlast;
+  assign rd_rlast_unused        = m_axi_rlast;
 
   // Only the string context of the LIKE column is walked
   assign rd_pop[STR_WALKER-1:0] = unp_ctx_pop_i[STR_WALKER-1:0];
-  assign rd_pop[STR_WALKER] = unp_ctx_pop_i[{2'b10, rd_like_col_q}];
-  assign rd_pop[CTL_WALKER] = rd_ctl_pop;
+  assign rd_pop[STR_WALKER]     = unp_ctx_pop_i[{2'b10, rd_like_col_q}];
+  assign rd_pop[CTL_WALKER]     = rd_ctl_pop;
 
   genvar ctx;
   generate
@@ -483,131 +502,131 @@ module omq_rd_eng (
   endgenerate
 
   omq_rd_req u_req (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .rd_start_i       (rd_start),
-      .rd_clear_i       (rd_clear),
-      .rd_stop_i        (rd_stop),
-      .rd_flush_i       (cmd_phase_flush_i),
-      .rd_act_i         (rd_act),
-      .rd_val_addr_i    (ph_val_addr_q),
-      .rd_nul_addr_i    (ph_nul_addr_q),
-      .rd_val_blocks_i  (rd_val_blocks_q),
-      .rd_nul_blocks_i  (rd_nul_blocks_q),
-      .rd_wclass_i      (rd_wclass_q),
-      .rd_like_col_i    (rd_like_col_q),
-      .rd_str_base_i    (rd_str_addr_q[rd_like_col_q*BLK_W+:BLK_W]),
-      .rd_str_valid_i   (unp_str_valid_i),
-      .rd_str_first_i   (unp_str_first_i[31:7]),
-      .rd_str_limit_i   (unp_str_limit_i),
-      .rd_ctl_want_i    (rd_ctl_want),
-      .rd_ctl_blk_i     (rd_ctl_blk),
-      .rd_ctl_off_i     (rd_ctl_off),
-      .rd_ctl_len_i     (rd_ctl_len),
-      .rd_ctl_last_i    (rd_ctl_last),
-      .rd_ctl_apply_o   (rd_ctl_apply),
-      .rd_count_i       (rd_count),
-      .rd_freed_i       (rd_freed),
-      .rd_alloc_o       (rd_alloc),
-      .rd_alloc_walker_o(rd_alloc_walker),
-      .rd_alloc_tag_o   (rd_alloc_tag),
-      .rd_alloc_len_o   (rd_alloc_len),
-      .rd_alloc_ctl_o   (rd_alloc_ctl),
-      .rd_alloc_last_o  (rd_alloc_last),
-      .rd_drop_o        (rd_drop),
-      .rd_walk_done_o   (rd_walk_done),
-      .rd_ar_idle_o     (rd_ar_idle),
-      .rd_str_want_o    (rd_str_want),
-      .m_axi_arid       (m_axi_arid),
-      .m_axi_araddr     (m_axi_araddr),
-      .m_axi_arlen      (m_axi_arlen),
-      .m_axi_arsize     (m_axi_arsize),
-      .m_axi_arburst    (m_axi_arburst),
-      .m_axi_arcache    (m_axi_arcache),
-      .m_axi_arprot     (m_axi_arprot),
-      .m_axi_arvalid    (m_axi_arvalid),
-      .m_axi_arready    (m_axi_arready)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .rd_start_i       (rd_start),
+    .rd_clear_i       (rd_clear),
+    .rd_stop_i        (rd_stop),
+    .rd_flush_i       (cmd_phase_flush_i),
+    .rd_act_i         (rd_act),
+    .rd_val_addr_i    (ph_val_addr_q),
+    .rd_nul_addr_i    (ph_nul_addr_q),
+    .rd_val_blocks_i  (rd_val_blocks_q),
+    .rd_nul_blocks_i  (rd_nul_blocks_q),
+    .rd_wclass_i      (rd_wclass_q),
+    .rd_like_col_i    (rd_like_col_q),
+    .rd_str_base_i    (rd_str_addr_q[rd_like_col_q*BLK_W+:BLK_W]),
+    .rd_str_valid_i   (unp_str_valid_i),
+    .rd_str_first_i   (unp_str_first_i[31:7]),
+    .rd_str_limit_i   (unp_str_limit_i),
+    .rd_ctl_want_i    (rd_ctl_want),
+    .rd_ctl_blk_i     (rd_ctl_blk),
+    .rd_ctl_off_i     (rd_ctl_off),
+    .rd_ctl_len_i     (rd_ctl_len),
+    .rd_ctl_last_i    (rd_ctl_last),
+    .rd_ctl_apply_o   (rd_ctl_apply),
+    .rd_count_i       (rd_count),
+    .rd_freed_i       (rd_freed),
+    .rd_alloc_o       (rd_alloc),
+    .rd_alloc_walker_o(rd_alloc_walker),
+    .rd_alloc_tag_o   (rd_alloc_tag),
+    .rd_alloc_len_o   (rd_alloc_len),
+    .rd_alloc_ctl_o   (rd_alloc_ctl),
+    .rd_alloc_last_o  (rd_alloc_last),
+    .rd_drop_o        (rd_drop),
+    .rd_walk_done_o   (rd_walk_done),
+    .rd_ar_idle_o     (rd_ar_idle),
+    .rd_str_want_o    (rd_str_want),
+    .m_axi_arid       (m_axi_arid),
+    .m_axi_araddr     (m_axi_araddr),
+    .m_axi_arlen      (m_axi_arlen),
+    .m_axi_arsize     (m_axi_arsize),
+    .m_axi_arburst    (m_axi_arburst),
+    .m_axi_arcache    (m_axi_arcache),
+    .m_axi_arprot     (m_axi_arprot),
+    .m_axi_arvalid    (m_axi_arvalid),
+    .m_axi_arready    (m_axi_arready)
   );
 
   omq_rd_tags u_tags (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .rd_alloc_i       (rd_alloc),
-      .rd_alloc_walker_i(rd_alloc_walker),
-      .rd_alloc_tag_i   (rd_alloc_tag),
-      .rd_alloc_len_i   (rd_alloc_len),
-      .rd_alloc_ctl_i   (rd_alloc_ctl),
-      .rd_alloc_last_i  (rd_alloc_last),
-      .rd_drop_i        (rd_drop),
-      .rd_pop_i         (rd_pop),
-      .rd_clear_i       (rd_flush_end),
-      .m_axi_rid        (m_axi_rid),
-      .m_axi_rdata      (m_axi_rdata),
-      .m_axi_rresp      (m_axi_rresp),
-      .m_axi_rvalid     (m_axi_rvalid),
-      .m_axi_rready     (m_axi_rready),
-      .rd_rob_wr_en_o   (rd_rob_wr_en),
-      .rd_rob_wr_addr_o (rd_rob_wr_addr),
-      .rd_rob_wr_data_o (rd_rob_wr_data),
-      .rd_head_o        (rd_head),
-      .rd_avail_o       (rd_avail),
-      .rd_count_o       (rd_count),
-      .rd_freed_o       (rd_freed),
-      .rd_all_complete_o(rd_all_complete),
-      .rd_ctl_len_o     (rd_ctl_head_len),
-      .rd_ctl_last_o    (rd_ctl_head_last),
-      .rd_resp_addr_i   (rd_resp_addr),
-      .rd_resp_o        (rd_resp),
-      .rd_err_o         (rd_tags_err),
-      .rd_err_resp_o    (rd_tags_err_resp)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .rd_alloc_i       (rd_alloc),
+    .rd_alloc_walker_i(rd_alloc_walker),
+    .rd_alloc_tag_i   (rd_alloc_tag),
+    .rd_alloc_len_i   (rd_alloc_len),
+    .rd_alloc_ctl_i   (rd_alloc_ctl),
+    .rd_alloc_last_i  (rd_alloc_last),
+    .rd_drop_i        (rd_drop),
+    .rd_pop_i         (rd_pop),
+    .rd_clear_i       (rd_flush_end),
+    .m_axi_rid        (m_axi_rid),
+    .m_axi_rdata      (m_axi_rdata),
+    .m_axi_rresp      (m_axi_rresp),
+    .m_axi_rvalid     (m_axi_rvalid),
+    .m_axi_rready     (m_axi_rready),
+    .rd_rob_wr_en_o   (rd_rob_wr_en),
+    .rd_rob_wr_addr_o (rd_rob_wr_addr),
+    .rd_rob_wr_data_o (rd_rob_wr_data),
+    .rd_head_o        (rd_head),
+    .rd_avail_o       (rd_avail),
+    .rd_count_o       (rd_count),
+    .rd_freed_o       (rd_freed),
+    .rd_all_complete_o(rd_all_complete),
+    .rd_ctl_len_o     (rd_ctl_head_len),
+    .rd_ctl_last_o    (rd_ctl_head_last),
+    .rd_resp_addr_i   (rd_resp_addr),
+    .rd_resp_o        (rd_resp),
+    .rd_err_o         (rd_tags_err),
+    .rd_err_resp_o    (rd_tags_err_resp)
   );
 
   omq_rd_ctl u_ctl (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .rd_flush_i         (rd_flush_q || cmd_phase_flush_i),
-      .rd_clear_i         (rd_flush_end),
-      .rd_block_i         (rd_run_q),
-      .cmd_ctl_req_valid_i(cmd_ctl_req_valid_i),
-      .cmd_ctl_req_ready_o(cmd_ctl_req_ready_o),
-      .cmd_ctl_req_addr_i (cmd_ctl_req_addr_i),
-      .cmd_ctl_req_bytes_i(cmd_ctl_req_bytes_i),
-      .rd_want_o          (rd_ctl_want),
-      .rd_blk_o           (rd_ctl_blk),
-      .rd_off_o           (rd_ctl_off),
-      .rd_len_o           (rd_ctl_len),
-      .rd_last_o          (rd_ctl_last),
-      .rd_apply_i         (rd_ctl_apply),
-      .rd_avail_i         (rd_avail[CTL_WALKER]),
-      .rd_head_i          (rd_head[CTL_WALKER*TAG_W+:TAG_W]),
-      .rd_head_len_i      (rd_ctl_head_len),
-      .rd_head_last_i     (rd_ctl_head_last),
-      .rd_pop_o           (rd_ctl_pop),
-      .unp_rob_rd_en_i    (unp_rob_rd_en_i),
-      .rd_rob_rd_en_o     (rd_ctl_rob_en),
-      .rd_rob_rd_addr_o   (rd_ctl_rob_addr),
-      .rd_rob_rd_data_i   (rd_rob_rd_data),
-      .rd_resp_addr_o     (rd_resp_addr),
-      .rd_resp_i          (rd_resp),
-      .rd_ctl_valid_o     (rd_ctl_valid_o),
-      .rd_ctl_ready_i     (rd_ctl_ready_i),
-      .rd_ctl_data_o      (rd_ctl_data_o),
-      .rd_ctl_last_o      (rd_ctl_last_o),
-      .rd_ctl_resp_o      (rd_ctl_resp_o),
-      .rd_idle_o          (rd_ctl_idle)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .rd_flush_i         (rd_flush_q || cmd_phase_flush_i),
+    .rd_clear_i         (rd_flush_end),
+    .rd_block_i         (rd_run_q),
+    .cmd_ctl_req_valid_i(cmd_ctl_req_valid_i),
+    .cmd_ctl_req_ready_o(cmd_ctl_req_ready_o),
+    .cmd_ctl_req_addr_i (cmd_ctl_req_addr_i),
+    .cmd_ctl_req_bytes_i(cmd_ctl_req_bytes_i),
+    .rd_want_o          (rd_ctl_want),
+    .rd_blk_o           (rd_ctl_blk),
+    .rd_off_o           (rd_ctl_off),
+    .rd_len_o           (rd_ctl_len),
+    .rd_last_o          (rd_ctl_last),
+    .rd_apply_i         (rd_ctl_apply),
+    .rd_avail_i         (rd_avail[CTL_WALKER]),
+    .rd_head_i          (rd_head[CTL_WALKER*TAG_W+:TAG_W]),
+    .rd_head_len_i      (rd_ctl_head_len),
+    .rd_head_last_i     (rd_ctl_head_last),
+    .rd_pop_o           (rd_ctl_pop),
+    .unp_rob_rd_en_i    (unp_rob_rd_en_i),
+    .rd_rob_rd_en_o     (rd_ctl_rob_en),
+    .rd_rob_rd_addr_o   (rd_ctl_rob_addr),
+    .rd_rob_rd_data_i   (rd_rob_rd_data),
+    .rd_resp_addr_o     (rd_resp_addr),
+    .rd_resp_i          (rd_resp),
+    .rd_ctl_valid_o     (rd_ctl_valid_o),
+    .rd_ctl_ready_i     (rd_ctl_ready_i),
+    .rd_ctl_data_o      (rd_ctl_data_o),
+    .rd_ctl_last_o      (rd_ctl_last_o),
+    .rd_ctl_resp_o      (rd_ctl_resp_o),
+    .rd_idle_o          (rd_ctl_idle)
   );
 
   omq_rd_rob u_rob (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .rd_wr_en_i   (rd_rob_wr_en),
-      .rd_wr_addr_i (rd_rob_wr_addr),
-      .rd_wr_data_i (rd_rob_wr_data),
-      .unp_rd_en_i  (unp_rob_rd_en_i),
-      .unp_rd_addr_i(unp_rob_rd_addr_i),
-      .ctl_rd_en_i  (rd_ctl_rob_en),
-      .ctl_rd_addr_i(rd_ctl_rob_addr),
-      .rd_rd_data_o (rd_rob_rd_data)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .rd_wr_en_i   (rd_rob_wr_en),
+    .rd_wr_addr_i (rd_rob_wr_addr),
+    .rd_wr_data_i (rd_rob_wr_data),
+    .unp_rd_en_i  (unp_rob_rd_en_i),
+    .unp_rd_addr_i(unp_rob_rd_addr_i),
+    .ctl_rd_en_i  (rd_ctl_rob_en),
+    .ctl_rd_addr_i(rd_ctl_rob_addr),
+    .rd_rd_data_o (rd_rob_rd_data)
   );
 
   assign eng_rob_rd_data_o = rd_rob_rd_data;

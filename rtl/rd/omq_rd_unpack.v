@@ -3,41 +3,42 @@
 // ============================================================================
 
 module omq_rd_unpack (
-    clk,
-    rst_n,
-    cmd_cfg_valid_i,
-    cmd_cfg_index_i,
-    cmd_cfg_data_i,
-    cmd_phase_start_i,
-    cmd_phase_mode_i,
-    cmd_phase_flush_i,
-    eng_ctx_avail_i,
-    eng_ctx_tag_i,
-    unp_rob_rd_en_o,
-    unp_rob_rd_addr_o,
-    eng_rob_rd_data_i,
-    unp_ctx_pop_o,
-    unp_str_valid_o,
-    unp_str_col_o,
-    unp_str_first_o,
-    unp_str_limit_o,
-    unp_done_o,
-    unp_flush_ack_o,
-    rd_bat_valid_o,
-    rd_bat_ready_i,
-    rd_bat_data_o,
-    rd_bat_null_o,
-    rd_bat_lanes_o,
-    rd_bat_row_o,
-    rd_bat_beat_o,
-    rd_bat_last_beat_o,
-    rd_bat_last_batch_o,
-    rd_str_valid_o,
-    rd_str_ready_i,
-    rd_str_data_o,
-    rd_str_byte_o,
-    rd_str_end_o,
-    rd_str_null_o
+  clk,
+  rst_n,
+  eng_ph_ncols_i,
+  eng_ph_types_i,
+  eng_ph_rows_i,
+  eng_ph_like_i,
+  eng_like_col_i,
+  cmd_phase_start_i,
+  cmd_phase_flush_i,
+  eng_ctx_avail_i,
+  eng_ctx_tag_i,
+  unp_rob_rd_en_o,
+  unp_rob_rd_addr_o,
+  eng_rob_rd_data_i,
+  unp_ctx_pop_o,
+  unp_str_valid_o,
+  unp_str_col_o,
+  unp_str_first_o,
+  unp_str_limit_o,
+  unp_done_o,
+  unp_flush_ack_o,
+  rd_bat_valid_o,
+  rd_bat_ready_i,
+  rd_bat_data_o,
+  rd_bat_null_o,
+  rd_bat_lanes_o,
+  rd_bat_row_o,
+  rd_bat_beat_o,
+  rd_bat_last_beat_o,
+  rd_bat_last_batch_o,
+  rd_str_valid_o,
+  rd_str_ready_i,
+  rd_str_data_o,
+  rd_str_byte_o,
+  rd_str_end_o,
+  rd_str_null_o
 );
 
   `include "omq_cfg.vh"
@@ -46,41 +47,42 @@ module omq_rd_unpack (
 
   localparam integer DATA_CTX = OMQ_RD_CTX - 1;
 
-  input  wire                             clk;
-  input  wire                             rst_n;
-  input  wire                             cmd_cfg_valid_i;
-  input  wire [      OMQ_CFG_INDEX_W-1:0] cmd_cfg_index_i;
-  input  wire [           OMQ_DATA_W-1:0] cmd_cfg_data_i;
-  input  wire                             cmd_phase_start_i;
-  input  wire [           OMQ_MODE_W-1:0] cmd_phase_mode_i;
-  input  wire                             cmd_phase_flush_i;
-  input  wire [             DATA_CTX-1:0] eng_ctx_avail_i;
-  input  wire [DATA_CTX*OMQ_RD_TAG_W-1:0] eng_ctx_tag_i;
-  output wire                             unp_rob_rd_en_o;
-  output wire [       OMQ_ROB_ADDR_W-1:0] unp_rob_rd_addr_o;
-  input  wire [           OMQ_DATA_W-1:0] eng_rob_rd_data_i;
-  output wire [             DATA_CTX-1:0] unp_ctx_pop_o;
-  output wire                             unp_str_valid_o;
-  output wire [            OMQ_COL_W-1:0] unp_str_col_o;
-  output wire [            OMQ_ROW_W-1:0] unp_str_first_o;
-  output wire [            OMQ_ROW_W-1:0] unp_str_limit_o;
-  output wire                             unp_done_o;
-  output wire                             unp_flush_ack_o;
-  output wire                             rd_bat_valid_o;
-  input  wire                             rd_bat_ready_i;
-  output wire [          OMQ_BATCH_W-1:0] rd_bat_data_o;
-  output wire [           OMQ_NULL_W-1:0] rd_bat_null_o;
-  output wire [            OMQ_LANES-1:0] rd_bat_lanes_o;
-  output wire [            OMQ_ROW_W-1:0] rd_bat_row_o;
-  output wire [       OMQ_BEAT_IDX_W-1:0] rd_bat_beat_o;
-  output wire                             rd_bat_last_beat_o;
-  output wire                             rd_bat_last_batch_o;
-  output wire                             rd_str_valid_o;
-  input  wire                             rd_str_ready_i;
-  output wire [      OMQ_STR_BYTES*8-1:0] rd_str_data_o;
-  output wire [        OMQ_STR_BYTES-1:0] rd_str_byte_o;
-  output wire [        OMQ_STR_BYTES-1:0] rd_str_end_o;
-  output wire [        OMQ_STR_BYTES-1:0] rd_str_null_o;
+  input wire clk;
+  input wire rst_n;
+  input wire [OMQ_COL_W:0] eng_ph_ncols_i;
+  input wire [OMQ_MAX_COLS*8-1:0] eng_ph_types_i;
+  input wire [OMQ_ROW_W-1:0] eng_ph_rows_i;
+  input wire eng_ph_like_i;
+  input wire [OMQ_COL_W-1:0] eng_like_col_i;
+  input wire cmd_phase_start_i;
+  input wire cmd_phase_flush_i;
+  input wire [DATA_CTX-1:0] eng_ctx_avail_i;
+  input wire [DATA_CTX*OMQ_RD_TAG_W-1:0] eng_ctx_tag_i;
+  output wire unp_rob_rd_en_o;
+  output wire [OMQ_ROB_ADDR_W-1:0] unp_rob_rd_addr_o;
+  input wire [OMQ_DATA_W-1:0] eng_rob_rd_data_i;
+  output wire [DATA_CTX-1:0] unp_ctx_pop_o;
+  output wire unp_str_valid_o;
+  output wire [OMQ_COL_W-1:0] unp_str_col_o;
+  output wire [OMQ_ROW_W-1:0] unp_str_first_o;
+  output wire [OMQ_ROW_W-1:0] unp_str_limit_o;
+  output wire unp_done_o;
+  output wire unp_flush_ack_o;
+  output wire rd_bat_valid_o;
+  input wire rd_bat_ready_i;
+  output wire [OMQ_BATCH_W-1:0] rd_bat_data_o;
+  output wire [OMQ_NULL_W-1:0] rd_bat_null_o;
+  output wire [OMQ_LANES-1:0] rd_bat_lanes_o;
+  output wire [OMQ_ROW_W-1:0] rd_bat_row_o;
+  output wire [OMQ_BEAT_IDX_W-1:0] rd_bat_beat_o;
+  output wire rd_bat_last_beat_o;
+  output wire rd_bat_last_batch_o;
+  output wire rd_str_valid_o;
+  input wire rd_str_ready_i;
+  output wire [OMQ_STR_BYTES*8-1:0] rd_str_data_o;
+  output wire [OMQ_STR_BYTES-1:0] rd_str_byte_o;
+  output wire [OMQ_STR_BYTES-1:0] rd_str_end_o;
+  output wire [OMQ_STR_BYTES-1:0] rd_str_null_o;
 
   localparam integer BAT_CTX = 16;
   // Five beats per values context keep the read port busy on a lone 8-byte
@@ -191,31 +193,31 @@ module omq_rd_unpack (
 
 
   omq_rd_unpack_cfg u_cfg (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .cmd_cfg_valid_i   (cmd_cfg_valid_i),
-      .cmd_cfg_index_i   (cmd_cfg_index_i),
-      .cmd_cfg_data_i    (cmd_cfg_data_i),
-      .cmd_phase_mode_i  (cmd_phase_mode_i),
-      .cfg_hold_i        (unp_run_q),
-      .cfg_beat_o        (cfg_beat),
-      .cfg_slot_o        (cfg_slot),
-      .cfg_wclass_o      (cfg_wclass),
-      .cfg_in_batch_o    (cfg_in_batch),
-      .cfg_beats_o       (cfg_beats),
-      .cfg_nullable_o    (cfg_nullable),
-      .cfg_string_o      (cfg_string),
-      .cfg_slot_bytes_o  (cfg_slot_bytes),
-      .cfg_like_o        (cfg_like),
-      .cfg_like_col_o    (cfg_like_col),
-      .cfg_rows_zero_o   (cfg_rows_zero),
-      .cfg_rows_o        (cfg_rows),
-      .cfg_batches_o     (cfg_batches),
-      .cfg_last_lanes_o  (cfg_last_lanes),
-      .cfg_class_reads_o (cfg_class_reads),
-      .cfg_bitmap_reads_o(cfg_bitmap_reads),
-      .cfg_offset_reads_o(cfg_offset_reads),
-      .cfg_offset_skip_o (cfg_offset_skip)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .eng_ph_ncols_i    (eng_ph_ncols_i),
+    .eng_ph_types_i    (eng_ph_types_i),
+    .eng_ph_rows_i     (eng_ph_rows_i),
+    .eng_ph_like_i     (eng_ph_like_i),
+    .eng_like_col_i    (eng_like_col_i),
+    .cfg_beat_o        (cfg_beat),
+    .cfg_slot_o        (cfg_slot),
+    .cfg_wclass_o      (cfg_wclass),
+    .cfg_in_batch_o    (cfg_in_batch),
+    .cfg_beats_o       (cfg_beats),
+    .cfg_nullable_o    (cfg_nullable),
+    .cfg_string_o      (cfg_string),
+    .cfg_slot_bytes_o  (cfg_slot_bytes),
+    .cfg_like_o        (cfg_like),
+    .cfg_like_col_o    (cfg_like_col),
+    .cfg_rows_zero_o   (cfg_rows_zero),
+    .cfg_rows_o        (cfg_rows),
+    .cfg_batches_o     (cfg_batches),
+    .cfg_last_lanes_o  (cfg_last_lanes),
+    .cfg_class_reads_o (cfg_class_reads),
+    .cfg_bitmap_reads_o(cfg_bitmap_reads),
+    .cfg_offset_reads_o(cfg_offset_reads),
+    .cfg_offset_skip_o (cfg_offset_skip)
   );
 
   // --------------------------------------------------------------------------
@@ -223,8 +225,8 @@ module omq_rd_unpack (
   // --------------------------------------------------------------------------
   // The row count of a phase that reads nothing is zero
   assign unp_start_work = cmd_phase_start_i && !cfg_rows_zero;
-  assign unp_clear = cmd_phase_flush_i;
-  assign unp_finish = unp_run_q && bat_done && (!unp_like_q || str_done) && (&walk_finished);
+  assign unp_clear      = cmd_phase_flush_i;
+  assign unp_finish     = unp_run_q && bat_done && (!unp_like_q || str_done) && (&walk_finished);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -270,64 +272,64 @@ module omq_rd_unpack (
   generate
     for (gctx = 0; gctx < BAT_CTX; gctx = gctx + 1) begin : g_ctx
       omq_rd_unpack_walk u_walk (
-          .clk         (clk),
-          .rst_n       (rst_n),
-          .clear_i     (unp_clear),
-          .load_i      (unp_start_work),
-          .load_reads_i(walk_load_reads[gctx*31+:31]),
-          .load_skip_i (walk_load_skip[gctx]),
-          .load_open_i (1'b0),
-          .load_beat_i (2'd0),
-          .avail_i     (eng_ctx_avail_i[gctx]),
-          .space_i     (stage_space[gctx]),
-          .pop_i       (unp_ctx_pop_o[gctx]),
-          .grant_i     (walk_grant[gctx]),
-          .req_o       (walk_req[gctx]),
-          .evt_o       (walk_evt[gctx]),
-          .done_o      (walk_done[gctx]),
-          .finished_o  (walk_finished[gctx]),
-          .beat_o      (walk_beat[gctx*2+:2])
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .clear_i     (unp_clear),
+        .load_i      (unp_start_work),
+        .load_reads_i(walk_load_reads[gctx*31+:31]),
+        .load_skip_i (walk_load_skip[gctx]),
+        .load_open_i (1'b0),
+        .load_beat_i (2'd0),
+        .avail_i     (eng_ctx_avail_i[gctx]),
+        .space_i     (stage_space[gctx]),
+        .pop_i       (unp_ctx_pop_o[gctx]),
+        .grant_i     (walk_grant[gctx]),
+        .req_o       (walk_req[gctx]),
+        .evt_o       (walk_evt[gctx]),
+        .done_o      (walk_done[gctx]),
+        .finished_o  (walk_finished[gctx]),
+        .beat_o      (walk_beat[gctx*2+:2])
       );
 
       if (gctx < OMQ_MAX_COLS) begin : g_values
         omq_rd_unpack_stage #(
-            .DEPTH(VALUES_DEPTH),
-            .CNT_W(3)
+          .DEPTH(VALUES_DEPTH),
+          .CNT_W(3)
         ) u_stage (
-            .clk        (clk),
-            .rst_n      (rst_n),
-            .clear_i    (unp_clear || unp_start_work),
-            .alloc_i    (walk_grant[gctx]),
-            .fill_i     (stage_fill[gctx]),
-            .fill_data_i(eng_rob_rd_data_i),
-            .take_one_i (val_take_one[gctx]),
-            .take_two_i (val_take_two[gctx]),
-            .space_o    (stage_space[gctx]),
-            .low_o      (stage_low[gctx]),
-            .have_one_o (stage_have_one[gctx]),
-            .have_two_o (stage_have_two[gctx]),
-            .head0_o    (stage_head0[gctx*OMQ_DATA_W+:OMQ_DATA_W]),
-            .head1_o    (stage_head1[gctx*OMQ_DATA_W+:OMQ_DATA_W])
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .clear_i    (unp_clear || unp_start_work),
+          .alloc_i    (walk_grant[gctx]),
+          .fill_i     (stage_fill[gctx]),
+          .fill_data_i(eng_rob_rd_data_i),
+          .take_one_i (val_take_one[gctx]),
+          .take_two_i (val_take_two[gctx]),
+          .space_o    (stage_space[gctx]),
+          .low_o      (stage_low[gctx]),
+          .have_one_o (stage_have_one[gctx]),
+          .have_two_o (stage_have_two[gctx]),
+          .head0_o    (stage_head0[gctx*OMQ_DATA_W+:OMQ_DATA_W]),
+          .head1_o    (stage_head1[gctx*OMQ_DATA_W+:OMQ_DATA_W])
         );
       end else begin : g_bitmap
         omq_rd_unpack_stage #(
-            .DEPTH(BITMAP_DEPTH),
-            .CNT_W(3)
+          .DEPTH(BITMAP_DEPTH),
+          .CNT_W(3)
         ) u_stage (
-            .clk        (clk),
-            .rst_n      (rst_n),
-            .clear_i    (unp_clear || unp_start_work),
-            .alloc_i    (walk_grant[gctx]),
-            .fill_i     (stage_fill[gctx]),
-            .fill_data_i(eng_rob_rd_data_i),
-            .take_one_i (bm_take[gctx-OMQ_MAX_COLS]),
-            .take_two_i (1'b0),
-            .space_o    (stage_space[gctx]),
-            .low_o      (stage_low[gctx]),
-            .have_one_o (stage_have_one[gctx]),
-            .have_two_o (stage_have_two[gctx]),
-            .head0_o    (stage_head0[gctx*OMQ_DATA_W+:OMQ_DATA_W]),
-            .head1_o    (stage_head1[gctx*OMQ_DATA_W+:OMQ_DATA_W])
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .clear_i    (unp_clear || unp_start_work),
+          .alloc_i    (walk_grant[gctx]),
+          .fill_i     (stage_fill[gctx]),
+          .fill_data_i(eng_rob_rd_data_i),
+          .take_one_i (bm_take[gctx-OMQ_MAX_COLS]),
+          .take_two_i (1'b0),
+          .space_o    (stage_space[gctx]),
+          .low_o      (stage_low[gctx]),
+          .have_one_o (stage_have_one[gctx]),
+          .have_two_o (stage_have_two[gctx]),
+          .head0_o    (stage_head0[gctx*OMQ_DATA_W+:OMQ_DATA_W]),
+          .head1_o    (stage_head1[gctx*OMQ_DATA_W+:OMQ_DATA_W])
         );
       end
 
@@ -336,38 +338,38 @@ module omq_rd_unpack (
   endgenerate
 
   omq_rd_unpack_bat u_bat (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .clear_i            (unp_clear),
-      .start_i            (unp_start_work),
-      .cfg_beat_i         (cfg_beat),
-      .cfg_slot_i         (cfg_slot),
-      .cfg_wclass_i       (cfg_wclass),
-      .cfg_in_batch_i     (cfg_in_batch),
-      .cfg_beats_i        (cfg_beats),
-      .cfg_nullable_i     (cfg_nullable),
-      .cfg_slot_bytes_i   (cfg_slot_bytes),
-      .cfg_batches_i      (cfg_batches),
-      .cfg_last_lanes_i   (cfg_last_lanes),
-      .val_have_one_i     (stage_have_one[7:0]),
-      .val_have_two_i     (stage_have_two[7:0]),
-      .val_head0_i        (stage_head0[0+:8*OMQ_DATA_W]),
-      .val_head1_i        (stage_head1[0+:8*OMQ_DATA_W]),
-      .bm_have_i          (stage_have_one[15:8]),
-      .bm_head0_i         (stage_head0[8*OMQ_DATA_W+:8*OMQ_DATA_W]),
-      .val_take_one_o     (val_take_one),
-      .val_take_two_o     (val_take_two),
-      .bm_take_o          (bm_take),
-      .bat_done_o         (bat_done),
-      .rd_bat_valid_o     (rd_bat_valid_o),
-      .rd_bat_ready_i     (rd_bat_ready_i),
-      .rd_bat_data_o      (rd_bat_data_o),
-      .rd_bat_null_o      (rd_bat_null_o),
-      .rd_bat_lanes_o     (rd_bat_lanes_o),
-      .rd_bat_row_o       (rd_bat_row_o),
-      .rd_bat_beat_o      (rd_bat_beat_o),
-      .rd_bat_last_beat_o (rd_bat_last_beat_o),
-      .rd_bat_last_batch_o(rd_bat_last_batch_o)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .clear_i            (unp_clear),
+    .start_i            (unp_start_work),
+    .cfg_beat_i         (cfg_beat),
+    .cfg_slot_i         (cfg_slot),
+    .cfg_wclass_i       (cfg_wclass),
+    .cfg_in_batch_i     (cfg_in_batch),
+    .cfg_beats_i        (cfg_beats),
+    .cfg_nullable_i     (cfg_nullable),
+    .cfg_slot_bytes_i   (cfg_slot_bytes),
+    .cfg_batches_i      (cfg_batches),
+    .cfg_last_lanes_i   (cfg_last_lanes),
+    .val_have_one_i     (stage_have_one[7:0]),
+    .val_have_two_i     (stage_have_two[7:0]),
+    .val_head0_i        (stage_head0[0+:8*OMQ_DATA_W]),
+    .val_head1_i        (stage_head1[0+:8*OMQ_DATA_W]),
+    .bm_have_i          (stage_have_one[15:8]),
+    .bm_head0_i         (stage_head0[8*OMQ_DATA_W+:8*OMQ_DATA_W]),
+    .val_take_one_o     (val_take_one),
+    .val_take_two_o     (val_take_two),
+    .bm_take_o          (bm_take),
+    .bat_done_o         (bat_done),
+    .rd_bat_valid_o     (rd_bat_valid_o),
+    .rd_bat_ready_i     (rd_bat_ready_i),
+    .rd_bat_data_o      (rd_bat_data_o),
+    .rd_bat_null_o      (rd_bat_null_o),
+    .rd_bat_lanes_o     (rd_bat_lanes_o),
+    .rd_bat_row_o       (rd_bat_row_o),
+    .rd_bat_beat_o      (rd_bat_beat_o),
+    .rd_bat_last_beat_o (rd_bat_last_beat_o),
+    .rd_bat_last_batch_o(rd_bat_last_batch_o)
   );
 
   // --------------------------------------------------------------------------
@@ -399,43 +401,43 @@ module omq_rd_unpack (
   end
 
   omq_rd_str u_str (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .clear_i           (unp_clear || unp_finish),
-      .start_i           (unp_start_work && cfg_like),
-      .cfg_rows_i        (cfg_rows),
-      .cfg_nullable_i    (cfg_nullable[cfg_like_col]),
-      .cfg_offset_reads_i(cfg_offset_reads),
-      .cfg_bitmap_reads_i(cfg_bitmap_reads),
-      .off_avail_i       (like_off_avail),
-      .off_tag_i         (like_off_tag),
-      .bm_avail_i        (like_bm_avail),
-      .bm_tag_i          (like_bm_tag),
-      .byte_avail_i      (like_byte_avail),
-      .byte_tag_i        (like_byte_tag),
-      .off_pop_i         (like_off_pop),
-      .bm_pop_i          (like_bm_pop),
-      .off_evt_o         (str_off_evt),
-      .off_done_o        (str_off_done),
-      .bm_evt_o          (str_bm_evt),
-      .bm_done_o         (str_bm_done),
-      .byte_evt_o        (str_byte_evt),
-      .str_req_o         (str_req),
-      .str_addr_o        (str_addr),
-      .str_dest_o        (str_dest),
-      .str_grant_i       (str_grant),
-      .fill_i            (str_fill),
-      .fill_data_i       (eng_rob_rd_data_i),
-      .unp_str_valid_o   (unp_str_valid_o),
-      .unp_str_first_o   (unp_str_first_o),
-      .unp_str_limit_o   (unp_str_limit_o),
-      .str_done_o        (str_done),
-      .rd_str_valid_o    (rd_str_valid_o),
-      .rd_str_ready_i    (rd_str_ready_i),
-      .rd_str_data_o     (rd_str_data_o),
-      .rd_str_byte_o     (rd_str_byte_o),
-      .rd_str_end_o      (rd_str_end_o),
-      .rd_str_null_o     (rd_str_null_o)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .clear_i           (unp_clear || unp_finish),
+    .start_i           (unp_start_work && cfg_like),
+    .cfg_rows_i        (cfg_rows),
+    .cfg_nullable_i    (cfg_nullable[cfg_like_col]),
+    .cfg_offset_reads_i(cfg_offset_reads),
+    .cfg_bitmap_reads_i(cfg_bitmap_reads),
+    .off_avail_i       (like_off_avail),
+    .off_tag_i         (like_off_tag),
+    .bm_avail_i        (like_bm_avail),
+    .bm_tag_i          (like_bm_tag),
+    .byte_avail_i      (like_byte_avail),
+    .byte_tag_i        (like_byte_tag),
+    .off_pop_i         (like_off_pop),
+    .bm_pop_i          (like_bm_pop),
+    .off_evt_o         (str_off_evt),
+    .off_done_o        (str_off_done),
+    .bm_evt_o          (str_bm_evt),
+    .bm_done_o         (str_bm_done),
+    .byte_evt_o        (str_byte_evt),
+    .str_req_o         (str_req),
+    .str_addr_o        (str_addr),
+    .str_dest_o        (str_dest),
+    .str_grant_i       (str_grant),
+    .fill_i            (str_fill),
+    .fill_data_i       (eng_rob_rd_data_i),
+    .unp_str_valid_o   (unp_str_valid_o),
+    .unp_str_first_o   (unp_str_first_o),
+    .unp_str_limit_o   (unp_str_limit_o),
+    .str_done_o        (str_done),
+    .rd_str_valid_o    (rd_str_valid_o),
+    .rd_str_ready_i    (rd_str_ready_i),
+    .rd_str_data_o     (rd_str_data_o),
+    .rd_str_byte_o     (rd_str_byte_o),
+    .rd_str_end_o      (rd_str_end_o),
+    .rd_str_null_o     (rd_str_null_o)
   );
 
   assign unp_str_col_o = cfg_like_col;
@@ -472,17 +474,17 @@ module omq_rd_unpack (
     end
   end
 
-  assign arb_bat_any = |walk_req;
-  assign arb_take_str = !unp_clear && str_req && (!arb_bat_any || arb_str_turn_q);
-  assign arb_take_bat = !unp_clear && arb_bat_any && !arb_take_str;
-  assign arb_issue = arb_take_str || arb_take_bat;
-  assign walk_grant = arb_take_bat ? {arb_pick[7:0], arb_pick[15:8]} : {BAT_CTX{1'b0}};
-  assign str_grant = arb_take_str;
-  assign arb_dest = arb_take_str ? (DEST_STR_OFFSETS + {3'd0, str_dest}) : arb_bat_dest;
+  assign arb_bat_any       = |walk_req;
+  assign arb_take_str      = !unp_clear && str_req && (!arb_bat_any || arb_str_turn_q);
+  assign arb_take_bat      = !unp_clear && arb_bat_any && !arb_take_str;
+  assign arb_issue         = arb_take_str || arb_take_bat;
+  assign walk_grant        = arb_take_bat ? {arb_pick[7:0], arb_pick[15:8]} : {BAT_CTX{1'b0}};
+  assign str_grant         = arb_take_str;
+  assign arb_dest          = arb_take_str ? (DEST_STR_OFFSETS + {3'd0, str_dest}) : arb_bat_dest;
 
   // Read enable, address and pops leave without a register, so that the
   // engine shows the next tag of a context in the cycle after its pop.
-  assign unp_rob_rd_en_o = arb_issue;
+  assign unp_rob_rd_en_o   = arb_issue;
   assign unp_rob_rd_addr_o = arb_take_str ? str_addr : arb_bat_addr;
 
   always @(posedge clk or negedge rst_n) begin
@@ -546,7 +548,7 @@ module omq_rd_unpack (
   endgenerate
 
   assign unp_ctx_pop_o[BAT_CTX-1:0] = pop_shared;
-  assign unp_done_o = unp_done_q;
-  assign unp_flush_ack_o = unp_flush_ack_q;
+  assign unp_done_o                 = unp_done_q;
+  assign unp_flush_ack_o            = unp_flush_ack_q;
 
 endmodule
