@@ -131,6 +131,8 @@ BUILD_A     omq_rd, omq_flt, omq_hsh, omq_join    ROWS_A
 BUILD_B     omq_join                              none
 PROBE       omq_rd, omq_flt, omq_hsh, omq_join,   ROWS_B
             omq_wr
+AGGREGATE   omq_rd, omq_flt, omq_hsh, omq_agg     ROWS_A
+GROUP_OUT   omq_agg, omq_wr                       none
 =========== ===================================== =========================
 
 omq_wr takes part in every phase in the sense that it pulses done after the
@@ -151,6 +153,7 @@ Mode        Phase column c is job column            Rows
 SCAN        c, for c below NCOLS                    ROWS_A
 BUILD_A     c, for c below KEYS                     ROWS_A
 PROBE       4 + c, for c below KEYS                 ROWS_B
+AGGREGATE   c, for c below NCOLS                    ROWS_A
 =========== ======================================= =========
 
 omq_flt evaluates its tree in every reading phase. A JOIN has no leaves, so
@@ -160,7 +163,7 @@ every row of a batch is selected.
 ----------------
 
 The selected batch stream (5.2) goes to omq_wr and omq_hsh, and the key
-stream (8.2) to omq_join (and later omq_agg and omq_part). Exactly one
+stream (8.2) to omq_join and omq_agg (and later omq_part). Exactly one
 receiver takes part in a phase. The others hold ready low and ignore valid,
 and the top level ORs the readies.
 
@@ -433,7 +436,7 @@ response is pending) as qactive.
 8. Operators
 ============
 
-This release contains omq_hsh, omq_tbl and omq_join. omq_agg, omq_srt and
+This release contains omq_hsh, omq_tbl, omq_join and omq_agg. omq_srt and
 omq_part are specified here so that the interfaces fit them.
 
 8.1 Phases
@@ -598,10 +601,13 @@ tbl_busy        1      Sweep in progress, no request is granted
 
 A read granted after a write to the same entry returns the written data. A
 locking read is granted only when the entry is not locked and the lock
-table (16 places) has room. The entry stays locked from that grant until
+table (32 places) has room. The entry stays locked from that grant until
 the grant of the write that unlocks it. Reads without a lock are never held
 by a lock. Two locking reads of one entry in one cycle are granted in port
-order. The clients drive every request field to zero while they have no
+order. A request with tbl_req_unlock set and tbl_req_write clear releases
+the lock without a bank access and returns no data. A pair request locks
+its slot through its first entry, so every client of a group slot names
+the slot by that entry. The clients drive every request field to zero while they have no
 phase, and the top level ORs them.
 
 tbl_req_ready is combinational from the requests and from tbl_alloc_take,
@@ -638,7 +644,8 @@ tbl_alloc_valid   2     Free entries offered, lane 1 only with lane 0
 tbl_alloc_entry   28    14-bit entry per lane
 tbl_alloc_take    2     The client takes the offered entries (lane 1 only
                         with lane 0)
-tbl_park_valid    1     A parked entry is offered (BUILD_B)
+tbl_park_valid    1     A parked entry (BUILD_B) or a group slot
+                        (GROUP_OUT) is offered
 tbl_park_entry    14
 tbl_park_take     1
 ================= ===== =================================================
@@ -649,6 +656,11 @@ The allocator never offers an entry that is locked or occupied, and offers
 entries only while the lock table has room for them. A take wins over a
 locking read of the same entry in the same cycle. The parked walk offers
 each entry whose parked bit was set at the start of BUILD_B exactly once.
+
+In AGGREGATE the allocator offers only the first entries of free group
+slots (entry bit 2 clear), and a take locks and occupies both entries. In
+GROUP_OUT the walk port offers, exactly once, the first entry of every slot
+whose occupancy bit was set at the start of GROUP_OUT.
 
 8.3.3 Join engine
 -----------------
@@ -671,7 +683,7 @@ MORE set). Every change to the displaced keys of a home is made while that
 home is locked, so the home lock orders them.
 
 The build engine keeps eight rows in flight, one per context, so the home
-locks and the allocator's locked entries together never exceed the 16
+locks and the allocator's locked entries together never exceed 16
 places of the lock table. Port 0 carries locking home reads, port 1 the other
 reads and ports 2 and 3 the writes.
 
@@ -708,7 +720,7 @@ Interface Specification section 6.3 and packs them for omq_wr.
 8.3.4 Sink record port
 ----------------------
 
-omq_join (and later omq_agg and omq_srt) hands finished output records to
+omq_join and omq_agg (and later omq_srt) hand finished output records to
 omq_wr, which appends them to the primary stream and counts them against
 CAPACITY.
 
@@ -725,27 +737,149 @@ snk_rec_count     4     Records completed by this transfer
 A transfer that would take the record count past CAPACITY is not written,
 and omq_wr reports CAPACITY.
 
-8.4 Group-by slot
+8.4 Group-by
+------------
+
+omq_agg places each group in one group slot of omq_tbl and keeps its
+aggregates there. A group cache in front of the table collects the rows of
+recently seen groups, so a run of one group, or of a few groups in turn, moves
+one row a cycle without touching the table. An update engine applies what
+the cache evicts to the table by read-modify-write, and GROUP_OUT walks the
+occupied slots and writes one record per group.
+
+8.4.1 Group slot
+----------------
+
+A group slot is two entries at one row of banks b and b + 4, 512 bits, read
+and written as a pair (tbl_req_pair) at the entry with bit 2 clear. The
+8,192 slots are numbered by the 13-bit index s, and the first entry of slot
+s is {s[12:2], 0, s[1:0]}. The home slot of a key is {hash[13:3],
+hash[1:0]}, and its fingerprint is hash[21:14]. The fields are listed
+below (omq_tbl.vh names the positions). Fields that do not fit one entry
+are split so that no field crosses the epoch bits of the second entry.
+
+============= ======== ====================================================
+Field         Bits     Description
+============= ======== ====================================================
+REC           4        The slot holds a group
+KEY           133:6    16-byte key
+DIR0          155:134  Valid bit, slot and fingerprint of the first group
+                       displaced from this home
+DIR1          177:156  The same for the most recent displaced group
+NEXT          191:178  Valid bit and slot of the next older displaced group
+                       of the same home
+GUARD0        223:192  Bits 95:64 of aggregate 0
+GUARD2        255:224  Bits 95:64 of aggregate 2
+AGG0          323:260  Bits 63:0 of aggregate 0
+AGG1          387:324  Bits 63:0 of aggregate 1
+AGG2          451:388  Bits 63:0 of aggregate 2
+GUARD1        483:452  Bits 95:64 of aggregate 1
+NULL          487:484  Key null bits, bit c for key column c
+SEEN          490:488  Aggregate a has seen a value
+MORE          491      The group in DIR1 has a valid NEXT
+============= ======== ====================================================
+
+Every aggregate has 96 bits. COUNT(*) and COUNT(column) hold the count and
+SUM holds the exact sum in two's complement, so 2^32 rows of any int64
+values cannot wrap it and the overflow flag is exact. MIN and MAX hold their
+value sign-extended. Four aggregates would not fit, so a job has at most
+three.
+
+Groups are never removed during a job, and the KEY, NULL and NEXT fields of
+a slot never change once the group is written. A third or later group
+displaced from one home is inserted at the head: its NEXT takes the old
+DIR1, and DIR1 and MORE are rewritten in the home.
+
+8.4.2 Group cache
 -----------------
 
-A group slot is two entries at one row of banks b and b + 4, 512 bits. The
-slot budget is given below.
+The cache takes the key stream of omq_hsh (8.2) one row a cycle, lane 0
+before lane 1. It holds 16 groups in flops, each with its key, null bits,
+home slot, fingerprint and partial aggregates that start empty when the
+group enters the cache. In one cycle a row is compared with the 16 keys,
+null bits included. A hit adds the row to that entry's partial aggregates
+in the next cycle. A miss takes the entry that entered the cache earliest,
+sends its group to the update engine as an eviction and starts the entry
+with the row. At the end of the phase every entry is evicted.
 
-=========================== =====
-Field                       Bits
-=========================== =====
-Key and key null bits       132
-Two entry epochs            8
-Directory with fingerprints 42
-Next-displaced pointer      21
-Three aggregates of 96 bits 288
-Aggregate value-seen bits   3
-Total                       494
-=========================== =====
+The update of an entry is a one-cycle loop, so no 64-bit carry chain may
+sit in it. A partial SUM or COUNT is kept as three 32-bit limbs with a
+registered carry into each of the two upper limbs, so each cycle adds at
+most 32 bits. MIN and MAX compare the two 32-bit halves in parallel. The
+limbs are resolved into a 96-bit value in a pipeline after the eviction.
 
-Each aggregate has 96 bits so that a SUM keeps 32 guard bits, and 2^32 rows
-of any int64 values cannot wrap it. The overflow flag is therefore exact.
-Four aggregates would need 587 bits, so a job has at most three.
+Rows of one group are applied to the cache in arrival order, and every
+eviction of a group carries the rows that arrived after its previous
+eviction. The eviction stream is listed below.
+
+================ ===== ====================================================
+Signal           Width Description
+================ ===== ====================================================
+agg_ev_valid     1
+agg_ev_ready     1
+agg_ev_group     1     The transfer carries a group
+agg_ev_key       128   Key
+agg_ev_null      4     Key null bits
+agg_ev_home      13    Home slot
+agg_ev_fp        8     Fingerprint
+agg_ev_value     288   Three 96-bit partial aggregates
+agg_ev_seen      3     Aggregate a has seen a value in these rows
+agg_ev_last      1     Last transfer of the phase, with or without a group
+================ ===== ====================================================
+
+8.4.3 Update engine
+-------------------
+
+The update engine holds 16 contexts. An eviction is given a context only
+when no active context holds the same key and null bits, so at most one
+update of a group is in flight, updates of one group reach the table in
+eviction order, and a new group is never created twice. A blocked
+eviction waits at the head of the stream.
+
+A context reads its home slot with a lock. When the home holds the group, the
+partial aggregates are merged into the slot and the slot is written back
+with an unlock. When the home holds no group, the group is written there.
+Otherwise the context walks the home's displaced groups with reads that
+take no lock: DIR0 and DIR1 when their fingerprint matches, and the NEXT
+chain from the DIR1 group when MORE is set. A group found at slot t is
+updated after the home lock is released by an unlock request, with a new
+locking read of t and a write with an unlock. The context never waits for
+a lock while it holds one, so contexts cannot deadlock, and because only
+one context handles a key, nothing can create the key between the walk and
+the update. When the walk does not find the group, the context takes a slot
+from the allocator, writes the group there and, once that write is granted,
+writes the home with the new directory and an unlock. The order of these two
+writes ensures that a walk that reads the new directory also finds the
+group. A slot is created only while fewer than 8,192 groups exist, and
+otherwise the job ends with PART_OVERFLOW (Interface Specification, section
+7).
+
+The merge adds SUM and COUNT as 96-bit values and takes MIN and MAX, in a
+pipeline of 32-bit steps. Seen bits are ORed. The ports of omq_tbl are used
+as follows, and because a lower port wins its bank, reads win over writes.
+
+==== ========================================================
+Port Requests
+==== ========================================================
+0    Locking pair reads
+1    Locking pair reads, walk reads, GROUP_OUT reads
+2    Pair writes of a group (merge or creation), with unlock
+3    Pair writes of a home directory, unlock requests
+==== ========================================================
+
+A context holds at most one lock from a read and one slot from the
+allocator, so the 16 contexts need at most 32 places of the lock table.
+
+8.4.4 Group output
+------------------
+
+In GROUP_OUT omq_tbl offers every occupied slot on its walk port, and
+omq_agg reads each slot and sends its record (Interface Specification,
+section 6.5) as two 32-byte transfers on the sink record port, the second
+with snk_rec_count one. An aggregate that has seen no value is written as
+zero with its null bit set. COUNT(*) and COUNT(column) are never null. A SUM
+has its overflow bit set when bits 95:63 of the 96-bit value are not all
+equal.
 
 8.5 Sort
 --------

@@ -575,8 +575,14 @@ Offset Bytes Field
 
 Rows with a null key column form groups by their null bits: all rows whose
 key columns are null in the same positions, and equal elsewhere, form one
-group. COUNT(column) counts non-null values. SUM, MIN and MAX take INT64 or
-DECIMAL64 columns and ignore nulls. A SUM whose exact value is outside the
+group. Only the rows that the predicate selects are grouped, and a job that
+selects no row writes no record. COUNT(*) counts rows and COUNT(column)
+non-null values, and neither is ever null. SUM, MIN and MAX take INT64 or
+DECIMAL64 columns, compare and add them as signed 64-bit integers and ignore
+nulls. When such an aggregate saw no value in its group, its null bit is set
+and its field is zero. Fields and bits of aggregates at or above NAGGS are
+zero, and so are bytes 19 to 31 and 56 to 63. ROWS_OUT of the completion
+record is the number of groups. A SUM whose exact value is outside the
 int64 range has its overflow bit set and holds the low 64 bits of the exact
 sum. The number of aggregates is three, so that each SUM has 32 guard bits
 in the group slot.
@@ -673,7 +679,8 @@ Code Name               Case
 0x0F WRITE_DECERR       A write of job output returned DECERR.
 0x10 CAPACITY           The job produced more output records than CAPACITY.
 0x11 PART_OVERFLOW      A partition's build rows or groups do not fit the
-                        on-chip table.
+                        on-chip table. In a build without partitioning, a
+                        GROUPBY with more than 8,192 groups.
 ==== ================== =====================================================
 
 Doubles are filtered and sorted but not summed in this release: a SUM on a

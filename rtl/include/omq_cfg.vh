@@ -94,7 +94,14 @@ localparam integer OMQ_TBL_PAIR_W    = 512;
 localparam integer OMQ_TBL_PORTS     = 4;
 localparam integer OMQ_TBL_TAG_W     = 6;
 localparam integer OMQ_TBL_RD_LAT    = 3;
-localparam integer OMQ_TBL_LOCKS     = 16;
+localparam integer OMQ_TBL_LOCKS     = 32;
 localparam integer OMQ_TBL_EPOCH_W   = 4;
 localparam integer OMQ_PROBE_CTX     = 32;
 localparam integer OMQ_PROBE_CTX_W   = 5;
+
+// Group-by
+localparam integer OMQ_GRP_SLOT_W    = 13;
+localparam integer OMQ_AGG_ACC_W     = 96;
+localparam integer OMQ_AGG_GUARD_W   = 32;
+localparam integer OMQ_AGG_CACHE     = 16;
+localparam integer OMQ_AGG_CTX       = 16;

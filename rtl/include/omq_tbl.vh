@@ -32,3 +32,30 @@ localparam integer OMQ_ENT_DIR1_MORE  = 250;
 // A parked record keeps its home and fingerprint in the chain fields
 localparam integer OMQ_ENT_PARK_HOME_LO = OMQ_ENT_DUP_LO;
 localparam integer OMQ_ENT_PARK_FP_LO   = OMQ_ENT_NEXT_FP_LO;
+
+// ============================================================================
+// Group slot of a group-by: entries e and e + 4, entry e in bits 255:0
+// ============================================================================
+
+// Entry e: presence, key and links
+localparam integer OMQ_GRP_REC        = 4;
+localparam integer OMQ_GRP_KEY_LO     = 6;
+localparam integer OMQ_GRP_DIR0_VALID = 134;
+localparam integer OMQ_GRP_DIR0_LO    = 135;
+localparam integer OMQ_GRP_DIR0_FP_LO = 148;
+localparam integer OMQ_GRP_DIR1_VALID = 156;
+localparam integer OMQ_GRP_DIR1_LO    = 157;
+localparam integer OMQ_GRP_DIR1_FP_LO = 170;
+localparam integer OMQ_GRP_NEXT_VALID = 178;
+localparam integer OMQ_GRP_NEXT_LO    = 179;
+localparam integer OMQ_GRP_GUARD0_LO  = 192;
+localparam integer OMQ_GRP_GUARD2_LO  = 224;
+
+// Entry e + 4: aggregates and flags, clear of its epoch bits 259:256
+localparam integer OMQ_GRP_AGG0_LO    = 260;
+localparam integer OMQ_GRP_AGG1_LO    = 324;
+localparam integer OMQ_GRP_AGG2_LO    = 388;
+localparam integer OMQ_GRP_GUARD1_LO  = 452;
+localparam integer OMQ_GRP_NULL_LO    = 484;
+localparam integer OMQ_GRP_SEEN_LO    = 488;
+localparam integer OMQ_GRP_MORE       = 491;
