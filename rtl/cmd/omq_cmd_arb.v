@@ -3,23 +3,36 @@
 // ============================================================================
 
 module omq_cmd_arb (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire [ 3:0] arb_enable_i,
-    input  wire [ 7:0] arb_prio_i,
-    input  wire [15:0] arb_log2_i,
-    input  wire [63:0] arb_head_i,
-    input  wire [63:0] arb_tail_i,
-    input  wire        arb_take_i,
-    output wire        arb_pending_o,
-    output wire        arb_grant_valid_o,
-    output wire [ 1:0] arb_grant_ring_o
+  clk,
+  rst_n,
+  arb_enable_i,
+  arb_prio_i,
+  arb_log2_i,
+  arb_head_i,
+  arb_tail_i,
+  arb_take_i,
+  arb_pending_o,
+  arb_grant_valid_o,
+  arb_grant_ring_o
 );
 
   `include "omq_cfg.vh"
+  `include "omq_regs.vh"
 
-  localparam integer PRIO_W = 2;
-  localparam integer LOG2_W = 4;
+  input wire clk;
+  input wire rst_n;
+  input wire [OMQ_RINGS-1:0] arb_enable_i;
+  input wire [OMQ_RINGS*OMQ_PRIO_W-1:0] arb_prio_i;
+  input wire [OMQ_RINGS*OMQ_SIZE_LOG2_W-1:0] arb_log2_i;
+  input wire [OMQ_RINGS*OMQ_RING_IDX_W-1:0] arb_head_i;
+  input wire [OMQ_RINGS*OMQ_RING_IDX_W-1:0] arb_tail_i;
+  input wire arb_take_i;
+  output wire arb_pending_o;
+  output wire arb_grant_valid_o;
+  output wire [OMQ_RING_W-1:0] arb_grant_ring_o;
+
+  localparam integer PRIO_W = OMQ_PRIO_W;
+  localparam integer LOG2_W = OMQ_SIZE_LOG2_W;
   localparam integer LAST_RING = OMQ_RINGS - 1;
   localparam [OMQ_RING_W-1:0] RING_LAST = LAST_RING[OMQ_RING_W-1:0];
 

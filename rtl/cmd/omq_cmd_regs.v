@@ -3,61 +3,105 @@
 // ============================================================================
 
 module omq_cmd_regs (
-  input  wire         clk,
-  input  wire         rst_n,
-  input  wire [ 11:0] s_axil_awaddr,
-  input  wire [  2:0] s_axil_awprot,
-  input  wire         s_axil_awvalid,
-  output wire         s_axil_awready,
-  input  wire [ 31:0] s_axil_wdata,
-  input  wire [  3:0] s_axil_wstrb,
-  input  wire         s_axil_wvalid,
-  output wire         s_axil_wready,
-  output wire [  1:0] s_axil_bresp,
-  output wire         s_axil_bvalid,
-  input  wire         s_axil_bready,
-  input  wire [ 11:0] s_axil_araddr,
-  input  wire [  2:0] s_axil_arprot,
-  input  wire         s_axil_arvalid,
-  output wire         s_axil_arready,
-  output wire [ 31:0] s_axil_rdata,
-  output wire [  1:0] s_axil_rresp,
-  output wire         s_axil_rvalid,
-  input  wire         s_axil_rready,
-  input  wire         qch_run_i,
-  output wire         regs_irq_o,
-  output wire         regs_lite_busy_o,
-  output wire         regs_run_o,
-  output wire [  3:0] regs_enable_o,
-  output wire [  7:0] regs_prio_o,
-  output wire [ 15:0] regs_log2_o,
-  output wire [ 63:0] regs_head_o,
-  output wire [ 63:0] regs_tail_o,
-  output wire [167:0] regs_base_o,
-  output wire [171:0] regs_cmpl_o,
-  output wire [  3:0] regs_abort_o,
-  input  wire         seq_active_i,
-  input  wire [  1:0] seq_ring_i,
-  input  wire [  7:0] seq_opcode_i,
-  input  wire         arb_pending_i,
-  input  wire         seq_end_i,
-  input  wire         seq_end_ok_i,
-  input  wire [  1:0] seq_end_ring_i,
-  input  wire [ 15:0] seq_end_index_i,
-  input  wire [  7:0] seq_end_code_i
+  clk,
+  rst_n,
+  s_axil_awaddr,
+  s_axil_awprot,
+  s_axil_awvalid,
+  s_axil_awready,
+  s_axil_wdata,
+  s_axil_wstrb,
+  s_axil_wvalid,
+  s_axil_wready,
+  s_axil_bresp,
+  s_axil_bvalid,
+  s_axil_bready,
+  s_axil_araddr,
+  s_axil_arprot,
+  s_axil_arvalid,
+  s_axil_arready,
+  s_axil_rdata,
+  s_axil_rresp,
+  s_axil_rvalid,
+  s_axil_rready,
+  qch_run_i,
+  regs_irq_o,
+  regs_lite_busy_o,
+  regs_run_o,
+  regs_enable_o,
+  regs_prio_o,
+  regs_log2_o,
+  regs_head_o,
+  regs_tail_o,
+  regs_base_o,
+  regs_cmpl_o,
+  regs_abort_o,
+  seq_active_i,
+  seq_ring_i,
+  seq_opcode_i,
+  arb_pending_i,
+  seq_end_i,
+  seq_end_ok_i,
+  seq_end_ring_i,
+  seq_end_index_i,
+  seq_end_code_i
 );
 
   `include "omq_cfg.vh"
   `include "omq_regs.vh"
+  `include "omq_job.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [OMQ_LITE_ADDR_W-1:0] s_axil_awaddr;
+  input wire [OMQ_PROT_W-1:0] s_axil_awprot;
+  input wire s_axil_awvalid;
+  output wire s_axil_awready;
+  input wire [OMQ_LITE_DATA_W-1:0] s_axil_wdata;
+  input wire [OMQ_LITE_STRB_W-1:0] s_axil_wstrb;
+  input wire s_axil_wvalid;
+  output wire s_axil_wready;
+  output wire [OMQ_RESP_W-1:0] s_axil_bresp;
+  output wire s_axil_bvalid;
+  input wire s_axil_bready;
+  input wire [OMQ_LITE_ADDR_W-1:0] s_axil_araddr;
+  input wire [OMQ_PROT_W-1:0] s_axil_arprot;
+  input wire s_axil_arvalid;
+  output wire s_axil_arready;
+  output wire [OMQ_LITE_DATA_W-1:0] s_axil_rdata;
+  output wire [OMQ_RESP_W-1:0] s_axil_rresp;
+  output wire s_axil_rvalid;
+  input wire s_axil_rready;
+  input wire qch_run_i;
+  output wire regs_irq_o;
+  output wire regs_lite_busy_o;
+  output wire regs_run_o;
+  output wire [OMQ_RINGS-1:0] regs_enable_o;
+  output wire [OMQ_RINGS*OMQ_PRIO_W-1:0] regs_prio_o;
+  output wire [OMQ_RINGS*OMQ_SIZE_LOG2_W-1:0] regs_log2_o;
+  output wire [OMQ_RINGS*OMQ_RING_IDX_W-1:0] regs_head_o;
+  output wire [OMQ_RINGS*OMQ_RING_IDX_W-1:0] regs_tail_o;
+  output wire [OMQ_RINGS*OMQ_RING_BASE_W-1:0] regs_base_o;
+  output wire [OMQ_RINGS*OMQ_RING_CMPL_W-1:0] regs_cmpl_o;
+  output wire [OMQ_RINGS-1:0] regs_abort_o;
+  input wire seq_active_i;
+  input wire [OMQ_RING_W-1:0] seq_ring_i;
+  input wire [OMQ_OP_W-1:0] seq_opcode_i;
+  input wire arb_pending_i;
+  input wire seq_end_i;
+  input wire seq_end_ok_i;
+  input wire [OMQ_RING_W-1:0] seq_end_ring_i;
+  input wire [OMQ_RING_IDX_W-1:0] seq_end_index_i;
+  input wire [OMQ_CODE_W-1:0] seq_end_code_i;
 
   // Stored field widths
-  localparam integer BASE_W = OMQ_ADDR_W - 6;
-  localparam integer CMPL_W = OMQ_ADDR_W - 5;
+  localparam integer BASE_W = OMQ_RING_BASE_W;
+  localparam integer CMPL_W = OMQ_RING_CMPL_W;
   localparam integer HI_W = OMQ_ADDR_W - 32;
-  localparam integer LOG2_W = 4;
-  localparam integer PRIO_W = 2;
-  localparam integer INT_W = 8;
-  localparam integer CODE_W = 8;
+  localparam integer LOG2_W = OMQ_SIZE_LOG2_W;
+  localparam integer PRIO_W = OMQ_PRIO_W;
+  localparam integer INT_W = OMQ_INT_ERR_HI - OMQ_INT_DONE_LO + 1;
+  localparam integer CODE_W = OMQ_CODE_W;
   localparam integer REG_SEL_W = 4;
 
   // Ring register numbers, offset / 4

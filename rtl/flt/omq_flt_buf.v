@@ -3,35 +3,55 @@
 // ============================================================================
 
 module omq_flt_buf #(
-    parameter integer PAY_W = 621
+  parameter integer PAY_W = 621
 ) (
-    input  wire             clk,
-    input  wire             rst_n,
-    input  wire             buf_flush_i,
-    input  wire             buf_run_i,
-    input  wire             buf_like_job_i,
-    input  wire             buf_in_valid_i,
-    input  wire             buf_in_last_i,
-    input  wire [PAY_W-1:0] buf_in_data_i,
-    output reg              buf_in_ready_o,
-    input  wire             buf_mask_valid_i,
-    input  wire [     23:0] buf_mask_i,
-    input  wire             lk_valid_i,
-    output wire             lk_ready_o,
-    input  wire [      7:0] lk_true_i,
-    input  wire [      7:0] lk_null_i,
-    output wire             buf_out_valid_o,
-    input  wire             buf_out_ready_i,
-    output wire [PAY_W-1:0] buf_out_data_o,
-    output wire [      7:0] buf_out_mask_o
+  clk,
+  rst_n,
+  buf_flush_i,
+  buf_run_i,
+  buf_like_job_i,
+  buf_in_valid_i,
+  buf_in_last_i,
+  buf_in_data_i,
+  buf_in_ready_o,
+  buf_mask_valid_i,
+  buf_mask_i,
+  lk_valid_i,
+  lk_ready_o,
+  lk_true_i,
+  lk_null_i,
+  buf_out_valid_o,
+  buf_out_ready_i,
+  buf_out_data_o,
+  buf_out_mask_o
 );
 
   `include "omq_cfg.vh"
 
+  input wire clk;
+  input wire rst_n;
+  input wire buf_flush_i;
+  input wire buf_run_i;
+  input wire buf_like_job_i;
+  input wire buf_in_valid_i;
+  input wire buf_in_last_i;
+  input wire [PAY_W-1:0] buf_in_data_i;
+  output reg buf_in_ready_o;
+  input wire buf_mask_valid_i;
+  input wire [OMQ_FLT_MASK_W-1:0] buf_mask_i;
+  input wire lk_valid_i;
+  output wire lk_ready_o;
+  input wire [OMQ_LANES-1:0] lk_true_i;
+  input wire [OMQ_LANES-1:0] lk_null_i;
+  output wire buf_out_valid_o;
+  input wire buf_out_ready_i;
+  output wire [PAY_W-1:0] buf_out_data_o;
+  output wire [OMQ_LANES-1:0] buf_out_mask_o;
+
   localparam integer DEPTH = 32;
   localparam integer ADDR_W = 5;
   localparam integer COUNT_W = ADDR_W + 1;
-  localparam integer MASK_W = 3 * OMQ_LANES;
+  localparam integer MASK_W = OMQ_FLT_MASK_W;
   localparam integer OUT_W = PAY_W + OMQ_LANES;
   localparam [COUNT_W-1:0] FULL = DEPTH[COUNT_W-1:0];
 
@@ -86,17 +106,17 @@ module omq_flt_buf #(
   assign buf_write = buf_in_valid_i && !buf_flush_i;
 
   omq_ram_1r1w #(
-      .WIDTH (PAY_W),
-      .DEPTH (DEPTH),
-      .ADDR_W(ADDR_W)
+    .WIDTH (PAY_W),
+    .DEPTH (DEPTH),
+    .ADDR_W(ADDR_W)
   ) u_ram (
-      .clk      (clk),
-      .wr_en_i  (buf_write),
-      .wr_addr_i(buf_wr_ptr_q),
-      .wr_data_i(buf_in_data_i),
-      .rd_en_i  (buf_issue),
-      .rd_addr_i(buf_rd_ptr_q),
-      .rd_data_o(buf_rd_data)
+    .clk      (clk),
+    .wr_en_i  (buf_write),
+    .wr_addr_i(buf_wr_ptr_q),
+    .wr_data_i(buf_in_data_i),
+    .rd_en_i  (buf_issue),
+    .rd_addr_i(buf_rd_ptr_q),
+    .rd_data_o(buf_rd_data)
   );
 
   assign buf_count_d = buf_count_q + {{(COUNT_W - 1) {1'b0}}, buf_write} -

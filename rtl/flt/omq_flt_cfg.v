@@ -3,65 +3,65 @@
 // ============================================================================
 
 module omq_flt_cfg (
-    clk,
-    rst_n,
-    cmd_cfg_valid_i,
-    cmd_cfg_index_i,
-    cmd_cfg_data_i,
-    cfg_leaf_beat_o,
-    cfg_leaf_slot_o,
-    cfg_leaf_bytes_o,
-    cfg_leaf_oper_o,
-    cfg_leaf_const_a_o,
-    cfg_leaf_const_b_o,
-    cfg_like_leaf_o,
-    cfg_like_job_o,
-    cfg_select_all_o,
-    cfg_node_or_o,
-    cfg_node_left_o,
-    cfg_node_left_not_o,
-    cfg_node_right_o,
-    cfg_node_right_not_o,
-    cfg_root_o,
-    cfg_root_not_o,
-    cfg_beat_flip_o,
-    cfg_beat_double_o,
-    cfg_rows_zero_o,
-    cfg_rows_b_zero_o
+  clk,
+  rst_n,
+  cmd_cfg_valid_i,
+  cmd_cfg_index_i,
+  cmd_cfg_data_i,
+  cfg_leaf_beat_o,
+  cfg_leaf_slot_o,
+  cfg_leaf_bytes_o,
+  cfg_leaf_oper_o,
+  cfg_leaf_const_a_o,
+  cfg_leaf_const_b_o,
+  cfg_like_leaf_o,
+  cfg_like_job_o,
+  cfg_select_all_o,
+  cfg_node_or_o,
+  cfg_node_left_o,
+  cfg_node_left_not_o,
+  cfg_node_right_o,
+  cfg_node_right_not_o,
+  cfg_root_o,
+  cfg_root_not_o,
+  cfg_beat_flip_o,
+  cfg_beat_double_o,
+  cfg_rows_zero_o,
+  cfg_rows_b_zero_o
 );
 
   `include "omq_cfg.vh"
   `include "omq_job.vh"
   `include "omq_stream.vh"
 
-  localparam integer OPER_W = 4;
+  localparam integer OPER_W = OMQ_OPER_W;
   localparam integer BEATS = 1 << OMQ_BEAT_IDX_W;
 
-  input  wire                                     clk;
-  input  wire                                     rst_n;
-  input  wire                                     cmd_cfg_valid_i;
-  input  wire [              OMQ_CFG_INDEX_W-1:0] cmd_cfg_index_i;
-  input  wire [                   OMQ_DATA_W-1:0] cmd_cfg_data_i;
-  output reg  [OMQ_MAX_LEAVES*OMQ_BEAT_IDX_W-1:0] cfg_leaf_beat_o;
-  output reg  [OMQ_MAX_LEAVES*OMQ_BEAT_IDX_W-1:0] cfg_leaf_slot_o;
-  output reg  [     OMQ_MAX_LEAVES*OMQ_SLOTS-1:0] cfg_leaf_bytes_o;
-  output reg  [        OMQ_MAX_LEAVES*OPER_W-1:0] cfg_leaf_oper_o;
-  output reg  [    OMQ_MAX_LEAVES*OMQ_LANE_W-1:0] cfg_leaf_const_a_o;
-  output reg  [    OMQ_MAX_LEAVES*OMQ_LANE_W-1:0] cfg_leaf_const_b_o;
-  output reg  [               OMQ_MAX_LEAVES-1:0] cfg_like_leaf_o;
-  output reg                                      cfg_like_job_o;
-  output reg                                      cfg_select_all_o;
-  output reg  [                OMQ_MAX_NODES-1:0] cfg_node_or_o;
-  output reg  [      OMQ_MAX_NODES*OMQ_REF_W-1:0] cfg_node_left_o;
-  output reg  [                OMQ_MAX_NODES-1:0] cfg_node_left_not_o;
-  output reg  [      OMQ_MAX_NODES*OMQ_REF_W-1:0] cfg_node_right_o;
-  output reg  [                OMQ_MAX_NODES-1:0] cfg_node_right_not_o;
-  output reg  [                    OMQ_REF_W-1:0] cfg_root_o;
-  output reg                                      cfg_root_not_o;
-  output reg  [              BEATS*OMQ_SLOTS-1:0] cfg_beat_flip_o;
-  output reg  [                        BEATS-1:0] cfg_beat_double_o;
-  output reg                                      cfg_rows_zero_o;
-  output reg                                      cfg_rows_b_zero_o;
+  input wire clk;
+  input wire rst_n;
+  input wire cmd_cfg_valid_i;
+  input wire [OMQ_CFG_INDEX_W-1:0] cmd_cfg_index_i;
+  input wire [OMQ_DATA_W-1:0] cmd_cfg_data_i;
+  output reg [OMQ_MAX_LEAVES*OMQ_BEAT_IDX_W-1:0] cfg_leaf_beat_o;
+  output reg [OMQ_MAX_LEAVES*OMQ_BEAT_IDX_W-1:0] cfg_leaf_slot_o;
+  output reg [OMQ_MAX_LEAVES*OMQ_SLOTS-1:0] cfg_leaf_bytes_o;
+  output reg [OMQ_MAX_LEAVES*OPER_W-1:0] cfg_leaf_oper_o;
+  output reg [OMQ_MAX_LEAVES*OMQ_LANE_W-1:0] cfg_leaf_const_a_o;
+  output reg [OMQ_MAX_LEAVES*OMQ_LANE_W-1:0] cfg_leaf_const_b_o;
+  output reg [OMQ_MAX_LEAVES-1:0] cfg_like_leaf_o;
+  output reg cfg_like_job_o;
+  output reg cfg_select_all_o;
+  output reg [OMQ_MAX_NODES-1:0] cfg_node_or_o;
+  output reg [OMQ_MAX_NODES*OMQ_REF_W-1:0] cfg_node_left_o;
+  output reg [OMQ_MAX_NODES-1:0] cfg_node_left_not_o;
+  output reg [OMQ_MAX_NODES*OMQ_REF_W-1:0] cfg_node_right_o;
+  output reg [OMQ_MAX_NODES-1:0] cfg_node_right_not_o;
+  output reg [OMQ_REF_W-1:0] cfg_root_o;
+  output reg cfg_root_not_o;
+  output reg [BEATS*OMQ_SLOTS-1:0] cfg_beat_flip_o;
+  output reg [BEATS-1:0] cfg_beat_double_o;
+  output reg cfg_rows_zero_o;
+  output reg cfg_rows_b_zero_o;
 
   localparam integer NODES_PER_SEC = OMQ_SECTION_BYTES / OMQ_NODE_BYTES;
   localparam [6:0] SEC_HEADER = OMQ_SEC_HEADER[6:0];
@@ -181,13 +181,13 @@ module omq_flt_cfg (
   end
 
   omq_plan u_plan (
-      .plan_types_i   (cfg_types_q),
-      .plan_ncols_i   (cfg_ncols_q),
-      .plan_beat_o    (cfg_plan_beat),
-      .plan_slot_o    (cfg_plan_slot),
-      .plan_wclass_o  (cfg_plan_wclass),
-      .plan_in_batch_o(cfg_plan_in_batch),
-      .plan_beats_o   (cfg_plan_beats)
+    .plan_types_i   (cfg_types_q),
+    .plan_ncols_i   (cfg_ncols_q),
+    .plan_beat_o    (cfg_plan_beat),
+    .plan_slot_o    (cfg_plan_slot),
+    .plan_wclass_o  (cfg_plan_wclass),
+    .plan_in_batch_o(cfg_plan_in_batch),
+    .plan_beats_o   (cfg_plan_beats)
   );
 
   // The plan is taken with the last column section, at least eight cycles
@@ -240,17 +240,17 @@ module omq_flt_cfg (
   end
 
   omq_flt_ord u_ord_a (
-      .ord_value_i (cfg_prep_const_a_s1),
-      .ord_double_i(cfg_prep_type == OMQ_TYPE_DOUBLE),
-      .ord_flip_i  (cfg_prep_width_bytes ^ (cfg_prep_width_bytes >> 1)),
-      .ord_value_o (cfg_prep_ord_a)
+    .ord_value_i (cfg_prep_const_a_s1),
+    .ord_double_i(cfg_prep_type == OMQ_TYPE_DOUBLE),
+    .ord_flip_i  (cfg_prep_width_bytes ^ (cfg_prep_width_bytes >> 1)),
+    .ord_value_o (cfg_prep_ord_a)
   );
 
   omq_flt_ord u_ord_b (
-      .ord_value_i (cfg_prep_const_b_s1),
-      .ord_double_i(cfg_prep_type == OMQ_TYPE_DOUBLE),
-      .ord_flip_i  (cfg_prep_width_bytes ^ (cfg_prep_width_bytes >> 1)),
-      .ord_value_o (cfg_prep_ord_b)
+    .ord_value_i (cfg_prep_const_b_s1),
+    .ord_double_i(cfg_prep_type == OMQ_TYPE_DOUBLE),
+    .ord_flip_i  (cfg_prep_width_bytes ^ (cfg_prep_width_bytes >> 1)),
+    .ord_value_o (cfg_prep_ord_b)
   );
 
   always @(posedge clk or negedge rst_n) begin

@@ -3,14 +3,21 @@
 // ============================================================================
 
 module omq_flt_cmp (
-    input  wire [63:0] cmp_a_i,
-    input  wire [63:0] cmp_b_i,
-    output wire        cmp_lt_o,
-    output wire        cmp_eq_o
+  cmp_a_i,
+  cmp_b_i,
+  cmp_lt_o,
+  cmp_eq_o
 );
 
-  localparam integer BITS = 64;
-  localparam integer LEVELS = 6;
+  `include "omq_cfg.vh"
+
+  input wire [OMQ_LANE_W-1:0] cmp_a_i;
+  input wire [OMQ_LANE_W-1:0] cmp_b_i;
+  output wire cmp_lt_o;
+  output wire cmp_eq_o;
+
+  localparam integer BITS = OMQ_LANE_W;
+  localparam integer LEVELS = $clog2(BITS);
 
   // Level 0 holds one pair per bit, each level halves the count
   wire [2*BITS-2:0] cmp_lt_w;

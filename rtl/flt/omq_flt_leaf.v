@@ -3,23 +3,37 @@
 // ============================================================================
 
 module omq_flt_leaf (
-    input  wire         clk,
-    input  wire [511:0] leaf_data_s2_i,
-    input  wire [ 63:0] leaf_null_s2_i,
-    input  wire [  2:0] leaf_beat_s2_i,
-    input  wire         leaf_valid_s3_i,
-    input  wire         leaf_last_s3_i,
-    input  wire [  2:0] leaf_beat_i,
-    input  wire [  2:0] leaf_slot_i,
-    input  wire [  7:0] leaf_bytes_i,
-    input  wire [  3:0] leaf_oper_i,
-    input  wire [ 63:0] leaf_const_a_i,
-    input  wire [ 63:0] leaf_const_b_i,
-    output reg  [ 15:0] leaf_value_o
+  clk,
+  leaf_data_s2_i,
+  leaf_null_s2_i,
+  leaf_beat_s2_i,
+  leaf_valid_s3_i,
+  leaf_last_s3_i,
+  leaf_beat_i,
+  leaf_slot_i,
+  leaf_bytes_i,
+  leaf_oper_i,
+  leaf_const_a_i,
+  leaf_const_b_i,
+  leaf_value_o
 );
 
   `include "omq_cfg.vh"
   `include "omq_job.vh"
+
+  input wire clk;
+  input wire [OMQ_BATCH_W-1:0] leaf_data_s2_i;
+  input wire [OMQ_NULL_W-1:0] leaf_null_s2_i;
+  input wire [OMQ_BEAT_IDX_W-1:0] leaf_beat_s2_i;
+  input wire leaf_valid_s3_i;
+  input wire leaf_last_s3_i;
+  input wire [OMQ_BEAT_IDX_W-1:0] leaf_beat_i;
+  input wire [OMQ_SLOT_W-1:0] leaf_slot_i;
+  input wire [OMQ_SLOTS-1:0] leaf_bytes_i;
+  input wire [OMQ_OPER_W-1:0] leaf_oper_i;
+  input wire [OMQ_LANE_W-1:0] leaf_const_a_i;
+  input wire [OMQ_LANE_W-1:0] leaf_const_b_i;
+  output reg [OMQ_FLT_VAL_W-1:0] leaf_value_o;
 
   wire    [63:0] leaf_field_mask;
   wire    [ 7:0] leaf_lt_a;
@@ -62,17 +76,17 @@ module omq_flt_leaf (
     assign leaf_null[lane_idx] = lane_null[leaf_slot_i];
 
     omq_flt_cmp u_cmp_a (
-        .cmp_a_i (lane_field),
-        .cmp_b_i (leaf_const_a_i),
-        .cmp_lt_o(leaf_lt_a[lane_idx]),
-        .cmp_eq_o(leaf_eq_a[lane_idx])
+      .cmp_a_i (lane_field),
+      .cmp_b_i (leaf_const_a_i),
+      .cmp_lt_o(leaf_lt_a[lane_idx]),
+      .cmp_eq_o(leaf_eq_a[lane_idx])
     );
 
     omq_flt_cmp u_cmp_b (
-        .cmp_a_i (lane_field),
-        .cmp_b_i (leaf_const_b_i),
-        .cmp_lt_o(leaf_lt_b[lane_idx]),
-        .cmp_eq_o(leaf_eq_b[lane_idx])
+      .cmp_a_i (lane_field),
+      .cmp_b_i (leaf_const_b_i),
+      .cmp_lt_o(leaf_lt_b[lane_idx]),
+      .cmp_eq_o(leaf_eq_b[lane_idx])
     );
   end
 

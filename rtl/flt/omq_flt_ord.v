@@ -3,11 +3,18 @@
 // ============================================================================
 
 module omq_flt_ord (
-    input  wire [63:0] ord_value_i,
-    input  wire        ord_double_i,
-    input  wire [ 7:0] ord_flip_i,
-    output wire [63:0] ord_value_o
+  ord_value_i,
+  ord_double_i,
+  ord_flip_i,
+  ord_value_o
 );
+
+  `include "omq_cfg.vh"
+
+  input wire [OMQ_LANE_W-1:0] ord_value_i;
+  input wire ord_double_i;
+  input wire [OMQ_SLOTS-1:0] ord_flip_i;
+  output wire [OMQ_LANE_W-1:0] ord_value_o;
 
   localparam [63:0] CANON_NAN = 64'h7FF8_0000_0000_0000;
   localparam [63:0] NEG_ZERO = 64'h8000_0000_0000_0000;

@@ -3,37 +3,55 @@
 // ============================================================================
 
 module omq_flt_tree (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         tree_flush_i,
-    input  wire         tree_valid_i,
-    input  wire [  7:0] tree_lanes_i,
-    input  wire [255:0] tree_leaves_i,
-    input  wire [ 15:0] tree_like_leaf_i,
-    input  wire         tree_select_all_i,
-    input  wire [ 14:0] tree_node_or_i,
-    input  wire [ 74:0] tree_node_left_i,
-    input  wire [ 14:0] tree_node_left_not_i,
-    input  wire [ 74:0] tree_node_right_i,
-    input  wire [ 14:0] tree_node_right_not_i,
-    input  wire [  4:0] tree_root_i,
-    input  wire         tree_root_not_i,
-    output reg          tree_valid_o,
-    output reg  [ 23:0] tree_sel_o
+  clk,
+  rst_n,
+  tree_flush_i,
+  tree_valid_i,
+  tree_lanes_i,
+  tree_leaves_i,
+  tree_like_leaf_i,
+  tree_select_all_i,
+  tree_node_or_i,
+  tree_node_left_i,
+  tree_node_left_not_i,
+  tree_node_right_i,
+  tree_node_right_not_i,
+  tree_root_i,
+  tree_root_not_i,
+  tree_valid_o,
+  tree_sel_o
 );
 
   `include "omq_cfg.vh"
   `include "omq_job.vh"
 
+  input wire clk;
+  input wire rst_n;
+  input wire tree_flush_i;
+  input wire tree_valid_i;
+  input wire [OMQ_LANES-1:0] tree_lanes_i;
+  input wire [OMQ_MAX_LEAVES*OMQ_FLT_VAL_W-1:0] tree_leaves_i;
+  input wire [OMQ_MAX_LEAVES-1:0] tree_like_leaf_i;
+  input wire tree_select_all_i;
+  input wire [OMQ_MAX_NODES-1:0] tree_node_or_i;
+  input wire [OMQ_MAX_NODES*OMQ_REF_W-1:0] tree_node_left_i;
+  input wire [OMQ_MAX_NODES-1:0] tree_node_left_not_i;
+  input wire [OMQ_MAX_NODES*OMQ_REF_W-1:0] tree_node_right_i;
+  input wire [OMQ_MAX_NODES-1:0] tree_node_right_not_i;
+  input wire [OMQ_REF_W-1:0] tree_root_i;
+  input wire tree_root_not_i;
+  output reg tree_valid_o;
+  output reg [OMQ_FLT_MASK_W-1:0] tree_sel_o;
+
   // A value is {false lanes, true lanes}, unknown when both are clear
-  localparam integer VAL_W = 2 * OMQ_LANES;
+  localparam integer VAL_W = OMQ_FLT_VAL_W;
   localparam integer LEAVES_W = OMQ_MAX_LEAVES * VAL_W;
   localparam integer NODES_W = OMQ_MAX_NODES * VAL_W;
 
   // Three copies, with the LIKE leaf forced true, false and unknown. The LIKE
   // result picks a copy as the batch leaves the buffer, so a late LIKE stream
   // never stalls the tree.
-  localparam integer COPIES = 3;
+  localparam integer COPIES = OMQ_FLT_MASK_W / OMQ_LANES;
   localparam integer LEVELS = 8;
   localparam integer PAIRS = 7;
   localparam integer LAST = OMQ_MAX_NODES - 1;

@@ -9,6 +9,10 @@ localparam integer OMQ_STRB_W        = 32;
 localparam integer OMQ_ID_W          = 6;
 localparam integer OMQ_LEN_W         = 8;
 localparam integer OMQ_RESP_W        = 2;
+localparam integer OMQ_SIZE_W        = 3;
+localparam integer OMQ_BURST_W       = 2;
+localparam integer OMQ_CACHE_W       = 4;
+localparam integer OMQ_PROT_W        = 3;
 localparam integer OMQ_LITE_ADDR_W   = 12;
 localparam integer OMQ_LITE_DATA_W   = 32;
 localparam integer OMQ_LITE_STRB_W   = 4;
@@ -27,6 +31,10 @@ localparam [2:0] OMQ_AXPROT          = 3'b000;
 localparam integer OMQ_BEAT_BYTES    = 32;
 localparam integer OMQ_BURST_BYTES   = 128;
 localparam integer OMQ_BURST_BEATS   = 4;
+localparam integer OMQ_BURST_BEAT_W  = 2;
+localparam integer OMQ_BURST_LOG2    = 7;
+localparam integer OMQ_BLK_W         = 41;
+localparam integer OMQ_BEAT_FILL_W   = 6;
 localparam integer OMQ_RD_TAGS       = 64;
 localparam integer OMQ_RD_TAG_W      = 6;
 localparam integer OMQ_RD_CTX        = 25;
@@ -43,6 +51,8 @@ localparam integer OMQ_WR_STREAM_W   = 7;
 localparam integer OMQ_RINGS         = 4;
 localparam integer OMQ_RING_W        = 2;
 localparam integer OMQ_RING_IDX_W    = 16;
+localparam integer OMQ_RING_BASE_W   = 42;
+localparam integer OMQ_RING_CMPL_W   = 43;
 localparam integer OMQ_MAX_COLS      = 8;
 localparam integer OMQ_COL_W         = 3;
 localparam integer OMQ_MAX_LEAVES    = 16;
@@ -69,6 +79,31 @@ localparam integer OMQ_SLOTS         = 8;
 localparam integer OMQ_NULL_W        = 64;
 localparam integer OMQ_BEAT_IDX_W    = 3;
 localparam integer OMQ_STR_BYTES     = 16;
+localparam integer OMQ_SLOT_W        = 3;
+localparam integer OMQ_LANE_IDX_W    = 3;
+localparam integer OMQ_LANE_CNT_W    = 4;
+localparam integer OMQ_BATCHES_W     = 30;
+
+// Filter lane values {false, true} and selection masks for LIKE true,
+// false and unknown
+localparam integer OMQ_FLT_VAL_W     = 16;
+localparam integer OMQ_FLT_MASK_W    = 24;
+
+// Read walkers: values and nulls of each column, string bytes, control
+localparam integer OMQ_RD_STR_WALKER = 16;
+localparam integer OMQ_RD_CTL_WALKER = 17;
+localparam integer OMQ_RD_WALKERS    = 18;
+localparam integer OMQ_RD_WALKER_W   = 5;
+localparam integer OMQ_RD_COUNT_W    = 7;
+localparam integer OMQ_RD_BLOCKS_W   = 29;
+localparam integer OMQ_RD_READS_W    = 31;
+localparam integer OMQ_RD_STR_DESTS  = 3;
+localparam integer OMQ_RD_STR_DEST_W = 2;
+
+// Write sources: selection vector, then values and validity of each column
+localparam integer OMQ_WR_SOURCES    = 17;
+localparam integer OMQ_WR_SOURCE_W   = 5;
+localparam integer OMQ_WR_SPARES     = 9;
 
 // Keys and hash
 localparam integer OMQ_KEY_W         = 128;

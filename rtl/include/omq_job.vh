@@ -8,6 +8,7 @@ localparam integer OMQ_SECTION_BYTES   = 32;
 localparam integer OMQ_CMPL_BYTES      = 32;
 
 // Opcodes
+localparam integer OMQ_OP_W            = 8;
 localparam [7:0] OMQ_OP_FILTER         = 8'h01;
 localparam [7:0] OMQ_OP_JOIN           = 8'h02;
 localparam [7:0] OMQ_OP_GROUPBY        = 8'h03;
@@ -119,6 +120,7 @@ localparam [3:0] OMQ_TYPE_DOUBLE       = 4'd6;
 localparam [3:0] OMQ_TYPE_STRING       = 4'd7;
 
 // Leaf operators
+localparam integer OMQ_OPER_W          = 4;
 localparam [3:0] OMQ_CMP_EQ            = 4'd0;
 localparam [3:0] OMQ_CMP_NE            = 4'd1;
 localparam [3:0] OMQ_CMP_LT            = 4'd2;
@@ -132,6 +134,7 @@ localparam [3:0] OMQ_CMP_LIKE          = 4'd9;
 localparam [3:0] OMQ_CMP_ILIKE         = 4'd10;
 
 // Status codes
+localparam integer OMQ_CODE_W          = 8;
 localparam [7:0] OMQ_ST_OK             = 8'h00;
 localparam [7:0] OMQ_ST_ABORTED        = 8'h01;
 localparam [7:0] OMQ_ST_BAD_OPCODE     = 8'h02;

@@ -32,6 +32,7 @@ localparam [3:0] OMQ_MODE_CLEAR        = 4'd10;
 localparam integer OMQ_PLAN_BEATS_W    = 4;
 
 // Width classes of the beat plan
+localparam integer OMQ_WCLASS_W        = 2;
 localparam [1:0] OMQ_WCLASS_1B         = 2'd0;
 localparam [1:0] OMQ_WCLASS_2B         = 2'd1;
 localparam [1:0] OMQ_WCLASS_4B         = 2'd2;

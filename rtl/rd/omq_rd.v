@@ -60,11 +60,11 @@ module omq_rd (
   `include "omq_job.vh"
   `include "omq_stream.vh"
 
-  localparam integer SIZE_W = 3;
-  localparam integer BURST_W = 2;
-  localparam integer CACHE_W = 4;
-  localparam integer PROT_W = 3;
-  localparam integer CODE_W = 8;
+  localparam integer SIZE_W = OMQ_SIZE_W;
+  localparam integer BURST_W = OMQ_BURST_W;
+  localparam integer CACHE_W = OMQ_CACHE_W;
+  localparam integer PROT_W = OMQ_PROT_W;
+  localparam integer CODE_W = OMQ_CODE_W;
   localparam integer DATA_CTX = OMQ_RD_CTX - 1;
 
   input wire clk;

@@ -3,57 +3,91 @@
 // ============================================================================
 
 module omq_rd_ctl (
-    input wire clk,
-    input wire rst_n,
-
-    // Phase state
-    input wire rd_flush_i,
-    input wire rd_clear_i,
-    input wire rd_block_i,
-
-    // Requests from omq_cmd
-    input  wire        cmd_ctl_req_valid_i,
-    output wire        cmd_ctl_req_ready_o,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Addresses and lengths are multiples of 32 bytes
-    input  wire [47:0] cmd_ctl_req_addr_i,
-    input  wire [11:0] cmd_ctl_req_bytes_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    // Burst split
-    output wire        rd_want_o,
-    output wire [40:0] rd_blk_o,
-    output wire [ 1:0] rd_off_o,
-    output wire [ 1:0] rd_len_o,
-    output wire        rd_last_o,
-    input  wire        rd_apply_i,
-
-    // Oldest control tag
-    input  wire       rd_avail_i,
-    input  wire [5:0] rd_head_i,
-    input  wire [1:0] rd_head_len_i,
-    input  wire       rd_head_last_i,
-    output wire       rd_pop_o,
-
-    // Reorder buffer
-    input  wire         unp_rob_rd_en_i,
-    output wire         rd_rob_rd_en_o,
-    output wire [  7:0] rd_rob_rd_addr_o,
-    input  wire [255:0] rd_rob_rd_data_i,
-    output wire [  7:0] rd_resp_addr_o,
-    input  wire [  1:0] rd_resp_i,
-
-    // Return stream
-    output wire         rd_ctl_valid_o,
-    input  wire         rd_ctl_ready_i,
-    output wire [255:0] rd_ctl_data_o,
-    output wire         rd_ctl_last_o,
-    output wire [  1:0] rd_ctl_resp_o,
-
-    output wire rd_idle_o
+  clk,
+  rst_n,
+  rd_flush_i,
+  rd_clear_i,
+  rd_block_i,
+  cmd_ctl_req_valid_i,
+  cmd_ctl_req_ready_o,
+  cmd_ctl_req_addr_i,
+  cmd_ctl_req_bytes_i,
+  rd_want_o,
+  rd_blk_o,
+  rd_off_o,
+  rd_len_o,
+  rd_last_o,
+  rd_apply_i,
+  rd_avail_i,
+  rd_head_i,
+  rd_head_len_i,
+  rd_head_last_i,
+  rd_pop_o,
+  unp_rob_rd_en_i,
+  rd_rob_rd_en_o,
+  rd_rob_rd_addr_o,
+  rd_rob_rd_data_i,
+  rd_resp_addr_o,
+  rd_resp_i,
+  rd_ctl_valid_o,
+  rd_ctl_ready_i,
+  rd_ctl_data_o,
+  rd_ctl_last_o,
+  rd_ctl_resp_o,
+  rd_idle_o
 );
 
   `include "omq_cfg.vh"
+  `include "omq_stream.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // Phase state
+  input wire rd_flush_i;
+  input wire rd_clear_i;
+  input wire rd_block_i;
+
+  // Requests from omq_cmd
+  input wire cmd_ctl_req_valid_i;
+  output wire cmd_ctl_req_ready_o;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Addresses and lengths are multiples of 32 bytes
+  input wire [OMQ_ADDR_W-1:0] cmd_ctl_req_addr_i;
+  input wire [OMQ_CTL_BYTES_W-1:0] cmd_ctl_req_bytes_i;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Burst split
+  output wire rd_want_o;
+  output wire [OMQ_BLK_W-1:0] rd_blk_o;
+  output wire [OMQ_BURST_BEAT_W-1:0] rd_off_o;
+  output wire [OMQ_BURST_BEAT_W-1:0] rd_len_o;
+  output wire rd_last_o;
+  input wire rd_apply_i;
+
+  // Oldest control tag
+  input wire rd_avail_i;
+  input wire [OMQ_RD_TAG_W-1:0] rd_head_i;
+  input wire [OMQ_BURST_BEAT_W-1:0] rd_head_len_i;
+  input wire rd_head_last_i;
+  output wire rd_pop_o;
+
+  // Reorder buffer
+  input wire unp_rob_rd_en_i;
+  output wire rd_rob_rd_en_o;
+  output wire [OMQ_ROB_ADDR_W-1:0] rd_rob_rd_addr_o;
+  input wire [OMQ_DATA_W-1:0] rd_rob_rd_data_i;
+  output wire [OMQ_ROB_ADDR_W-1:0] rd_resp_addr_o;
+  input wire [OMQ_RESP_W-1:0] rd_resp_i;
+
+  // Return stream
+  output wire rd_ctl_valid_o;
+  input wire rd_ctl_ready_i;
+  output wire [OMQ_DATA_W-1:0] rd_ctl_data_o;
+  output wire rd_ctl_last_o;
+  output wire [OMQ_RESP_W-1:0] rd_ctl_resp_o;
+
+  output wire rd_idle_o;
 
   localparam integer BLK_W = OMQ_ADDR_W - 7;
   localparam integer OUT_W = OMQ_DATA_W + 3;
@@ -172,19 +206,19 @@ module omq_rd_ctl (
   // --------------------------------------------------------------------------
 
   omq_fifo #(
-      .WIDTH  (OUT_W),
-      .DEPTH  (OUT_DEPTH),
-      .LEVEL_W(3)
+    .WIDTH  (OUT_W),
+    .DEPTH  (OUT_DEPTH),
+    .LEVEL_W(3)
   ) u_out_fifo (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid_i (rd_p2_valid_q && !rd_flush_i && rd_in_ready),
-      .in_ready_o (rd_in_ready),
-      .in_data_i  ({rd_rob_rd_data_i, rd_p2_last_q, rd_p2_resp_q}),
-      .out_valid_o(rd_out_valid),
-      .out_ready_i(rd_ctl_ready_i || rd_flush_i),
-      .out_data_o (rd_out_data),
-      .level_o    (rd_out_level)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .in_valid_i (rd_p2_valid_q && !rd_flush_i && rd_in_ready),
+    .in_ready_o (rd_in_ready),
+    .in_data_i  ({rd_rob_rd_data_i, rd_p2_last_q, rd_p2_resp_q}),
+    .out_valid_o(rd_out_valid),
+    .out_ready_i(rd_ctl_ready_i || rd_flush_i),
+    .out_data_o (rd_out_data),
+    .level_o    (rd_out_level)
   );
 
   assign rd_out_pop     = rd_out_valid && (rd_ctl_ready_i || rd_flush_i);

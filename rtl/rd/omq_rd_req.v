@@ -3,78 +3,123 @@
 // ============================================================================
 
 module omq_rd_req (
-    input wire clk,
-    input wire rst_n,
-
-    // Phase setup
-    input wire         rd_start_i,
-    input wire         rd_clear_i,
-    input wire         rd_stop_i,
-    input wire         rd_flush_i,
-    input wire [ 16:0] rd_act_i,
-    input wire [327:0] rd_val_addr_i,
-    input wire [327:0] rd_nul_addr_i,
-    input wire [231:0] rd_val_blocks_i,
-    input wire [231:0] rd_nul_blocks_i,
-    input wire [ 15:0] rd_wclass_i,
-    input wire [  2:0] rd_like_col_i,
-    input wire [ 40:0] rd_str_base_i,
-
-    // String range from the unpacker
-    input wire        rd_str_valid_i,
-    input wire [24:0] rd_str_first_i,
-    input wire [31:0] rd_str_limit_i,
-
-    // Control context
-    input  wire        rd_ctl_want_i,
-    input  wire [40:0] rd_ctl_blk_i,
-    input  wire [ 1:0] rd_ctl_off_i,
-    input  wire [ 1:0] rd_ctl_len_i,
-    input  wire        rd_ctl_last_i,
-    output wire        rd_ctl_apply_o,
-
-    // Tag lists
-    input  wire [125:0] rd_count_i,
-    input  wire [ 63:0] rd_freed_i,
-    output wire         rd_alloc_o,
-    output wire [ 17:0] rd_alloc_walker_o,
-    output wire [  5:0] rd_alloc_tag_o,
-    output wire [  1:0] rd_alloc_len_o,
-    output wire         rd_alloc_ctl_o,
-    output wire         rd_alloc_last_o,
-    output wire [ 63:0] rd_drop_o,
-
-    // Status
-    output wire rd_walk_done_o,
-    output wire rd_ar_idle_o,
-    output wire rd_str_want_o,
-
-    // AXI4 read address
-    output wire [ 5:0] m_axi_arid,
-    output wire [47:0] m_axi_araddr,
-    output wire [ 7:0] m_axi_arlen,
-    output wire [ 2:0] m_axi_arsize,
-    output wire [ 1:0] m_axi_arburst,
-    output wire [ 3:0] m_axi_arcache,
-    output wire [ 2:0] m_axi_arprot,
-    output wire        m_axi_arvalid,
-    input  wire        m_axi_arready
+  clk,
+  rst_n,
+  rd_start_i,
+  rd_clear_i,
+  rd_stop_i,
+  rd_flush_i,
+  rd_act_i,
+  rd_val_addr_i,
+  rd_nul_addr_i,
+  rd_val_blocks_i,
+  rd_nul_blocks_i,
+  rd_wclass_i,
+  rd_like_col_i,
+  rd_str_base_i,
+  rd_str_valid_i,
+  rd_str_first_i,
+  rd_str_limit_i,
+  rd_ctl_want_i,
+  rd_ctl_blk_i,
+  rd_ctl_off_i,
+  rd_ctl_len_i,
+  rd_ctl_last_i,
+  rd_ctl_apply_o,
+  rd_count_i,
+  rd_freed_i,
+  rd_alloc_o,
+  rd_alloc_walker_o,
+  rd_alloc_tag_o,
+  rd_alloc_len_o,
+  rd_alloc_ctl_o,
+  rd_alloc_last_o,
+  rd_drop_o,
+  rd_walk_done_o,
+  rd_ar_idle_o,
+  rd_str_want_o,
+  m_axi_arid,
+  m_axi_araddr,
+  m_axi_arlen,
+  m_axi_arsize,
+  m_axi_arburst,
+  m_axi_arcache,
+  m_axi_arprot,
+  m_axi_arvalid,
+  m_axi_arready
 );
 
   `include "omq_cfg.vh"
   `include "omq_stream.vh"
 
-  localparam integer WALKERS = 18;
+  input wire clk;
+  input wire rst_n;
+
+  // Phase setup
+  input wire rd_start_i;
+  input wire rd_clear_i;
+  input wire rd_stop_i;
+  input wire rd_flush_i;
+  input wire [OMQ_RD_CTL_WALKER-1:0] rd_act_i;
+  input wire [OMQ_MAX_COLS*OMQ_BLK_W-1:0] rd_val_addr_i;
+  input wire [OMQ_MAX_COLS*OMQ_BLK_W-1:0] rd_nul_addr_i;
+  input wire [OMQ_MAX_COLS*OMQ_RD_BLOCKS_W-1:0] rd_val_blocks_i;
+  input wire [OMQ_MAX_COLS*OMQ_RD_BLOCKS_W-1:0] rd_nul_blocks_i;
+  input wire [OMQ_MAX_COLS*OMQ_WCLASS_W-1:0] rd_wclass_i;
+  input wire [OMQ_COL_W-1:0] rd_like_col_i;
+  input wire [OMQ_BLK_W-1:0] rd_str_base_i;
+
+  // String range from the unpacker
+  input wire rd_str_valid_i;
+  input wire [OMQ_ROW_W-OMQ_BURST_LOG2-1:0] rd_str_first_i;
+  input wire [OMQ_ROW_W-1:0] rd_str_limit_i;
+
+  // Control context
+  input wire rd_ctl_want_i;
+  input wire [OMQ_BLK_W-1:0] rd_ctl_blk_i;
+  input wire [OMQ_BURST_BEAT_W-1:0] rd_ctl_off_i;
+  input wire [OMQ_BURST_BEAT_W-1:0] rd_ctl_len_i;
+  input wire rd_ctl_last_i;
+  output wire rd_ctl_apply_o;
+
+  // Tag lists
+  input wire [OMQ_RD_WALKERS*OMQ_RD_COUNT_W-1:0] rd_count_i;
+  input wire [OMQ_RD_TAGS-1:0] rd_freed_i;
+  output wire rd_alloc_o;
+  output wire [OMQ_RD_WALKERS-1:0] rd_alloc_walker_o;
+  output wire [OMQ_RD_TAG_W-1:0] rd_alloc_tag_o;
+  output wire [OMQ_BURST_BEAT_W-1:0] rd_alloc_len_o;
+  output wire rd_alloc_ctl_o;
+  output wire rd_alloc_last_o;
+  output wire [OMQ_RD_TAGS-1:0] rd_drop_o;
+
+  // Status
+  output wire rd_walk_done_o;
+  output wire rd_ar_idle_o;
+  output wire rd_str_want_o;
+
+  // AXI4 read address
+  output wire [OMQ_ID_W-1:0] m_axi_arid;
+  output wire [OMQ_ADDR_W-1:0] m_axi_araddr;
+  output wire [OMQ_LEN_W-1:0] m_axi_arlen;
+  output wire [OMQ_SIZE_W-1:0] m_axi_arsize;
+  output wire [OMQ_BURST_W-1:0] m_axi_arburst;
+  output wire [OMQ_CACHE_W-1:0] m_axi_arcache;
+  output wire [OMQ_PROT_W-1:0] m_axi_arprot;
+  output wire m_axi_arvalid;
+  input wire m_axi_arready;
+
+  localparam integer WALKERS = OMQ_RD_WALKERS;
   localparam integer COLS = OMQ_MAX_COLS;
-  localparam integer STR_WALKER = 16;
-  localparam integer CTL_WALKER = 17;
+  localparam integer STR_WALKER = OMQ_RD_STR_WALKER;
+  localparam integer CTL_WALKER = OMQ_RD_CTL_WALKER;
   localparam integer TAG_W = OMQ_RD_TAG_W;
   localparam integer TAGS = OMQ_RD_TAGS;
-  localparam integer BLK_W = OMQ_ADDR_W - 7;
-  localparam integer CNT_W = 29;
+  localparam integer BLK_W = OMQ_BLK_W;
+  localparam integer CNT_W = OMQ_RD_BLOCKS_W;
   localparam integer KEY_W = 29;
   localparam integer SBLK_W = 26;
-  localparam integer COUNT_W = 7;
+  localparam integer COUNT_W = OMQ_RD_COUNT_W;
   localparam integer POOL_W = 8;
   localparam integer REQ_W = 3 * WALKERS - 1;
   localparam integer AR_W = TAG_W + OMQ_ADDR_W + OMQ_LEN_W;
@@ -414,12 +459,12 @@ module omq_rd_req (
                                                         rd_grant_tag_q) : {TAGS{1'b0}});
 
   omq_prio_enc #(
-      .N    (TAGS),
-      .IDX_W(TAG_W)
+    .N    (TAGS),
+    .IDX_W(TAG_W)
   ) u_free_enc (
-      .req_i  (rd_free_map),
-      .idx_o  (rd_free_tag),
-      .valid_o(rd_free_any)
+    .req_i  (rd_free_map),
+    .idx_o  (rd_free_tag),
+    .valid_o(rd_free_any)
   );
 
   assign rd_ar_room = ({1'b0, rd_ar_level} + {3'd0, rd_grant_valid_q}) < 4'd4;

@@ -3,46 +3,84 @@
 // ============================================================================
 
 module omq_rd_str (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         clear_i,
-    input  wire         start_i,
-    input  wire [ 31:0] cfg_rows_i,
-    input  wire         cfg_nullable_i,
-    input  wire [ 30:0] cfg_offset_reads_i,
-    input  wire [ 30:0] cfg_bitmap_reads_i,
-    input  wire         off_avail_i,
-    input  wire [  5:0] off_tag_i,
-    input  wire         bm_avail_i,
-    input  wire [  5:0] bm_tag_i,
-    input  wire         byte_avail_i,
-    input  wire [  5:0] byte_tag_i,
-    input  wire         off_pop_i,
-    input  wire         bm_pop_i,
-    output wire         off_evt_o,
-    output wire         off_done_o,
-    output wire         bm_evt_o,
-    output wire         bm_done_o,
-    output wire         byte_evt_o,
-    output wire         str_req_o,
-    output wire [  7:0] str_addr_o,
-    output wire [  1:0] str_dest_o,
-    input  wire         str_grant_i,
-    input  wire [  2:0] fill_i,
-    input  wire [255:0] fill_data_i,
-    output wire         unp_str_valid_o,
-    output wire [ 31:0] unp_str_first_o,
-    output wire [ 31:0] unp_str_limit_o,
-    output wire         str_done_o,
-    output wire         rd_str_valid_o,
-    input  wire         rd_str_ready_i,
-    output wire [127:0] rd_str_data_o,
-    output wire [ 15:0] rd_str_byte_o,
-    output wire [ 15:0] rd_str_end_o,
-    output wire [ 15:0] rd_str_null_o
+  clk,
+  rst_n,
+  clear_i,
+  start_i,
+  cfg_rows_i,
+  cfg_nullable_i,
+  cfg_offset_reads_i,
+  cfg_bitmap_reads_i,
+  off_avail_i,
+  off_tag_i,
+  bm_avail_i,
+  bm_tag_i,
+  byte_avail_i,
+  byte_tag_i,
+  off_pop_i,
+  bm_pop_i,
+  off_evt_o,
+  off_done_o,
+  bm_evt_o,
+  bm_done_o,
+  byte_evt_o,
+  str_req_o,
+  str_addr_o,
+  str_dest_o,
+  str_grant_i,
+  fill_i,
+  fill_data_i,
+  unp_str_valid_o,
+  unp_str_first_o,
+  unp_str_limit_o,
+  str_done_o,
+  rd_str_valid_o,
+  rd_str_ready_i,
+  rd_str_data_o,
+  rd_str_byte_o,
+  rd_str_end_o,
+  rd_str_null_o
 );
 
   `include "omq_cfg.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire clear_i;
+  input wire start_i;
+  input wire [OMQ_ROW_W-1:0] cfg_rows_i;
+  input wire cfg_nullable_i;
+  input wire [OMQ_RD_READS_W-1:0] cfg_offset_reads_i;
+  input wire [OMQ_RD_READS_W-1:0] cfg_bitmap_reads_i;
+  input wire off_avail_i;
+  input wire [OMQ_RD_TAG_W-1:0] off_tag_i;
+  input wire bm_avail_i;
+  input wire [OMQ_RD_TAG_W-1:0] bm_tag_i;
+  input wire byte_avail_i;
+  input wire [OMQ_RD_TAG_W-1:0] byte_tag_i;
+  input wire off_pop_i;
+  input wire bm_pop_i;
+  output wire off_evt_o;
+  output wire off_done_o;
+  output wire bm_evt_o;
+  output wire bm_done_o;
+  output wire byte_evt_o;
+  output wire str_req_o;
+  output wire [OMQ_ROB_ADDR_W-1:0] str_addr_o;
+  output wire [OMQ_RD_STR_DEST_W-1:0] str_dest_o;
+  input wire str_grant_i;
+  input wire [OMQ_RD_STR_DESTS-1:0] fill_i;
+  input wire [OMQ_DATA_W-1:0] fill_data_i;
+  output wire unp_str_valid_o;
+  output wire [OMQ_ROW_W-1:0] unp_str_first_o;
+  output wire [OMQ_ROW_W-1:0] unp_str_limit_o;
+  output wire str_done_o;
+  output wire rd_str_valid_o;
+  input wire rd_str_ready_i;
+  output wire [OMQ_STR_BYTES*8-1:0] rd_str_data_o;
+  output wire [OMQ_STR_BYTES-1:0] rd_str_byte_o;
+  output wire [OMQ_STR_BYTES-1:0] rd_str_end_o;
+  output wire [OMQ_STR_BYTES-1:0] rd_str_null_o;
 
   localparam integer OFFSET_W = 32;
   localparam [1:0] DEST_OFFSETS = 2'd0;
@@ -121,43 +159,43 @@ module omq_rd_str (
   assign str_addr_o = bm_req ? {bm_tag_i, bm_beat} : (off_req ? {off_tag_i, off_beat} : {byte_tag_i, byte_beat});
 
   omq_rd_unpack_walk u_off_walk (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .clear_i     (clear_i),
-      .load_i      (start_i),
-      .load_reads_i(cfg_offset_reads_i),
-      .load_skip_i (1'b0),
-      .load_open_i (1'b0),
-      .load_beat_i (2'd0),
-      .avail_i     (off_avail_i),
-      .space_i     (off_space),
-      .pop_i       (off_pop_i),
-      .grant_i     (off_grant),
-      .req_o       (off_req),
-      .evt_o       (off_evt_o),
-      .done_o      (off_done_o),
-      .finished_o  (off_finished),
-      .beat_o      (off_beat)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .clear_i     (clear_i),
+    .load_i      (start_i),
+    .load_reads_i(cfg_offset_reads_i),
+    .load_skip_i (1'b0),
+    .load_open_i (1'b0),
+    .load_beat_i (2'd0),
+    .avail_i     (off_avail_i),
+    .space_i     (off_space),
+    .pop_i       (off_pop_i),
+    .grant_i     (off_grant),
+    .req_o       (off_req),
+    .evt_o       (off_evt_o),
+    .done_o      (off_done_o),
+    .finished_o  (off_finished),
+    .beat_o      (off_beat)
   );
 
   omq_rd_unpack_walk u_bm_walk (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .clear_i     (clear_i),
-      .load_i      (start_i),
-      .load_reads_i(cfg_nullable_i ? cfg_bitmap_reads_i : 31'd0),
-      .load_skip_i (1'b0),
-      .load_open_i (1'b0),
-      .load_beat_i (2'd0),
-      .avail_i     (bm_avail_i),
-      .space_i     (bm_space),
-      .pop_i       (bm_pop_i),
-      .grant_i     (bm_grant),
-      .req_o       (bm_req),
-      .evt_o       (bm_evt_o),
-      .done_o      (bm_done_o),
-      .finished_o  (bm_finished),
-      .beat_o      (bm_beat)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .clear_i     (clear_i),
+    .load_i      (start_i),
+    .load_reads_i(cfg_nullable_i ? cfg_bitmap_reads_i : 31'd0),
+    .load_skip_i (1'b0),
+    .load_open_i (1'b0),
+    .load_beat_i (2'd0),
+    .avail_i     (bm_avail_i),
+    .space_i     (bm_space),
+    .pop_i       (bm_pop_i),
+    .grant_i     (bm_grant),
+    .req_o       (bm_req),
+    .evt_o       (bm_evt_o),
+    .done_o      (bm_done_o),
+    .finished_o  (bm_finished),
+    .beat_o      (bm_beat)
   );
 
   // The byte walk reads every tag the engine shows for the range, starting
@@ -165,115 +203,115 @@ module omq_rd_str (
   assign byte_load = first_valid && !first_seen_q;
 
   omq_rd_unpack_walk u_byte_walk (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .clear_i     (clear_i || start_i),
-      .load_i      (byte_load),
-      .load_reads_i(31'd0),
-      .load_skip_i (1'b0),
-      .load_open_i (1'b1),
-      .load_beat_i (first[6:5]),
-      .avail_i     (byte_avail_i),
-      .space_i     (byte_space),
-      .pop_i       (byte_evt_o),
-      .grant_i     (byte_grant),
-      .req_o       (byte_req),
-      .evt_o       (byte_evt_o),
-      .done_o      (unused_byte_done),
-      .finished_o  (unused_byte_finished),
-      .beat_o      (byte_beat)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .clear_i     (clear_i || start_i),
+    .load_i      (byte_load),
+    .load_reads_i(31'd0),
+    .load_skip_i (1'b0),
+    .load_open_i (1'b1),
+    .load_beat_i (first[6:5]),
+    .avail_i     (byte_avail_i),
+    .space_i     (byte_space),
+    .pop_i       (byte_evt_o),
+    .grant_i     (byte_grant),
+    .req_o       (byte_req),
+    .evt_o       (byte_evt_o),
+    .done_o      (unused_byte_done),
+    .finished_o  (unused_byte_finished),
+    .beat_o      (byte_beat)
   );
 
   omq_rd_unpack_stage #(
-      .DEPTH(3),
-      .CNT_W(3)
+    .DEPTH(3),
+    .CNT_W(3)
   ) u_off_stage (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .clear_i    (clear_i || start_i),
-      .alloc_i    (off_grant),
-      .fill_i     (fill_i[DEST_OFFSETS]),
-      .fill_data_i(fill_data_i),
-      .take_one_i (off_take),
-      .take_two_i (1'b0),
-      .space_o    (off_space),
-      .low_o      (unused_off_low),
-      .have_one_o (off_have),
-      .have_two_o (unused_have_two),
-      .head0_o    (off_head),
-      .head1_o    (unused_head1)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .clear_i    (clear_i || start_i),
+    .alloc_i    (off_grant),
+    .fill_i     (fill_i[DEST_OFFSETS]),
+    .fill_data_i(fill_data_i),
+    .take_one_i (off_take),
+    .take_two_i (1'b0),
+    .space_o    (off_space),
+    .low_o      (unused_off_low),
+    .have_one_o (off_have),
+    .have_two_o (unused_have_two),
+    .head0_o    (off_head),
+    .head1_o    (unused_head1)
   );
 
   omq_rd_unpack_stage #(
-      .DEPTH(2),
-      .CNT_W(2)
+    .DEPTH(2),
+    .CNT_W(2)
   ) u_bm_stage (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .clear_i    (clear_i || start_i),
-      .alloc_i    (bm_grant),
-      .fill_i     (fill_i[DEST_BITMAP]),
-      .fill_data_i(fill_data_i),
-      .take_one_i (bm_take),
-      .take_two_i (1'b0),
-      .space_o    (bm_space),
-      .low_o      (unused_bm_low),
-      .have_one_o (bm_have),
-      .have_two_o (unused_bm_have_two),
-      .head0_o    (bm_head),
-      .head1_o    (unused_bm_head1)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .clear_i    (clear_i || start_i),
+    .alloc_i    (bm_grant),
+    .fill_i     (fill_i[DEST_BITMAP]),
+    .fill_data_i(fill_data_i),
+    .take_one_i (bm_take),
+    .take_two_i (1'b0),
+    .space_o    (bm_space),
+    .low_o      (unused_bm_low),
+    .have_one_o (bm_have),
+    .have_two_o (unused_bm_have_two),
+    .head0_o    (bm_head),
+    .head1_o    (unused_bm_head1)
   );
 
   omq_rd_unpack_stage #(
-      .DEPTH(4),
-      .CNT_W(3)
+    .DEPTH(4),
+    .CNT_W(3)
   ) u_byte_stage (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .clear_i    (clear_i || start_i),
-      .alloc_i    (byte_grant),
-      .fill_i     (fill_i[DEST_BYTES]),
-      .fill_data_i(fill_data_i),
-      .take_one_i (byte_take),
-      .take_two_i (1'b0),
-      .space_o    (byte_space),
-      .low_o      (unused_byte_low),
-      .have_one_o (byte_have_one),
-      .have_two_o (byte_have_two),
-      .head0_o    (byte_head0),
-      .head1_o    (byte_head1)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .clear_i    (clear_i || start_i),
+    .alloc_i    (byte_grant),
+    .fill_i     (fill_i[DEST_BYTES]),
+    .fill_data_i(fill_data_i),
+    .take_one_i (byte_take),
+    .take_two_i (1'b0),
+    .space_o    (byte_space),
+    .low_o      (unused_byte_low),
+    .have_one_o (byte_have_one),
+    .have_two_o (byte_have_two),
+    .head0_o    (byte_head0),
+    .head1_o    (byte_head1)
   );
 
   omq_rd_str_row u_row (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .clear_i        (clear_i),
-      .start_i        (start_i),
-      .cfg_rows_i     (cfg_rows_i),
-      .cfg_nullable_i (cfg_nullable_i),
-      .off_have_i     (off_have),
-      .off_head_i     (off_head),
-      .off_take_o     (off_take),
-      .bm_have_i      (bm_have),
-      .bm_head_i      (bm_head),
-      .bm_take_o      (bm_take),
-      .byte_have_one_i(byte_have_one),
-      .byte_have_two_i(byte_have_two),
-      .byte_head0_i   (byte_head0),
-      .byte_head1_i   (byte_head1),
-      .byte_take_o    (byte_take),
-      .first_valid_o  (first_valid),
-      .first_o        (first),
-      .row_end_valid_o(row_end_valid),
-      .row_end_o      (row_end),
-      .rows_pushed_o  (rows_pushed),
-      .out_done_o     (out_done),
-      .rd_str_valid_o (rd_str_valid_o),
-      .rd_str_ready_i (rd_str_ready_i),
-      .rd_str_data_o  (rd_str_data_o),
-      .rd_str_byte_o  (rd_str_byte_o),
-      .rd_str_end_o   (rd_str_end_o),
-      .rd_str_null_o  (rd_str_null_o)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .clear_i        (clear_i),
+    .start_i        (start_i),
+    .cfg_rows_i     (cfg_rows_i),
+    .cfg_nullable_i (cfg_nullable_i),
+    .off_have_i     (off_have),
+    .off_head_i     (off_head),
+    .off_take_o     (off_take),
+    .bm_have_i      (bm_have),
+    .bm_head_i      (bm_head),
+    .bm_take_o      (bm_take),
+    .byte_have_one_i(byte_have_one),
+    .byte_have_two_i(byte_have_two),
+    .byte_head0_i   (byte_head0),
+    .byte_head1_i   (byte_head1),
+    .byte_take_o    (byte_take),
+    .first_valid_o  (first_valid),
+    .first_o        (first),
+    .row_end_valid_o(row_end_valid),
+    .row_end_o      (row_end),
+    .rows_pushed_o  (rows_pushed),
+    .out_done_o     (out_done),
+    .rd_str_valid_o (rd_str_valid_o),
+    .rd_str_ready_i (rd_str_ready_i),
+    .rd_str_data_o  (rd_str_data_o),
+    .rd_str_byte_o  (rd_str_byte_o),
+    .rd_str_end_o   (rd_str_end_o),
+    .rd_str_null_o  (rd_str_null_o)
   );
 
   // --------------------------------------------------------------------------

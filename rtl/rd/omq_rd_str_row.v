@@ -3,38 +3,68 @@
 // ============================================================================
 
 module omq_rd_str_row (
-  input  wire         clk,
-  input  wire         rst_n,
-  input  wire         clear_i,
-  input  wire         start_i,
-  input  wire [ 31:0] cfg_rows_i,
-  input  wire         cfg_nullable_i,
-  input  wire         off_have_i,
-  input  wire [255:0] off_head_i,
-  output wire         off_take_o,
-  input  wire         bm_have_i,
-  input  wire [255:0] bm_head_i,
-  output wire         bm_take_o,
-  input  wire         byte_have_one_i,
-  input  wire         byte_have_two_i,
-  input  wire [255:0] byte_head0_i,
-  input  wire [255:0] byte_head1_i,
-  output wire         byte_take_o,
-  output wire         first_valid_o,
-  output wire [ 31:0] first_o,
-  output wire         row_end_valid_o,
-  output wire [ 31:0] row_end_o,
-  output wire         rows_pushed_o,
-  output wire         out_done_o,
-  output wire         rd_str_valid_o,
-  input  wire         rd_str_ready_i,
-  output wire [127:0] rd_str_data_o,
-  output wire [ 15:0] rd_str_byte_o,
-  output wire [ 15:0] rd_str_end_o,
-  output wire [ 15:0] rd_str_null_o
+  clk,
+  rst_n,
+  clear_i,
+  start_i,
+  cfg_rows_i,
+  cfg_nullable_i,
+  off_have_i,
+  off_head_i,
+  off_take_o,
+  bm_have_i,
+  bm_head_i,
+  bm_take_o,
+  byte_have_one_i,
+  byte_have_two_i,
+  byte_head0_i,
+  byte_head1_i,
+  byte_take_o,
+  first_valid_o,
+  first_o,
+  row_end_valid_o,
+  row_end_o,
+  rows_pushed_o,
+  out_done_o,
+  rd_str_valid_o,
+  rd_str_ready_i,
+  rd_str_data_o,
+  rd_str_byte_o,
+  rd_str_end_o,
+  rd_str_null_o
 );
 
   `include "omq_cfg.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire clear_i;
+  input wire start_i;
+  input wire [OMQ_ROW_W-1:0] cfg_rows_i;
+  input wire cfg_nullable_i;
+  input wire off_have_i;
+  input wire [OMQ_DATA_W-1:0] off_head_i;
+  output wire off_take_o;
+  input wire bm_have_i;
+  input wire [OMQ_DATA_W-1:0] bm_head_i;
+  output wire bm_take_o;
+  input wire byte_have_one_i;
+  input wire byte_have_two_i;
+  input wire [OMQ_DATA_W-1:0] byte_head0_i;
+  input wire [OMQ_DATA_W-1:0] byte_head1_i;
+  output wire byte_take_o;
+  output wire first_valid_o;
+  output wire [OMQ_ROW_W-1:0] first_o;
+  output wire row_end_valid_o;
+  output wire [OMQ_ROW_W-1:0] row_end_o;
+  output wire rows_pushed_o;
+  output wire out_done_o;
+  output wire rd_str_valid_o;
+  input wire rd_str_ready_i;
+  output wire [OMQ_STR_BYTES*8-1:0] rd_str_data_o;
+  output wire [OMQ_STR_BYTES-1:0] rd_str_byte_o;
+  output wire [OMQ_STR_BYTES-1:0] rd_str_end_o;
+  output wire [OMQ_STR_BYTES-1:0] rd_str_null_o;
 
   localparam integer BYTE_W = 8;
   localparam integer OFFSET_W = 32;

@@ -3,60 +3,91 @@
 // ============================================================================
 
 module omq_rd_tags (
-    input wire clk,
-    input wire rst_n,
-
-    // Allocation, applied one cycle after the grant
-    input wire        rd_alloc_i,
-    input wire [17:0] rd_alloc_walker_i,
-    input wire [ 5:0] rd_alloc_tag_i,
-    input wire [ 1:0] rd_alloc_len_i,
-    input wire        rd_alloc_ctl_i,
-    input wire        rd_alloc_last_i,
-    input wire [63:0] rd_drop_i,
-
-    // Drain and flush
-    input wire [17:0] rd_pop_i,
-    input wire        rd_clear_i,
-
-    // AXI4 read data
-    input  wire [  5:0] m_axi_rid,
-    input  wire [255:0] m_axi_rdata,
-    input  wire [  1:0] m_axi_rresp,
-    input  wire         m_axi_rvalid,
-    output wire         m_axi_rready,
-
-    // Reorder buffer write
-    output wire         rd_rob_wr_en_o,
-    output wire [  7:0] rd_rob_wr_addr_o,
-    output wire [255:0] rd_rob_wr_data_o,
-
-    // Walker lists
-    output wire [107:0] rd_head_o,
-    output wire [ 17:0] rd_avail_o,
-    output wire [125:0] rd_count_o,
-    output wire [ 63:0] rd_freed_o,
-    output wire         rd_all_complete_o,
-
-    // Control context lookups
-    output wire [1:0] rd_ctl_len_o,
-    output wire       rd_ctl_last_o,
-    input  wire [7:0] rd_resp_addr_i,
-    output wire [1:0] rd_resp_o,
-
-    // Data read errors
-    output wire       rd_err_o,
-    output wire [1:0] rd_err_resp_o
+  clk,
+  rst_n,
+  rd_alloc_i,
+  rd_alloc_walker_i,
+  rd_alloc_tag_i,
+  rd_alloc_len_i,
+  rd_alloc_ctl_i,
+  rd_alloc_last_i,
+  rd_drop_i,
+  rd_pop_i,
+  rd_clear_i,
+  m_axi_rid,
+  m_axi_rdata,
+  m_axi_rresp,
+  m_axi_rvalid,
+  m_axi_rready,
+  rd_rob_wr_en_o,
+  rd_rob_wr_addr_o,
+  rd_rob_wr_data_o,
+  rd_head_o,
+  rd_avail_o,
+  rd_count_o,
+  rd_freed_o,
+  rd_all_complete_o,
+  rd_ctl_len_o,
+  rd_ctl_last_o,
+  rd_resp_addr_i,
+  rd_resp_o,
+  rd_err_o,
+  rd_err_resp_o
 );
 
   `include "omq_cfg.vh"
 
-  localparam integer WALKERS = 18;
-  localparam integer CTL_WALKER = 17;
+  input wire clk;
+  input wire rst_n;
+
+  // Allocation, applied one cycle after the grant
+  input wire rd_alloc_i;
+  input wire [OMQ_RD_WALKERS-1:0] rd_alloc_walker_i;
+  input wire [OMQ_RD_TAG_W-1:0] rd_alloc_tag_i;
+  input wire [OMQ_BURST_BEAT_W-1:0] rd_alloc_len_i;
+  input wire rd_alloc_ctl_i;
+  input wire rd_alloc_last_i;
+  input wire [OMQ_RD_TAGS-1:0] rd_drop_i;
+
+  // Drain and flush
+  input wire [OMQ_RD_WALKERS-1:0] rd_pop_i;
+  input wire rd_clear_i;
+
+  // AXI4 read data
+  input wire [OMQ_ID_W-1:0] m_axi_rid;
+  input wire [OMQ_DATA_W-1:0] m_axi_rdata;
+  input wire [OMQ_RESP_W-1:0] m_axi_rresp;
+  input wire m_axi_rvalid;
+  output wire m_axi_rready;
+
+  // Reorder buffer write
+  output wire rd_rob_wr_en_o;
+  output wire [OMQ_ROB_ADDR_W-1:0] rd_rob_wr_addr_o;
+  output wire [OMQ_DATA_W-1:0] rd_rob_wr_data_o;
+
+  // Walker lists
+  output wire [OMQ_RD_WALKERS*OMQ_RD_TAG_W-1:0] rd_head_o;
+  output wire [OMQ_RD_WALKERS-1:0] rd_avail_o;
+  output wire [OMQ_RD_WALKERS*OMQ_RD_COUNT_W-1:0] rd_count_o;
+  output wire [OMQ_RD_TAGS-1:0] rd_freed_o;
+  output wire rd_all_complete_o;
+
+  // Control context lookups
+  output wire [OMQ_BURST_BEAT_W-1:0] rd_ctl_len_o;
+  output wire rd_ctl_last_o;
+  input wire [OMQ_ROB_ADDR_W-1:0] rd_resp_addr_i;
+  output wire [OMQ_RESP_W-1:0] rd_resp_o;
+
+  // Data read errors
+  output wire rd_err_o;
+  output wire [OMQ_RESP_W-1:0] rd_err_resp_o;
+
+  localparam integer WALKERS = OMQ_RD_WALKERS;
+  localparam integer CTL_WALKER = OMQ_RD_CTL_WALKER;
   localparam integer TAG_W = OMQ_RD_TAG_W;
   localparam integer TAGS = OMQ_RD_TAGS;
-  localparam integer COUNT_W = 7;
-  localparam integer REF_W = 5;
+  localparam integer COUNT_W = OMQ_RD_COUNT_W;
+  localparam integer REF_W = OMQ_RD_WALKER_W;
 
   localparam [COUNT_W-1:0] COUNT_ZERO = 7'd0;
   localparam [COUNT_W-1:0] COUNT_ONE = 7'd1;
@@ -251,12 +282,12 @@ module omq_rd_tags (
   wire                     rd_ref_complete;
 
   omq_prio_enc #(
-      .N    (WALKERS),
-      .IDX_W(REF_W)
+    .N    (WALKERS),
+    .IDX_W(REF_W)
   ) u_refresh_enc (
-      .req_i  (rd_refresh_req),
-      .idx_o  (rd_refresh_idx),
-      .valid_o(rd_refresh_valid)
+    .req_i  (rd_refresh_req),
+    .idx_o  (rd_refresh_idx),
+    .valid_o(rd_refresh_valid)
   );
 
   always @(posedge clk or negedge rst_n) begin

@@ -84,7 +84,7 @@ module omq_rd_unpack (
   output wire [OMQ_STR_BYTES-1:0] rd_str_end_o;
   output wire [OMQ_STR_BYTES-1:0] rd_str_null_o;
 
-  localparam integer BAT_CTX = 16;
+  localparam integer BAT_CTX = 2 * OMQ_MAX_COLS;
   // Five beats per values context keep the read port busy on a lone 8-byte
   // column, whose two beats per batch are held four cycles after the read.
   localparam integer VALUES_DEPTH = 5;
@@ -96,100 +96,100 @@ module omq_rd_unpack (
   localparam [4:0] DEST_STR_BYTES = 5'd18;
 
   // Configuration
-  wire [                  23:0] cfg_beat;
-  wire [                  23:0] cfg_slot;
-  wire [                  15:0] cfg_wclass;
-  wire [                   7:0] cfg_in_batch;
-  wire [                   3:0] cfg_beats;
-  wire [                   7:0] cfg_nullable;
-  wire [                   7:0] cfg_string;
-  wire [                  63:0] cfg_slot_bytes;
-  wire                          cfg_like;
-  wire [                   2:0] cfg_like_col;
-  wire                          cfg_rows_zero;
-  wire [                  31:0] cfg_rows;
-  wire [                  29:0] cfg_batches;
-  wire [                   7:0] cfg_last_lanes;
-  wire [                 123:0] cfg_class_reads;
-  wire [                  30:0] cfg_bitmap_reads;
-  wire [                  30:0] cfg_offset_reads;
-  wire                          cfg_offset_skip;
+  wire [     OMQ_MAX_COLS*OMQ_BEAT_IDX_W-1:0] cfg_beat;
+  wire [         OMQ_MAX_COLS*OMQ_SLOT_W-1:0] cfg_slot;
+  wire [       OMQ_MAX_COLS*OMQ_WCLASS_W-1:0] cfg_wclass;
+  wire [                    OMQ_MAX_COLS-1:0] cfg_in_batch;
+  wire [                OMQ_PLAN_BEATS_W-1:0] cfg_beats;
+  wire [                    OMQ_MAX_COLS-1:0] cfg_nullable;
+  wire [                    OMQ_MAX_COLS-1:0] cfg_string;
+  wire [          OMQ_MAX_COLS*OMQ_SLOTS-1:0] cfg_slot_bytes;
+  wire                                        cfg_like;
+  wire [                       OMQ_COL_W-1:0] cfg_like_col;
+  wire                                        cfg_rows_zero;
+  wire [                       OMQ_ROW_W-1:0] cfg_rows;
+  wire [                   OMQ_BATCHES_W-1:0] cfg_batches;
+  wire [                       OMQ_LANES-1:0] cfg_last_lanes;
+  wire [(1<<OMQ_WCLASS_W)*OMQ_RD_READS_W-1:0] cfg_class_reads;
+  wire [                  OMQ_RD_READS_W-1:0] cfg_bitmap_reads;
+  wire [                  OMQ_RD_READS_W-1:0] cfg_offset_reads;
+  wire                                        cfg_offset_skip;
 
   // Phase
-  reg                           unp_run_q;
-  reg                           unp_like_q;
-  reg                           unp_done_q;
-  reg                           unp_flush_ack_q;
-  wire                          unp_start_work;
-  wire                          unp_finish;
-  wire                          unp_clear;
+  reg                                         unp_run_q;
+  reg                                         unp_like_q;
+  reg                                         unp_done_q;
+  reg                                         unp_flush_ack_q;
+  wire                                        unp_start_work;
+  wire                                        unp_finish;
+  wire                                        unp_clear;
 
   // Batch side contexts
-  reg  [        BAT_CTX*31-1:0] walk_load_reads;
-  reg  [           BAT_CTX-1:0] walk_load_skip;
-  wire [           BAT_CTX-1:0] walk_req;
-  wire [           BAT_CTX-1:0] walk_grant;
-  wire [           BAT_CTX-1:0] walk_evt;
-  wire [           BAT_CTX-1:0] walk_done;
-  wire [           BAT_CTX-1:0] walk_finished;
-  wire [         BAT_CTX*2-1:0] walk_beat;
-  wire [           BAT_CTX-1:0] stage_space;
-  wire [           BAT_CTX-1:0] stage_low;
-  wire [           BAT_CTX-1:0] stage_fill;
-  wire [           BAT_CTX-1:0] stage_have_one;
-  wire [BAT_CTX*OMQ_DATA_W-1:0] stage_head0;
+  reg  [                      BAT_CTX*31-1:0] walk_load_reads;
+  reg  [                         BAT_CTX-1:0] walk_load_skip;
+  wire [                         BAT_CTX-1:0] walk_req;
+  wire [                         BAT_CTX-1:0] walk_grant;
+  wire [                         BAT_CTX-1:0] walk_evt;
+  wire [                         BAT_CTX-1:0] walk_done;
+  wire [                         BAT_CTX-1:0] walk_finished;
+  wire [                       BAT_CTX*2-1:0] walk_beat;
+  wire [                         BAT_CTX-1:0] stage_space;
+  wire [                         BAT_CTX-1:0] stage_low;
+  wire [                         BAT_CTX-1:0] stage_fill;
+  wire [                         BAT_CTX-1:0] stage_have_one;
+  wire [              BAT_CTX*OMQ_DATA_W-1:0] stage_head0;
   /* verilator lint_off UNUSEDSIGNAL */
   // Bitmap stages are read one entry at a time
-  wire [           BAT_CTX-1:0] stage_have_two;
-  wire [BAT_CTX*OMQ_DATA_W-1:0] stage_head1;
+  wire [                         BAT_CTX-1:0] stage_have_two;
+  wire [              BAT_CTX*OMQ_DATA_W-1:0] stage_head1;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [                   7:0] val_take_one;
-  wire [                   7:0] val_take_two;
-  wire [                   7:0] bm_take;
-  wire                          bat_done;
+  wire [                    OMQ_MAX_COLS-1:0] val_take_one;
+  wire [                    OMQ_MAX_COLS-1:0] val_take_two;
+  wire [                    OMQ_MAX_COLS-1:0] bm_take;
+  wire                                        bat_done;
 
   // String side
-  wire                          str_off_evt;
-  wire                          str_off_done;
-  wire                          str_bm_evt;
-  wire                          str_bm_done;
-  wire                          str_byte_evt;
-  wire                          str_req;
-  wire [                   7:0] str_addr;
-  wire [                   1:0] str_dest;
-  wire                          str_grant;
-  wire [                   2:0] str_fill;
-  wire                          str_done;
-  wire [           BAT_CTX-1:0] str_evt;
-  wire [           BAT_CTX-1:0] str_done_head;
-  reg  [                   7:0] like_onehot;
-  reg                           like_off_avail;
-  reg  [                   5:0] like_off_tag;
-  reg                           like_off_pop;
-  reg                           like_bm_avail;
-  reg  [                   5:0] like_bm_tag;
-  reg                           like_bm_pop;
-  reg                           like_byte_avail;
-  reg  [                   5:0] like_byte_tag;
+  wire                                        str_off_evt;
+  wire                                        str_off_done;
+  wire                                        str_bm_evt;
+  wire                                        str_bm_done;
+  wire                                        str_byte_evt;
+  wire                                        str_req;
+  wire [                  OMQ_ROB_ADDR_W-1:0] str_addr;
+  wire [               OMQ_RD_STR_DEST_W-1:0] str_dest;
+  wire                                        str_grant;
+  wire [                OMQ_RD_STR_DESTS-1:0] str_fill;
+  wire                                        str_done;
+  wire [                         BAT_CTX-1:0] str_evt;
+  wire [                         BAT_CTX-1:0] str_done_head;
+  reg  [                                 7:0] like_onehot;
+  reg                                         like_off_avail;
+  reg  [                    OMQ_RD_TAG_W-1:0] like_off_tag;
+  reg                                         like_off_pop;
+  reg                                         like_bm_avail;
+  reg  [                    OMQ_RD_TAG_W-1:0] like_bm_tag;
+  reg                                         like_bm_pop;
+  reg                                         like_byte_avail;
+  reg  [                    OMQ_RD_TAG_W-1:0] like_byte_tag;
 
   // Read port
-  reg  [           BAT_CTX-1:0] arb_order;
-  reg  [           BAT_CTX-1:0] arb_hungry;
-  reg  [           BAT_CTX-1:0] arb_pick;
-  reg  [           BAT_CTX-1:0] arb_seen;
-  reg  [                   7:0] arb_bat_addr;
-  reg  [                   4:0] arb_bat_dest;
-  reg                           arb_str_turn_q;
-  wire                          arb_bat_any;
-  wire                          arb_take_str;
-  wire                          arb_take_bat;
-  wire                          arb_issue;
-  wire [                   4:0] arb_dest;
-  reg                           ret1_valid_q;
-  reg  [                   4:0] ret1_dest_q;
-  reg                           ret2_valid_q;
-  reg  [                   4:0] ret2_dest_q;
-  reg  [           BAT_CTX-1:0] pop_shared;
+  reg  [                         BAT_CTX-1:0] arb_order;
+  reg  [                         BAT_CTX-1:0] arb_hungry;
+  reg  [                         BAT_CTX-1:0] arb_pick;
+  reg  [                         BAT_CTX-1:0] arb_seen;
+  reg  [                  OMQ_ROB_ADDR_W-1:0] arb_bat_addr;
+  reg  [                                 4:0] arb_bat_dest;
+  reg                                         arb_str_turn_q;
+  wire                                        arb_bat_any;
+  wire                                        arb_take_str;
+  wire                                        arb_take_bat;
+  wire                                        arb_issue;
+  wire [                                 4:0] arb_dest;
+  reg                                         ret1_valid_q;
+  reg  [                                 4:0] ret1_dest_q;
+  reg                                         ret2_valid_q;
+  reg  [                                 4:0] ret2_dest_q;
+  reg  [                         BAT_CTX-1:0] pop_shared;
 
 
   omq_rd_unpack_cfg u_cfg (

@@ -3,42 +3,75 @@
 // ============================================================================
 
 module omq_rd_unpack_bat (
-  input  wire          clk,
-  input  wire          rst_n,
-  input  wire          clear_i,
-  input  wire          start_i,
-  input  wire [  23:0] cfg_beat_i,
-  input  wire [  23:0] cfg_slot_i,
-  input  wire [  15:0] cfg_wclass_i,
-  input  wire [   7:0] cfg_in_batch_i,
-  input  wire [   3:0] cfg_beats_i,
-  input  wire [   7:0] cfg_nullable_i,
-  input  wire [  63:0] cfg_slot_bytes_i,
-  input  wire [  29:0] cfg_batches_i,
-  input  wire [   7:0] cfg_last_lanes_i,
-  input  wire [   7:0] val_have_one_i,
-  input  wire [   7:0] val_have_two_i,
-  input  wire [2047:0] val_head0_i,
-  input  wire [2047:0] val_head1_i,
-  input  wire [   7:0] bm_have_i,
-  input  wire [2047:0] bm_head0_i,
-  output reg  [   7:0] val_take_one_o,
-  output reg  [   7:0] val_take_two_o,
-  output reg  [   7:0] bm_take_o,
-  output wire          bat_done_o,
-  output wire          rd_bat_valid_o,
-  input  wire          rd_bat_ready_i,
-  output wire [ 511:0] rd_bat_data_o,
-  output wire [  63:0] rd_bat_null_o,
-  output wire [   7:0] rd_bat_lanes_o,
-  output wire [  31:0] rd_bat_row_o,
-  output wire [   2:0] rd_bat_beat_o,
-  output wire          rd_bat_last_beat_o,
-  output wire          rd_bat_last_batch_o
+  clk,
+  rst_n,
+  clear_i,
+  start_i,
+  cfg_beat_i,
+  cfg_slot_i,
+  cfg_wclass_i,
+  cfg_in_batch_i,
+  cfg_beats_i,
+  cfg_nullable_i,
+  cfg_slot_bytes_i,
+  cfg_batches_i,
+  cfg_last_lanes_i,
+  val_have_one_i,
+  val_have_two_i,
+  val_head0_i,
+  val_head1_i,
+  bm_have_i,
+  bm_head0_i,
+  val_take_one_o,
+  val_take_two_o,
+  bm_take_o,
+  bat_done_o,
+  rd_bat_valid_o,
+  rd_bat_ready_i,
+  rd_bat_data_o,
+  rd_bat_null_o,
+  rd_bat_lanes_o,
+  rd_bat_row_o,
+  rd_bat_beat_o,
+  rd_bat_last_beat_o,
+  rd_bat_last_batch_o
 );
 
   `include "omq_cfg.vh"
   `include "omq_stream.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire clear_i;
+  input wire start_i;
+  input wire [OMQ_MAX_COLS*OMQ_BEAT_IDX_W-1:0] cfg_beat_i;
+  input wire [OMQ_MAX_COLS*OMQ_SLOT_W-1:0] cfg_slot_i;
+  input wire [OMQ_MAX_COLS*OMQ_WCLASS_W-1:0] cfg_wclass_i;
+  input wire [OMQ_MAX_COLS-1:0] cfg_in_batch_i;
+  input wire [OMQ_PLAN_BEATS_W-1:0] cfg_beats_i;
+  input wire [OMQ_MAX_COLS-1:0] cfg_nullable_i;
+  input wire [OMQ_MAX_COLS*OMQ_SLOTS-1:0] cfg_slot_bytes_i;
+  input wire [OMQ_BATCHES_W-1:0] cfg_batches_i;
+  input wire [OMQ_LANES-1:0] cfg_last_lanes_i;
+  input wire [OMQ_MAX_COLS-1:0] val_have_one_i;
+  input wire [OMQ_MAX_COLS-1:0] val_have_two_i;
+  input wire [OMQ_MAX_COLS*OMQ_DATA_W-1:0] val_head0_i;
+  input wire [OMQ_MAX_COLS*OMQ_DATA_W-1:0] val_head1_i;
+  input wire [OMQ_MAX_COLS-1:0] bm_have_i;
+  input wire [OMQ_MAX_COLS*OMQ_DATA_W-1:0] bm_head0_i;
+  output reg [OMQ_MAX_COLS-1:0] val_take_one_o;
+  output reg [OMQ_MAX_COLS-1:0] val_take_two_o;
+  output reg [OMQ_MAX_COLS-1:0] bm_take_o;
+  output wire bat_done_o;
+  output wire rd_bat_valid_o;
+  input wire rd_bat_ready_i;
+  output wire [OMQ_BATCH_W-1:0] rd_bat_data_o;
+  output wire [OMQ_NULL_W-1:0] rd_bat_null_o;
+  output wire [OMQ_LANES-1:0] rd_bat_lanes_o;
+  output wire [OMQ_ROW_W-1:0] rd_bat_row_o;
+  output wire [OMQ_BEAT_IDX_W-1:0] rd_bat_beat_o;
+  output wire rd_bat_last_beat_o;
+  output wire rd_bat_last_batch_o;
 
   localparam integer BYTE_W = 8;
   localparam integer PAYLOAD_W = OMQ_BATCH_W + OMQ_NULL_W + OMQ_LANES + OMQ_ROW_W + OMQ_BEAT_IDX_W + 2;

@@ -36,10 +36,10 @@ module omq_rd_unpack_cfg (
 
   localparam integer BYTE_W = 8;
   localparam integer NCOLS_W = OMQ_COL_W + 1;
-  localparam integer WCLASS_W = 2;
-  localparam integer CLASSES = 4;
-  localparam integer READS_W = OMQ_ROW_W - 1;
-  localparam integer BATCHES_W = OMQ_ROW_W - OMQ_BEAT_IDX_W + 1;
+  localparam integer WCLASS_W = OMQ_WCLASS_W;
+  localparam integer CLASSES = 1 << OMQ_WCLASS_W;
+  localparam integer READS_W = OMQ_RD_READS_W;
+  localparam integer BATCHES_W = OMQ_BATCHES_W;
 
   input wire clk;
   input wire rst_n;

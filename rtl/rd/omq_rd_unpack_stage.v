@@ -3,26 +3,41 @@
 // ============================================================================
 
 module omq_rd_unpack_stage #(
-    parameter DEPTH = 4,
-    parameter CNT_W = 3
+  parameter DEPTH = 4,
+  parameter CNT_W = 3
 ) (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         clear_i,
-    input  wire         alloc_i,
-    input  wire         fill_i,
-    input  wire [255:0] fill_data_i,
-    input  wire         take_one_i,
-    input  wire         take_two_i,
-    output wire         space_o,
-    output wire         low_o,
-    output wire         have_one_o,
-    output wire         have_two_o,
-    output wire [255:0] head0_o,
-    output wire [255:0] head1_o
+  clk,
+  rst_n,
+  clear_i,
+  alloc_i,
+  fill_i,
+  fill_data_i,
+  take_one_i,
+  take_two_i,
+  space_o,
+  low_o,
+  have_one_o,
+  have_two_o,
+  head0_o,
+  head1_o
 );
 
   `include "omq_cfg.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire clear_i;
+  input wire alloc_i;
+  input wire fill_i;
+  input wire [OMQ_DATA_W-1:0] fill_data_i;
+  input wire take_one_i;
+  input wire take_two_i;
+  output wire space_o;
+  output wire low_o;
+  output wire have_one_o;
+  output wire have_two_o;
+  output wire [OMQ_DATA_W-1:0] head0_o;
+  output wire [OMQ_DATA_W-1:0] head1_o;
 
   localparam [CNT_W-1:0] CNT_ZERO = {CNT_W{1'b0}};
   localparam [CNT_W-1:0] CNT_ONE = 1;
@@ -42,8 +57,8 @@ module omq_rd_unpack_stage #(
 
   // Entries leave from the head, so a ROB beat lands at the arrived count
   // after this cycle's shift.
-  assign stage_take_cnt = take_two_i ? CNT_TWO : (take_one_i ? CNT_ONE : CNT_ZERO);
-  assign stage_fill_idx = stage_arrived_q - stage_take_cnt;
+  assign stage_take_cnt      = take_two_i ? CNT_TWO : (take_one_i ? CNT_ONE : CNT_ZERO);
+  assign stage_fill_idx      = stage_arrived_q - stage_take_cnt;
   assign stage_reserved_next = stage_reserved_q + (alloc_i ? CNT_ONE : CNT_ZERO) - stage_take_cnt;
 
   // Counters

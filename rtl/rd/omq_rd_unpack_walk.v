@@ -3,41 +3,64 @@
 // ============================================================================
 
 module omq_rd_unpack_walk (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        clear_i,
-    input  wire        load_i,
-    input  wire [30:0] load_reads_i,
-    input  wire        load_skip_i,
-    input  wire        load_open_i,
-    input  wire [ 1:0] load_beat_i,
-    input  wire        avail_i,
-    input  wire        space_i,
-    input  wire        pop_i,
-    input  wire        grant_i,
-    output wire        req_o,
-    output wire        evt_o,
-    output wire        done_o,
-    output wire        finished_o,
-    output wire [ 1:0] beat_o
+  clk,
+  rst_n,
+  clear_i,
+  load_i,
+  load_reads_i,
+  load_skip_i,
+  load_open_i,
+  load_beat_i,
+  avail_i,
+  space_i,
+  pop_i,
+  grant_i,
+  req_o,
+  evt_o,
+  done_o,
+  finished_o,
+  beat_o
 );
 
-  localparam [30:0] READS_ONE = 31'd1;
-  localparam [30:0] READS_TWO = 31'd2;
-  localparam [1:0] BEAT_LAST = 2'd3;
+  `include "omq_cfg.vh"
 
-  reg  [30:0] walk_reads_q;
-  reg         walk_reads_one_q;
-  reg         walk_reads_zero_q;
-  reg         walk_skip_q;
-  reg         walk_open_q;
-  reg  [ 1:0] walk_beat_q;
-  reg         walk_head_done_q;
+  input wire clk;
+  input wire rst_n;
+  input wire clear_i;
+  input wire load_i;
+  input wire [OMQ_RD_READS_W-1:0] load_reads_i;
+  input wire load_skip_i;
+  input wire load_open_i;
+  input wire [OMQ_BURST_BEAT_W-1:0] load_beat_i;
+  input wire avail_i;
+  input wire space_i;
+  input wire pop_i;
+  input wire grant_i;
+  output wire req_o;
+  output wire evt_o;
+  output wire done_o;
+  output wire finished_o;
+  output wire [OMQ_BURST_BEAT_W-1:0] beat_o;
 
-  wire        walk_more;
-  wire        walk_last_read;
-  wire        walk_skip_now;
-  wire        walk_finished;
+  localparam [OMQ_RD_READS_W-1:0] READS_ZERO = {OMQ_RD_READS_W{1'b0}};
+  localparam [OMQ_RD_READS_W-1:0] READS_ONE = 1;
+  localparam [OMQ_RD_READS_W-1:0] READS_TWO = 2;
+  localparam [OMQ_BURST_BEAT_W-1:0] BEAT_ZERO = {OMQ_BURST_BEAT_W{1'b0}};
+  localparam [OMQ_BURST_BEAT_W-1:0] BEAT_ONE = 1;
+  localparam [OMQ_BURST_BEAT_W-1:0] BEAT_LAST = {OMQ_BURST_BEAT_W{1'b1}};
+
+  reg  [  OMQ_RD_READS_W-1:0] walk_reads_q;
+  reg                         walk_reads_one_q;
+  reg                         walk_reads_zero_q;
+  reg                         walk_skip_q;
+  reg                         walk_open_q;
+  reg  [OMQ_BURST_BEAT_W-1:0] walk_beat_q;
+  reg                         walk_head_done_q;
+
+  wire                        walk_more;
+  wire                        walk_last_read;
+  wire                        walk_skip_now;
+  wire                        walk_finished;
 
   // Requests
   assign walk_more = walk_open_q || !walk_reads_zero_q;
@@ -58,32 +81,32 @@ module omq_rd_unpack_walk (
   // Walk state
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      walk_reads_q      <= 31'd0;
+      walk_reads_q      <= READS_ZERO;
       walk_reads_one_q  <= 1'b0;
       walk_reads_zero_q <= 1'b1;
       walk_skip_q       <= 1'b0;
       walk_open_q       <= 1'b0;
-      walk_beat_q       <= 2'd0;
+      walk_beat_q       <= BEAT_ZERO;
       walk_head_done_q  <= 1'b0;
     end else if (clear_i) begin
-      walk_reads_q      <= 31'd0;
+      walk_reads_q      <= READS_ZERO;
       walk_reads_one_q  <= 1'b0;
       walk_reads_zero_q <= 1'b1;
       walk_skip_q       <= 1'b0;
       walk_open_q       <= 1'b0;
-      walk_beat_q       <= 2'd0;
+      walk_beat_q       <= BEAT_ZERO;
       walk_head_done_q  <= 1'b0;
     end else if (load_i) begin
       walk_reads_q      <= load_reads_i;
       walk_reads_one_q  <= (load_reads_i == READS_ONE);
-      walk_reads_zero_q <= (load_reads_i == 31'd0);
+      walk_reads_zero_q <= (load_reads_i == READS_ZERO);
       walk_skip_q       <= load_skip_i;
       walk_open_q       <= load_open_i;
       walk_beat_q       <= load_beat_i;
       walk_head_done_q  <= 1'b0;
     end else begin
       if (grant_i) begin
-        walk_beat_q <= walk_beat_q + 2'd1;
+        walk_beat_q <= walk_beat_q + BEAT_ONE;
         if (!walk_open_q) begin
           walk_reads_q      <= walk_reads_q - READS_ONE;
           walk_reads_one_q  <= (walk_reads_q == READS_TWO);

@@ -3,62 +3,107 @@
 // ============================================================================
 
 module omq_wr_axi (
-  input wire clk,
-  input wire rst_n,
-
-  // AXI4 write channels
-  output wire [  5:0] m_axi_awid,
-  output wire [ 47:0] m_axi_awaddr,
-  output wire [  7:0] m_axi_awlen,
-  output wire [  2:0] m_axi_awsize,
-  output wire [  1:0] m_axi_awburst,
-  output wire [  3:0] m_axi_awcache,
-  output wire [  2:0] m_axi_awprot,
-  output wire         m_axi_awvalid,
-  input  wire         m_axi_awready,
-  output wire [255:0] m_axi_wdata,
-  output wire [ 31:0] m_axi_wstrb,
-  output wire         m_axi_wlast,
-  output wire         m_axi_wvalid,
-  input  wire         m_axi_wready,
-  input  wire [  5:0] m_axi_bid,
-  input  wire [  1:0] m_axi_bresp,
-  input  wire         m_axi_bvalid,
-  output wire         m_axi_bready,
-
-  // Bursts and beats from the combining buffer
-  input  wire         axi_aq_valid_i,
-  output wire         axi_aq_ready_o,
-  input  wire [ 40:0] axi_aq_addr_i,
-  input  wire [  1:0] axi_aq_len_i,
-  input  wire         axi_w_valid_i,
-  output wire         axi_w_ready_o,
-  input  wire [255:0] axi_w_data_i,
-  input  wire [ 31:0] axi_w_strb_i,
-  input  wire         axi_w_last_i,
-
-  // Completion record
-  input  wire         cmd_cmpl_valid_i,
-  output wire         cmd_cmpl_ready_o,
-  input  wire [ 47:0] cmd_cmpl_addr_i,
-  input  wire [255:0] cmd_cmpl_data_i,
-  output wire         wr_cmpl_done_o,
-  output wire [  1:0] wr_cmpl_resp_o,
-  output wire         axi_rec_push_o,
-  output wire [255:0] axi_rec_data_o,
-
-  // Control and status
-  input  wire       axi_hold_i,
-  input  wire       axi_purge_i,
-  input  wire       axi_rec_allow_i,
-  output wire       axi_quiet_o,
-  output wire       axi_data_idle_o,
-  output wire       axi_berr_o,
-  output wire [7:0] axi_berr_code_o
+  clk,
+  rst_n,
+  m_axi_awid,
+  m_axi_awaddr,
+  m_axi_awlen,
+  m_axi_awsize,
+  m_axi_awburst,
+  m_axi_awcache,
+  m_axi_awprot,
+  m_axi_awvalid,
+  m_axi_awready,
+  m_axi_wdata,
+  m_axi_wstrb,
+  m_axi_wlast,
+  m_axi_wvalid,
+  m_axi_wready,
+  m_axi_bid,
+  m_axi_bresp,
+  m_axi_bvalid,
+  m_axi_bready,
+  axi_aq_valid_i,
+  axi_aq_ready_o,
+  axi_aq_addr_i,
+  axi_aq_len_i,
+  axi_w_valid_i,
+  axi_w_ready_o,
+  axi_w_data_i,
+  axi_w_strb_i,
+  axi_w_last_i,
+  cmd_cmpl_valid_i,
+  cmd_cmpl_ready_o,
+  cmd_cmpl_addr_i,
+  cmd_cmpl_data_i,
+  wr_cmpl_done_o,
+  wr_cmpl_resp_o,
+  axi_rec_push_o,
+  axi_rec_data_o,
+  axi_hold_i,
+  axi_purge_i,
+  axi_rec_allow_i,
+  axi_quiet_o,
+  axi_data_idle_o,
+  axi_berr_o,
+  axi_berr_code_o
 );
 
   `include "omq_cfg.vh"
   `include "omq_job.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // AXI4 write channels
+  output wire [OMQ_ID_W-1:0] m_axi_awid;
+  output wire [OMQ_ADDR_W-1:0] m_axi_awaddr;
+  output wire [OMQ_LEN_W-1:0] m_axi_awlen;
+  output wire [OMQ_SIZE_W-1:0] m_axi_awsize;
+  output wire [OMQ_BURST_W-1:0] m_axi_awburst;
+  output wire [OMQ_CACHE_W-1:0] m_axi_awcache;
+  output wire [OMQ_PROT_W-1:0] m_axi_awprot;
+  output wire m_axi_awvalid;
+  input wire m_axi_awready;
+  output wire [OMQ_DATA_W-1:0] m_axi_wdata;
+  output wire [OMQ_STRB_W-1:0] m_axi_wstrb;
+  output wire m_axi_wlast;
+  output wire m_axi_wvalid;
+  input wire m_axi_wready;
+  input wire [OMQ_ID_W-1:0] m_axi_bid;
+  input wire [OMQ_RESP_W-1:0] m_axi_bresp;
+  input wire m_axi_bvalid;
+  output wire m_axi_bready;
+
+  // Bursts and beats from the combining buffer
+  input wire axi_aq_valid_i;
+  output wire axi_aq_ready_o;
+  input wire [OMQ_BLK_W-1:0] axi_aq_addr_i;
+  input wire [OMQ_BURST_BEAT_W-1:0] axi_aq_len_i;
+  input wire axi_w_valid_i;
+  output wire axi_w_ready_o;
+  input wire [OMQ_DATA_W-1:0] axi_w_data_i;
+  input wire [OMQ_STRB_W-1:0] axi_w_strb_i;
+  input wire axi_w_last_i;
+
+  // Completion record
+  input wire cmd_cmpl_valid_i;
+  output wire cmd_cmpl_ready_o;
+  input wire [OMQ_ADDR_W-1:0] cmd_cmpl_addr_i;
+  input wire [OMQ_DATA_W-1:0] cmd_cmpl_data_i;
+  output wire wr_cmpl_done_o;
+  output wire [OMQ_RESP_W-1:0] wr_cmpl_resp_o;
+  output wire axi_rec_push_o;
+  output wire [OMQ_DATA_W-1:0] axi_rec_data_o;
+
+  // Control and status
+  input wire axi_hold_i;
+  input wire axi_purge_i;
+  input wire axi_rec_allow_i;
+  output wire axi_quiet_o;
+  output wire axi_data_idle_o;
+  output wire axi_berr_o;
+  output wire [OMQ_CODE_W-1:0] axi_berr_code_o;
 
   localparam integer OUT_W = 6;
   localparam integer CREDIT_W = 6;
@@ -144,14 +189,14 @@ module omq_wr_axi (
 
   assign axi_aq_ready_o = data_load || axi_purge_i;
 
-  assign m_axi_awid    = axi_aw_id_q;
-  assign m_axi_awaddr  = axi_aw_addr_q;
-  assign m_axi_awlen   = {6'd0, axi_aw_len_q};
-  assign m_axi_awsize  = OMQ_SIZE_32B;
-  assign m_axi_awburst = OMQ_BURST_INCR;
-  assign m_axi_awcache = OMQ_AXCACHE;
-  assign m_axi_awprot  = OMQ_AXPROT;
-  assign m_axi_awvalid = axi_aw_valid_q;
+  assign m_axi_awid     = axi_aw_id_q;
+  assign m_axi_awaddr   = axi_aw_addr_q;
+  assign m_axi_awlen    = {6'd0, axi_aw_len_q};
+  assign m_axi_awsize   = OMQ_SIZE_32B;
+  assign m_axi_awburst  = OMQ_BURST_INCR;
+  assign m_axi_awcache  = OMQ_AXCACHE;
+  assign m_axi_awprot   = OMQ_AXPROT;
+  assign m_axi_awvalid  = axi_aw_valid_q;
 
   // ==========================================================================
   // W
@@ -159,11 +204,11 @@ module omq_wr_axi (
 
   // A beat goes out once the AW of its burst is in the AW register or sent.
   // Beats queued behind a held AW are dropped during a purge.
-  assign m_axi_wvalid  = axi_w_valid_i && (axi_wcredit_q != {CREDIT_W{1'b0}});
-  assign m_axi_wdata   = axi_w_data_i;
-  assign m_axi_wstrb   = axi_w_strb_i;
-  assign m_axi_wlast   = axi_w_last_i;
-  assign axi_w_ready_o = w_hs || (w_purge && axi_w_valid_i);
+  assign m_axi_wvalid   = axi_w_valid_i && (axi_wcredit_q != {CREDIT_W{1'b0}});
+  assign m_axi_wdata    = axi_w_data_i;
+  assign m_axi_wstrb    = axi_w_strb_i;
+  assign m_axi_wlast    = axi_w_last_i;
+  assign axi_w_ready_o  = w_hs || (w_purge && axi_w_valid_i);
 
   assign axi_rec_push_o = rec_load;
   assign axi_rec_data_o = cmd_cmpl_data_i;

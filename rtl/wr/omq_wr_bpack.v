@@ -3,29 +3,46 @@
 // ============================================================================
 
 module omq_wr_bpack (
-  input wire clk,
-  input wire rst_n,
-
-  // Validity bits from compaction
-  input  wire       bp_clear_i,
-  input  wire       bp_adv_i,
-  input  wire       bp_en_i,
-  input  wire [7:0] bp_bits_i,
-  input  wire [3:0] bp_count_i,
-  input  wire       bp_final_i,
-  output wire       bp_stall_o,
-  output wire       bp_idle_o,
-  output wire       bp_half_o,
-
-  // Beat for the combining buffer
-  output wire         hold_valid_o,
-  output wire [255:0] hold_data_o,
-  output wire [  5:0] hold_bytes_o,
-  output wire         hold_final_o,
-  input  wire         hold_take_i
+  clk,
+  rst_n,
+  bp_clear_i,
+  bp_adv_i,
+  bp_en_i,
+  bp_bits_i,
+  bp_count_i,
+  bp_final_i,
+  bp_stall_o,
+  bp_idle_o,
+  bp_half_o,
+  hold_valid_o,
+  hold_data_o,
+  hold_bytes_o,
+  hold_final_o,
+  hold_take_i
 );
 
   `include "omq_cfg.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // Validity bits from compaction
+  input wire bp_clear_i;
+  input wire bp_adv_i;
+  input wire bp_en_i;
+  input wire [OMQ_LANES-1:0] bp_bits_i;
+  input wire [OMQ_LANE_CNT_W-1:0] bp_count_i;
+  input wire bp_final_i;
+  output wire bp_stall_o;
+  output wire bp_idle_o;
+  output wire bp_half_o;
+
+  // Beat for the combining buffer
+  output wire hold_valid_o;
+  output wire [OMQ_DATA_W-1:0] hold_data_o;
+  output wire [OMQ_BEAT_FILL_W-1:0] hold_bytes_o;
+  output wire hold_final_o;
+  input wire hold_take_i;
 
   localparam integer FILL_W = 8;
   localparam integer LAST_BYTE = OMQ_BEAT_BYTES - 1;

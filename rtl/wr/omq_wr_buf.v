@@ -3,64 +3,96 @@
 // ============================================================================
 
 module omq_wr_buf (
-  input wire clk,
-  input wire rst_n,
-
-  // Beats from the FILTER packing registers (streams 64 to 80)
-  input  wire [  16:0] buf_hold_valid_i,
-  input  wire [4351:0] buf_hold_data_i,
-  input  wire [ 101:0] buf_hold_bytes_i,
-  input  wire [  16:0] buf_hold_final_i,
-  input  wire [  16:0] buf_hold_urgent_i,
-  output wire [  16:0] buf_hold_take_o,
-
-  // Stream addresses
-  input wire        buf_ld_a_valid_i,
-  input wire [ 6:0] buf_ld_a_stream_i,
-  input wire [40:0] buf_ld_a_addr_i,
-  input wire        buf_ld_b_valid_i,
-  input wire [ 6:0] buf_ld_b_stream_i,
-  input wire [40:0] buf_ld_b_addr_i,
-
-  // Control
-  input  wire buf_run_i,
-  input  wire buf_walk_i,
-  input  wire buf_clear_i,
-  output wire buf_pending_o,
-  output wire buf_busy_o,
-  output wire buf_rd_idle_o,
-
-  // Bursts waiting for AW
-  output wire        buf_aq_valid_o,
-  input  wire        buf_aq_ready_i,
-  output wire [40:0] buf_aq_addr_o,
-  output wire [ 1:0] buf_aq_len_o,
-
-  // W beats
-  output wire         buf_w_valid_o,
-  input  wire         buf_w_ready_i,
-  output wire [255:0] buf_w_data_o,
-  output wire [ 31:0] buf_w_strb_o,
-  output wire         buf_w_last_o,
-
-  // Completion record data
-  input wire         buf_rec_push_i,
-  input wire [255:0] buf_rec_data_i
+  clk,
+  rst_n,
+  buf_hold_valid_i,
+  buf_hold_data_i,
+  buf_hold_bytes_i,
+  buf_hold_final_i,
+  buf_hold_urgent_i,
+  buf_hold_take_o,
+  buf_ld_a_valid_i,
+  buf_ld_a_stream_i,
+  buf_ld_a_addr_i,
+  buf_ld_b_valid_i,
+  buf_ld_b_stream_i,
+  buf_ld_b_addr_i,
+  buf_run_i,
+  buf_walk_i,
+  buf_clear_i,
+  buf_pending_o,
+  buf_busy_o,
+  buf_rd_idle_o,
+  buf_aq_valid_o,
+  buf_aq_ready_i,
+  buf_aq_addr_o,
+  buf_aq_len_o,
+  buf_w_valid_o,
+  buf_w_ready_i,
+  buf_w_data_o,
+  buf_w_strb_o,
+  buf_w_last_o,
+  buf_rec_push_i,
+  buf_rec_data_i
 );
 
   `include "omq_cfg.vh"
   `include "omq_stream.vh"
 
+  input wire clk;
+  input wire rst_n;
+
+  // Beats from the FILTER packing registers (streams 64 to 80)
+  input wire [OMQ_WR_SOURCES-1:0] buf_hold_valid_i;
+  input wire [OMQ_WR_SOURCES*OMQ_DATA_W-1:0] buf_hold_data_i;
+  input wire [OMQ_WR_SOURCES*OMQ_BEAT_FILL_W-1:0] buf_hold_bytes_i;
+  input wire [OMQ_WR_SOURCES-1:0] buf_hold_final_i;
+  input wire [OMQ_WR_SOURCES-1:0] buf_hold_urgent_i;
+  output wire [OMQ_WR_SOURCES-1:0] buf_hold_take_o;
+
+  // Stream addresses
+  input wire buf_ld_a_valid_i;
+  input wire [OMQ_WR_STREAM_W-1:0] buf_ld_a_stream_i;
+  input wire [OMQ_BLK_W-1:0] buf_ld_a_addr_i;
+  input wire buf_ld_b_valid_i;
+  input wire [OMQ_WR_STREAM_W-1:0] buf_ld_b_stream_i;
+  input wire [OMQ_BLK_W-1:0] buf_ld_b_addr_i;
+
+  // Control
+  input wire buf_run_i;
+  input wire buf_walk_i;
+  input wire buf_clear_i;
+  output wire buf_pending_o;
+  output wire buf_busy_o;
+  output wire buf_rd_idle_o;
+
+  // Bursts waiting for AW
+  output wire buf_aq_valid_o;
+  input wire buf_aq_ready_i;
+  output wire [OMQ_BLK_W-1:0] buf_aq_addr_o;
+  output wire [OMQ_BURST_BEAT_W-1:0] buf_aq_len_o;
+
+  // W beats
+  output wire buf_w_valid_o;
+  input wire buf_w_ready_i;
+  output wire [OMQ_DATA_W-1:0] buf_w_data_o;
+  output wire [OMQ_STRB_W-1:0] buf_w_strb_o;
+  output wire buf_w_last_o;
+
+  // Completion record data
+  input wire buf_rec_push_i;
+  input wire [OMQ_DATA_W-1:0] buf_rec_data_i;
+
   localparam integer STREAMS = OMQ_WR_STREAMS;
   localparam integer STREAM_W = OMQ_WR_STREAM_W;
-  localparam integer SOURCES = 17;
-  localparam integer SOURCE_W = 5;
-  localparam integer FIRST_SOURCE = 64;
-  localparam integer SPARES = 9;
+  localparam integer SOURCES = OMQ_WR_SOURCES;
+  localparam integer SOURCE_W = OMQ_WR_SOURCE_W;
+  localparam integer FIRST_SOURCE = OMQ_WR_STREAMS - OMQ_WR_SOURCES;
+  localparam integer SPARES = OMQ_WR_SPARES;
   localparam integer SLOTS = STREAMS + SPARES;
   localparam integer SLOT_W = STREAM_W;
   localparam integer SPARE_STEP = STREAMS - FIRST_SOURCE;
-  localparam integer BLOCK_W = OMQ_ADDR_W - 7;
+  localparam integer BLOCK_W = OMQ_BLK_W;
   localparam integer COUNT_W = 3;
   localparam integer RAM_DEPTH = SLOTS * OMQ_BURST_BEATS;
   localparam integer RAM_ADDR_W = 9;
@@ -91,16 +123,16 @@ module omq_wr_buf (
   // slot, the three cycles from issue to the first read held a stream that
   // fills a beat every two cycles to four beats in eleven cycles. The two
   // slots of a stream are read in the order they filled.
-  reg  [ COUNT_W-1:0] buf_count_q      [0:STREAMS-1];
-  reg  [         1:0] buf_len_q        [0:SLOTS-1];
-  reg  [         5:0] buf_bytes_q      [0:SLOTS-1];
-  reg  [ BLOCK_W-1:0] buf_addr_q       [0:STREAMS-1];
-  reg  [   SLOTS-1:0] buf_slot_busy_q;
-  reg  [   SLOTS-1:0] buf_queued_q;
-  reg  [  SPARES-1:0] buf_fill_spare_q;
-  reg  [  SPARES-1:0] buf_head_spare_q;
-  wire [ SOURCES-1:0] fill_busy;
-  wire [ STREAMS-1:0] stream_queued;
+  reg  [COUNT_W-1:0] buf_count_q      [0:STREAMS-1];
+  reg  [        1:0] buf_len_q        [  0:SLOTS-1];
+  reg  [        5:0] buf_bytes_q      [  0:SLOTS-1];
+  reg  [BLOCK_W-1:0] buf_addr_q       [0:STREAMS-1];
+  reg  [  SLOTS-1:0] buf_slot_busy_q;
+  reg  [  SLOTS-1:0] buf_queued_q;
+  reg  [ SPARES-1:0] buf_fill_spare_q;
+  reg  [ SPARES-1:0] buf_head_spare_q;
+  wire [SOURCES-1:0] fill_busy;
+  wire [STREAMS-1:0] stream_queued;
 
   // Slot being filled, and streams with a slot waiting to be read
   genvar fill_source;
@@ -112,7 +144,7 @@ module omq_wr_buf (
       if (fill_source < SPARES) begin : g_pair
         assign fill_busy[fill_source] = buf_fill_spare_q[fill_source] ? buf_slot_busy_q[SPARE] :
                                                                         buf_slot_busy_q[MAIN];
-        assign stream_queued[MAIN]    = buf_queued_q[MAIN] || buf_queued_q[SPARE];
+        assign stream_queued[MAIN] = buf_queued_q[MAIN] || buf_queued_q[SPARE];
       end else begin : g_single
         assign fill_busy[fill_source] = buf_slot_busy_q[MAIN];
         assign stream_queued[MAIN]    = buf_queued_q[MAIN];
@@ -259,11 +291,11 @@ module omq_wr_buf (
     end
   end
 
-  assign pick_req    = stream_queued & ~pick_mask;
+  assign pick_req = stream_queued & ~pick_mask;
   assign pick_urgent = pick_req[STREAMS-1:FIRST_SOURCE] & buf_hold_valid_i & buf_hold_urgent_i &
                        fill_busy;
-  assign pick_swap   = buf_pick_valid_q && !buf_pick_urgent_q && urgent_any && !rd_load;
-  assign pick_en     = buf_run_i && (!buf_pick_valid_q || rd_load || pick_swap);
+  assign pick_swap = buf_pick_valid_q && !buf_pick_urgent_q && urgent_any && !rd_load;
+  assign pick_en = buf_run_i && (!buf_pick_valid_q || rd_load || pick_swap);
 
   omq_prio_enc #(
     .N    (SOURCES),

@@ -3,60 +3,96 @@
 // ============================================================================
 
 module omq_wr_cmp (
-  input wire clk,
-  input wire rst_n,
-
-  // Selected batch stream
-  input  wire         flt_sel_valid_i,
-  output wire         flt_sel_ready_o,
-  input  wire [511:0] flt_sel_data_i,
-  input  wire [ 63:0] flt_sel_null_i,
-  input  wire [  7:0] flt_sel_lanes_i,
-  input  wire [  7:0] flt_sel_mask_i,
-  input  wire [ 31:0] flt_sel_row_i,
-  input  wire [  2:0] flt_sel_beat_i,
-
-  // Control
-  input wire        cmp_run_i,
-  input wire        cmp_drop_i,
-  input wire        cmp_clear_i,
-  input wire        cmp_stall_i,
-  input wire        cmp_cap_load_i,
-  input wire [31:0] cmp_cap_i,
-  input wire        cmp_rows_clear_i,
-
-  // Column layout
-  input wire [63:0] cmp_val_beat_i,
-  input wire [63:0] cmp_nul_beat_i,
-  input wire [23:0] cmp_byte_off_i,
-  input wire [23:0] cmp_slot_i,
-  input wire [15:0] cmp_wclass_i,
-  input wire [ 7:0] cmp_wide_beat_i,
-
-  // Stream fields
-  output wire          cmp_sel_en_o,
-  output wire [ 255:0] cmp_sel_data_o,
-  output wire [   5:0] cmp_sel_bytes_o,
-  output wire [   7:0] cmp_val_en_o,
-  output wire [2047:0] cmp_val_data_o,
-  output wire [  47:0] cmp_val_bytes_o,
-  output wire [   7:0] cmp_nul_en_o,
-  output wire [  63:0] cmp_nul_bits_o,
-  output wire [  31:0] cmp_nul_count_o,
-
-  // Status
-  output wire [31:0] cmp_rows_o,
-  output wire        cmp_cap_err_o,
-  output wire        cmp_empty_o
+  clk,
+  rst_n,
+  flt_sel_valid_i,
+  flt_sel_ready_o,
+  flt_sel_data_i,
+  flt_sel_null_i,
+  flt_sel_lanes_i,
+  flt_sel_mask_i,
+  flt_sel_row_i,
+  flt_sel_beat_i,
+  cmp_run_i,
+  cmp_drop_i,
+  cmp_clear_i,
+  cmp_stall_i,
+  cmp_cap_load_i,
+  cmp_cap_i,
+  cmp_rows_clear_i,
+  cmp_val_beat_i,
+  cmp_nul_beat_i,
+  cmp_byte_off_i,
+  cmp_slot_i,
+  cmp_wclass_i,
+  cmp_wide_beat_i,
+  cmp_sel_en_o,
+  cmp_sel_data_o,
+  cmp_sel_bytes_o,
+  cmp_val_en_o,
+  cmp_val_data_o,
+  cmp_val_bytes_o,
+  cmp_nul_en_o,
+  cmp_nul_bits_o,
+  cmp_nul_count_o,
+  cmp_rows_o,
+  cmp_cap_err_o,
+  cmp_empty_o
 );
 
   `include "omq_cfg.vh"
   `include "omq_stream.vh"
 
+  input wire clk;
+  input wire rst_n;
+
+  // Selected batch stream
+  input wire flt_sel_valid_i;
+  output wire flt_sel_ready_o;
+  input wire [OMQ_BATCH_W-1:0] flt_sel_data_i;
+  input wire [OMQ_NULL_W-1:0] flt_sel_null_i;
+  input wire [OMQ_LANES-1:0] flt_sel_lanes_i;
+  input wire [OMQ_LANES-1:0] flt_sel_mask_i;
+  input wire [OMQ_ROW_W-1:0] flt_sel_row_i;
+  input wire [OMQ_BEAT_IDX_W-1:0] flt_sel_beat_i;
+
+  // Control
+  input wire cmp_run_i;
+  input wire cmp_drop_i;
+  input wire cmp_clear_i;
+  input wire cmp_stall_i;
+  input wire cmp_cap_load_i;
+  input wire [OMQ_ROW_W-1:0] cmp_cap_i;
+  input wire cmp_rows_clear_i;
+
+  // Column layout
+  input wire [OMQ_MAX_COLS*(1<<OMQ_BEAT_IDX_W)-1:0] cmp_val_beat_i;
+  input wire [OMQ_MAX_COLS*(1<<OMQ_BEAT_IDX_W)-1:0] cmp_nul_beat_i;
+  input wire [OMQ_MAX_COLS*OMQ_SLOT_W-1:0] cmp_byte_off_i;
+  input wire [OMQ_MAX_COLS*OMQ_SLOT_W-1:0] cmp_slot_i;
+  input wire [OMQ_MAX_COLS*OMQ_WCLASS_W-1:0] cmp_wclass_i;
+  input wire [(1<<OMQ_BEAT_IDX_W)-1:0] cmp_wide_beat_i;
+
+  // Stream fields
+  output wire cmp_sel_en_o;
+  output wire [OMQ_DATA_W-1:0] cmp_sel_data_o;
+  output wire [OMQ_BEAT_FILL_W-1:0] cmp_sel_bytes_o;
+  output wire [OMQ_MAX_COLS-1:0] cmp_val_en_o;
+  output wire [OMQ_MAX_COLS*OMQ_DATA_W-1:0] cmp_val_data_o;
+  output wire [OMQ_MAX_COLS*OMQ_BEAT_FILL_W-1:0] cmp_val_bytes_o;
+  output wire [OMQ_MAX_COLS-1:0] cmp_nul_en_o;
+  output wire [OMQ_MAX_COLS*OMQ_LANES-1:0] cmp_nul_bits_o;
+  output wire [OMQ_MAX_COLS*OMQ_LANE_CNT_W-1:0] cmp_nul_count_o;
+
+  // Status
+  output wire [OMQ_ROW_W-1:0] cmp_rows_o;
+  output wire cmp_cap_err_o;
+  output wire cmp_empty_o;
+
   localparam integer ROW_HI_W = OMQ_ROW_W - OMQ_BEAT_IDX_W;
   localparam integer SKID_W = OMQ_BATCH_W + OMQ_NULL_W + OMQ_LANES + ROW_HI_W + OMQ_BEAT_IDX_W;
-  localparam integer CNT_W = 4;
-  localparam integer LANE_IDX_W = 3;
+  localparam integer CNT_W = OMQ_LANE_CNT_W;
+  localparam integer LANE_IDX_W = OMQ_LANE_IDX_W;
 
   localparam [7:0] LANES_LOW = 8'h0F;
   localparam [7:0] LANES_HIGH = 8'hF0;

@@ -3,29 +3,46 @@
 // ============================================================================
 
 module omq_wr_pack (
-  input wire clk,
-  input wire rst_n,
-
-  // Fields from compaction
-  input  wire         pk_clear_i,
-  input  wire         pk_adv_i,
-  input  wire         pk_en_i,
-  input  wire [255:0] pk_data_i,
-  input  wire [  5:0] pk_bytes_i,
-  input  wire         pk_final_i,
-  output wire         pk_stall_o,
-  output wire         pk_idle_o,
-  output wire         pk_half_o,
-
-  // Beat for the combining buffer
-  output wire         hold_valid_o,
-  output wire [255:0] hold_data_o,
-  output wire [  5:0] hold_bytes_o,
-  output wire         hold_final_o,
-  input  wire         hold_take_i
+  clk,
+  rst_n,
+  pk_clear_i,
+  pk_adv_i,
+  pk_en_i,
+  pk_data_i,
+  pk_bytes_i,
+  pk_final_i,
+  pk_stall_o,
+  pk_idle_o,
+  pk_half_o,
+  hold_valid_o,
+  hold_data_o,
+  hold_bytes_o,
+  hold_final_o,
+  hold_take_i
 );
 
   `include "omq_cfg.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // Fields from compaction
+  input wire pk_clear_i;
+  input wire pk_adv_i;
+  input wire pk_en_i;
+  input wire [OMQ_DATA_W-1:0] pk_data_i;
+  input wire [OMQ_BEAT_FILL_W-1:0] pk_bytes_i;
+  input wire pk_final_i;
+  output wire pk_stall_o;
+  output wire pk_idle_o;
+  output wire pk_half_o;
+
+  // Beat for the combining buffer
+  output wire hold_valid_o;
+  output wire [OMQ_DATA_W-1:0] hold_data_o;
+  output wire [OMQ_BEAT_FILL_W-1:0] hold_bytes_o;
+  output wire hold_final_o;
+  input wire hold_take_i;
 
   localparam integer FILL_W = 5;
   localparam [5:0] BEAT_BYTES = 6'd32;
@@ -53,7 +70,7 @@ module omq_wr_pack (
   // Append at the fill point
   always @(*) begin
     for (pos = 0; pos < OMQ_BEAT_BYTES; pos = pos + 1) begin
-      pk_rot[pos*8+:8]    = pk_data_i[{pos[4:0] - pk_fill_q, 3'b000}+:8];
+      pk_rot[pos*8+:8]    = pk_data_i[{pos[4:0]-pk_fill_q, 3'b000}+:8];
       pk_merged[pos*8+:8] = (pos < pk_fill_q) ? pk_data_q[pos*8+:8] : pk_rot[pos*8+:8];
     end
   end
