@@ -40,13 +40,23 @@ module omq_tbl_chk #(
   localparam logic [MODE_W-1:0] MODE_AGGREGATE = 4'd6;
 
   logic [PORTS-1:0] chk_grant;
+  logic [PORTS-1:0] chk_release;
   logic [PORTS-1:0] chk_read;
   logic             chk_job_start;
+  logic             chk_group_q;
 
+  // Unlock without write is an unlock request, which returns no data
   assign chk_grant = tbl_req_valid_i & tbl_req_ready_o;
-  assign chk_read = chk_grant & ~tbl_req_write_i;
+  assign chk_release = tbl_req_unlock_i & ~tbl_req_write_i;
+  assign chk_read = chk_grant & ~tbl_req_write_i & ~chk_release;
   assign chk_job_start = cmd_phase_start_i &&
                          (cmd_phase_mode_i == MODE_BUILD_A || cmd_phase_mode_i == MODE_AGGREGATE);
+
+  // Group slots are allocated from AGGREGATE to the next job start
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) chk_group_q <= 1'b0;
+    else if (chk_job_start) chk_group_q <= cmd_phase_mode_i == MODE_AGGREGATE;
+  end
 
   // ==========================================================================
   // Request and response ports
@@ -76,11 +86,14 @@ module omq_tbl_chk #(
       end
     end
 
+    // A phase flush may withdraw a held request. The table sees no flush,
+    // so a drop of valid is let through here and only a change of fields
+    // under a valid that stays high is an error.
     always_ff @(posedge clk) begin
       fields_q <= fields;
-      if (rst_n && held_q) begin
+      if (rst_n && held_q && tbl_req_valid_i[port]) begin
         a_req_hold :
-        assert (tbl_req_valid_i[port] && fields == fields_q)
+        assert (fields == fields_q)
         else $error("omq_tbl_chk: port %0d request changed before its grant", port);
       end
     end
@@ -174,7 +187,9 @@ module omq_tbl_chk #(
   // ==========================================================================
 
   // Kept from the port traffic alone: a granted write or a take occupies
-  // its entry, a locking read or a take locks it until the unlocking write.
+  // its entry, a locking read or a take locks it until the unlocking write
+  // or unlock request. In AGGREGATE a take is a group slot: both entries
+  // are occupied and the lock is held on the first.
   bit shadow_occ [ENTRIES];
   bit shadow_lock[ENTRIES];
 
@@ -199,11 +214,17 @@ module omq_tbl_chk #(
                 entry,
                 shadow_occ[entry] ? "occupied" : "locked"
             );
+          if (chk_group_q) begin
+            a_offer_slot :
+            assert ((entry & 4) == 0 && !shadow_occ[entry+4] && !shadow_lock[entry+4])
+            else $error("omq_tbl_chk: entry %0d offered as a free group slot", entry);
+          end
         end
         if (tbl_alloc_take_i[lane] && tbl_alloc_valid_o[lane]) begin
           entry = int'(tbl_alloc_entry_o[lane*IDX_W+:IDX_W]);
           shadow_occ[entry]  <= 1'b1;
           shadow_lock[entry] <= 1'b1;
+          if (chk_group_q && (entry & 4) == 0) shadow_occ[entry+4] <= 1'b1;
         end
       end
       for (int port = 0; port < PORTS; port++) begin
@@ -213,7 +234,8 @@ module omq_tbl_chk #(
           if (tbl_req_pair_i[port]) shadow_occ[entry+4] <= 1'b1;
           if (tbl_req_unlock_i[port]) shadow_lock[entry] <= 1'b0;
         end
-        if (chk_grant[port] && !tbl_req_write_i[port] && tbl_req_lock_i[port]) begin
+        if (chk_grant[port] && chk_release[port]) shadow_lock[entry] <= 1'b0;
+        if (chk_read[port] && tbl_req_lock_i[port]) begin
           a_lock_free_entry :
           assert (!shadow_lock[entry])
           else $error("omq_tbl_chk: locking read of locked entry %0d granted", entry);

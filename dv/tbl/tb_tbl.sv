@@ -11,7 +11,7 @@ module tb_tbl;
   localparam int ENT_W = 256;
   localparam int PAIR_W = 512;
   localparam int TAG_W = 6;
-  localparam int PLACES = 16;
+  localparam int PLACES = 32;
   localparam int RD_LAT = 3;
   localparam int SWEEP = 2048;
   localparam int PARKED = 5;
@@ -20,6 +20,8 @@ module tb_tbl;
   localparam logic [3:0] MODE_BUILD_B = 4'd2;
   localparam logic [3:0] MODE_PROBE = 4'd3;
   localparam logic [3:0] MODE_AGGREGATE = 4'd6;
+  localparam logic [3:0] MODE_GROUP_OUT = 4'd7;
+  localparam int SLOTS = ENTRIES / 2;
 
   logic   clk = 1'b0;
   logic   rst_n = 1'b0;
@@ -103,6 +105,8 @@ module tb_tbl;
   int               model_walk_size;
   int               model_walk_taken;
   bit               model_in_build_b;
+  bit               model_in_group_out;
+  bit               model_group;
 
   typedef struct {
     longint            due;
@@ -118,6 +122,7 @@ module tb_tbl;
   int         stat_writes;
   int         stat_lock_reads;
   int         stat_takes;
+  int         stat_releases;
   int         stat_park_takes;
   int         stat_write_held;
   int         stat_lock_held;
@@ -163,13 +168,19 @@ module tb_tbl;
     model_lock_count = 0;
     model_occ_count  = 0;
     model_in_build_b = 1'b0;
+    model_in_group_out = 1'b0;
+    model_group = 1'b0;
     for (int port = 0; port < PORTS; port++) expect_rsp[port].delete();
     expect_bank_rd = '0;
   endtask
 
+  // The walk offers the parked entries in BUILD_B and the first entries of
+  // occupied group slots in GROUP_OUT, as they stand at the phase start
   task automatic model_phase_start(input logic [3:0] mode);
-    model_in_build_b = (mode == MODE_BUILD_B);
+    model_in_build_b   = (mode == MODE_BUILD_B);
+    model_in_group_out = (mode == MODE_GROUP_OUT);
     if (mode == MODE_BUILD_A || mode == MODE_AGGREGATE) begin
+      model_group = (mode == MODE_AGGREGATE);
       if (model_epoch == 15) begin
         for (int entry = 0; entry < ENTRIES; entry++) model_mem[entry] = '0;
         model_epoch     = 1;
@@ -185,13 +196,14 @@ module tb_tbl;
       model_lock_count = 0;
       model_occ_count  = 0;
     end
-    if (mode == MODE_BUILD_B) begin
+    if (mode == MODE_BUILD_B || mode == MODE_GROUP_OUT) begin
       model_walk_size  = 0;
       model_walk_taken = 0;
       for (int entry = 0; entry < ENTRIES; entry++) begin
-        model_walk_set[entry]  = model_parked[entry];
+        model_walk_set[entry] = (mode == MODE_BUILD_B) ? model_parked[entry] :
+            (model_occ[entry] && (entry & 4) == 0);
         model_walk_done[entry] = 1'b0;
-        model_walk_size += int'(model_parked[entry]);
+        model_walk_size += int'(model_walk_set[entry]);
       end
     end
   endtask
@@ -211,6 +223,7 @@ module tb_tbl;
     logic [TAG_W-1:0]  tag;
   } req_t;
 
+  // An owed entry at or above ENTRIES is a group slot, owed a pair write
   req_t client                  [PORTS];
   int   client_held             [PORTS];
   bit   client_held_pair        [PORTS];
@@ -245,10 +258,20 @@ module tb_tbl;
     endcase
   endfunction
 
+  function automatic int owed_entry(input int owed);
+    return owed % ENTRIES;
+  endfunction
+
+  function automatic bit owed_pair(input int owed);
+    return owed >= ENTRIES;
+  endfunction
+
   // A client holds at most one lock of its own and asks for no other lock
-  // until it has released it. Port 3 owes the unlocking writes of the taken
-  // entries and never asks for a lock, so waits on locks never form a cycle.
+  // until it has released it, by an unlocking write or an unlock request.
+  // Port 3 owes the unlocking writes of the taken entries and never asks for
+  // a lock, so waits on locks never form a cycle.
   task automatic client_next(input int port);
+    int owed;
     req_t req;
     int   roll = $urandom_range(99);
     req.valid  = 1'b1;
@@ -260,11 +283,13 @@ module tb_tbl;
     req.tag    = TAG_W'($urandom);
     req.entry  = random_entry();
     if (client_owed[port].size() > 0 && roll < 60) begin
+      owed       = client_owed[port].pop_front();
       req.write  = 1'b1;
       req.unlock = 1'b1;
-      req.entry  = client_owed[port].pop_front();
+      req.entry  = owed_entry(owed);
+      req.pair   = owed_pair(owed);
     end else if (client_held[port] >= 0 && roll < 40) begin
-      req.write  = 1'b1;
+      req.write  = ($urandom_range(1) == 1);
       req.unlock = 1'b1;
       req.entry  = client_held[port];
       req.pair   = client_held_pair[port];
@@ -283,7 +308,6 @@ module tb_tbl;
         req.lock = 1'b1;
       end
       if (req.write && $urandom_range(9) == 0) req.unlock = 1'b1;
-      if (!req.write && $urandom_range(9) == 0) req.unlock = 1'b1;
       if (req.write && $urandom_range(9) == 0) req.lock = 1'b1;
     end
     client[port] = req;
@@ -316,8 +340,11 @@ module tb_tbl;
     bit         take_now     [LANES];
     bit         lock_ok;
     bit         eligible;
+    bit         release_req;
     logic [7:0] need;
     rsp_t       rsp;
+    int         release_list [$];
+    int         lock_list    [$];
 
     // Sweep window
     if (tbl_busy !== (model_busy_left > 0))
@@ -368,18 +395,24 @@ module tb_tbl;
         if (model_lock_count + lane + 1 > PLACES)
           fail($sformatf("allocator lane %0d offered with %0d places held", lane, model_lock_count
                ));
+        if (model_group && ((lane_entry[lane] & 4) != 0 || model_occ[lane_entry[lane]+4] ||
+                            model_locked[lane_entry[lane]+4]))
+          fail($sformatf(
+               "allocator lane %0d offers entry %0d, not a free group slot", lane, lane_entry[lane]
+               ));
       end
     end
     if (alloc_valid[1] && !alloc_valid[0]) fail("allocator lane 1 without lane 0");
     if (alloc_valid == 2'b11 && lane_entry[0] == lane_entry[1]) fail("allocator lanes equal");
 
-    // Parked walk offers
+    // Walk offers
     if (park_valid) begin
       entry = int'(park_entry);
-      if (!model_in_build_b) fail($sformatf("parked entry %0d offered outside BUILD_B", entry));
+      if (!model_in_build_b && !model_in_group_out)
+        fail($sformatf("walk offers entry %0d outside BUILD_B and GROUP_OUT", entry));
       else if (!model_walk_set[entry] || model_walk_done[entry])
         fail($sformatf(
-             "parked entry %0d offered (parked at start %0d, taken %0d)",
+             "walk offers entry %0d (set at start %0d, taken %0d)",
              entry,
              model_walk_set[entry],
              model_walk_done[entry]
@@ -397,10 +430,11 @@ module tb_tbl;
         if (req_ready[port]) fail($sformatf("port %0d: ready without a request", port));
         continue;
       end
-      entry   = norm(client[port].entry, client[port].pair);
-      need    = banks_of(entry, client[port].pair);
-      lock_ok = 1'b1;
-      if (!client[port].write && client[port].lock) begin
+      entry       = norm(client[port].entry, client[port].pair);
+      release_req = client[port].unlock && !client[port].write;
+      need        = release_req ? 8'd0 : banks_of(entry, client[port].pair);
+      lock_ok     = 1'b1;
+      if (!client[port].write && !release_req && client[port].lock) begin
         lock_ok = !model_locked[entry] && (model_lock_count + claims < PLACES);
         for (int lane = 0; lane < LANES; lane++)
         if (take_now[lane] && lane_entry[lane] == entry) lock_ok = 1'b0;
@@ -420,7 +454,8 @@ module tb_tbl;
              lock_ok
              ));
       end else if (!req_ready[port] && eligible && !client[port].write) begin
-        fail($sformatf("port %0d: read of entry %0d held without cause", port, entry));
+        fail($sformatf("port %0d: %s of entry %0d held without cause", port,
+                       release_req ? "unlock request" : "read", entry));
       end
       if (!req_ready[port]) begin
         if (eligible) stat_write_held++;
@@ -430,9 +465,13 @@ module tb_tbl;
         continue;
       end
 
-      // Granted
+      // Granted. Releases take effect after this cycle's lookups.
       used |= need;
-      if (client[port].write) begin
+      if (release_req) begin
+        stat_releases++;
+        release_list.push_back(entry);
+        if (client_held[port] == entry) client_held[port] = -1;
+      end else if (client[port].write) begin
         stat_writes++;
         model_mem[entry] = {client[port].wdata[ENT_W-1:4], 4'(model_epoch)};
         model_occupy(entry);
@@ -444,10 +483,7 @@ module tb_tbl;
         end else begin
           model_parked[entry] = client[port].wdata[PARKED];
         end
-        if (client[port].unlock && model_locked[entry]) begin
-          model_locked[entry] = 1'b0;
-          released++;
-        end
+        if (client[port].unlock) release_list.push_back(entry);
         if (client[port].unlock && client_held[port] == entry) client_held[port] = -1;
       end else begin
         stat_reads++;
@@ -460,6 +496,7 @@ module tb_tbl;
         expect_bank_rd |= need;
         if (client[port].lock) begin
           stat_lock_reads++;
+          lock_list.push_back(entry);
           model_locked[entry] = 1'b1;
           claims++;
           client_held[port]      = entry;
@@ -469,18 +506,27 @@ module tb_tbl;
       client[port].valid = 1'b0;
     end
 
-    // Takes lock and occupy their entries
+    // Releases reach only the locks granted in earlier cycles
+    foreach (release_list[index]) begin
+      if (model_locked[release_list[index]] && !(release_list[index] inside {lock_list})) begin
+        model_locked[release_list[index]] = 1'b0;
+        released++;
+      end
+    end
+
+    // Takes lock and occupy their entries, both entries of a group slot
     for (int lane = 0; lane < LANES; lane++) begin
       if (take_now[lane]) begin
         stat_takes++;
         entry               = lane_entry[lane];
         model_locked[entry] = 1'b1;
         model_occupy(entry);
-        client_owed[PORTS-1].push_back(entry);
+        if (model_group) model_occupy(entry + 4);
+        client_owed[PORTS-1].push_back(model_group ? entry + ENTRIES : entry);
       end
     end
 
-    // Parked walk takes
+    // Walk takes
     if (park_valid && park_take) begin
       stat_park_takes++;
       model_walk_done[int'(park_entry)] = 1'b1;
@@ -500,6 +546,7 @@ module tb_tbl;
 
   bit settle_on = 1'b0;
   bit exhaust_on = 1'b0;
+  bit claim_release = 1'b0;
   int claim_rate = 0;
   bit start_pending = 1'b0;
   bit sweep_traffic = 1'b0;
@@ -518,17 +565,22 @@ module tb_tbl;
     return req;
   endfunction
 
-  // Clients finish what they hold or owe before anything new
+  // Clients finish what they hold or owe before anything new. In AGGREGATE
+  // a claim locks a group slot, and with claim_release set it gives the lock
+  // back by an unlock request instead of writing the entry.
   task automatic generate_requests();
+    int owed;
     for (int port = 0; port < PORTS; port++) begin
       if (client[port].valid) continue;
       if (settle_on || exhaust_on) begin
         if (client_owed[port].size() > 0) begin
-          client[port] = unlock_request(client_owed[port].pop_front(), 1'b0);
+          owed         = client_owed[port].pop_front();
+          client[port] = unlock_request(owed_entry(owed), owed_pair(owed));
         end else if (client_held[port] >= 0) begin
           client[port] = unlock_request(client_held[port], client_held_pair[port]);
+          if (claim_release) client[port].write = 1'b0;
         end else if (exhaust_on && port == 0 && $urandom_range(99) < claim_rate) begin
-          client[port]        = unlock_request($urandom_range(ENTRIES - 1), 1'b0);
+          client[port]        = unlock_request($urandom_range(ENTRIES - 1), model_group);
           client[port].write  = 1'b0;
           client[port].lock   = 1'b1;
           client[port].unlock = 1'b0;
@@ -644,11 +696,16 @@ module tb_tbl;
     settle();
   endtask
 
-  // Every entry is taken from the allocator or claimed as a home exactly once
-  task automatic run_exhaust(input int rate);
+  // Every entry is taken from the allocator or claimed as a home exactly once.
+  // In AGGREGATE every take is a group slot of two entries.
+  task automatic run_exhaust(input int rate, input logic [3:0] mode = MODE_BUILD_A);
     int guard = 0;
     int taken_before;
-    phase(MODE_BUILD_A);
+    int units = (mode == MODE_AGGREGATE) ? SLOTS : ENTRIES;
+
+    // No take before the phase, whose unlocking write would land in the job
+    take_rate = 0;
+    phase(mode);
     take_rate  = 70;
     claim_rate = rate;
     exhaust_on = 1'b1;
@@ -665,8 +722,8 @@ module tb_tbl;
     if (alloc_valid != '0 || stat_takes != taken_before) fail("allocator offers a full table");
     $display("exhaust: %0d taken, %0d claimed by locking reads, %0d cycles", stat_takes,
              stat_lock_reads, guard);
-    if (rate == 0 && stat_takes != ENTRIES)
-      fail($sformatf("%0d takes for %0d entries", stat_takes, ENTRIES));
+    if ((rate == 0 || claim_release) && stat_takes != units)
+      fail($sformatf("%0d takes for %0d slots or entries", stat_takes, units));
   endtask
 
   // Entries parked in BUILD_A come back once each in BUILD_B
@@ -716,7 +773,9 @@ module tb_tbl;
 
   // A take and a locking read of the same entry in one cycle. The read must
   // lose and wait for the unlocking write, which comes from the next port.
-  task automatic race_case(input int lane, input int port);
+  // In AGGREGATE the read is a pair read that names the slot by its second
+  // entry, and the unlocking write is a pair write.
+  task automatic race_case(input int lane, input int port, input bit pair = 1'b0);
     int                entry;
     int                writer = (port + 1) % PORTS;
     int                hold = $urandom_range(2, 8);
@@ -740,7 +799,7 @@ module tb_tbl;
     // Take and locking read together
     entry               = int'(alloc_entry[lane*IDX_W+:IDX_W]);
     take_force          = (lane == 0) ? 2'b01 : 2'b11;
-    client[port]        = unlock_request(entry, 1'b0);
+    client[port]        = unlock_request(pair ? entry + 4 : entry, pair);
     client[port].write  = 1'b0;
     client[port].lock   = 1'b1;
     client[port].unlock = 1'b0;
@@ -749,7 +808,7 @@ module tb_tbl;
     #2;
     take_force = '0;
     for (int slot = client_owed[PORTS-1].size() - 1; slot >= 0; slot--) begin
-      if (client_owed[PORTS-1][slot] == entry) client_owed[PORTS-1].delete(slot);
+      if (owed_entry(client_owed[PORTS-1][slot]) == entry) client_owed[PORTS-1].delete(slot);
     end
     if (req_ready[port]) begin
       fail($sformatf("port %0d: locking read of entry %0d granted with its take on lane %0d",
@@ -769,9 +828,9 @@ module tb_tbl;
     end
 
     // Unlocking write
-    for (int word = 0; word < ENT_W / 32; word++) data[word*32+:32] = $urandom;
+    for (int word = 0; word < PAIR_W / 32; word++) data[word*32+:32] = $urandom;
     data[PARKED]         = 1'b0;
-    client[writer]       = unlock_request(entry, 1'b0);
+    client[writer]       = unlock_request(entry, pair);
     client[writer].wdata = data;
     guard                = 0;
     do begin
@@ -804,6 +863,7 @@ module tb_tbl;
 
     // Data of the unlocking write
     expected[ENT_W-1:0] = {data[ENT_W-1:4], 4'(model_epoch)};
+    if (pair) expected[PAIR_W-1:ENT_W] = {data[PAIR_W-1:ENT_W+4], 4'(model_epoch)};
     while (cycle < granted + longint'(RD_LAT)) begin
       @(negedge clk);
       #2;
@@ -814,17 +874,178 @@ module tb_tbl;
                      port, entry));
   endtask
 
-  task automatic run_take_race();
+  task automatic run_take_race(input logic [3:0] mode = MODE_BUILD_A);
     take_rate = 0;
-    phase(MODE_BUILD_A);
+    phase(mode);
     for (int lane = 0; lane < LANES; lane++) begin
       for (int port = 0; port < PORTS; port++) begin
-        race_case(lane, port);
+        race_case(lane, port, mode == MODE_AGGREGATE);
         settle();
       end
     end
     $display("take_race: %0d races, %0d cycles of locking reads held", LANES * PORTS,
              stat_lock_held);
+  endtask
+
+  // Wait until a directly driven request has been granted
+  task automatic wait_granted(input int port, input string what);
+    int guard = 0;
+    while (client[port].valid && guard < 200) begin
+      ticks(1);
+      guard++;
+    end
+    if (client[port].valid) fail($sformatf("port %0d: %s never granted", port, what));
+  endtask
+
+  function automatic req_t lock_read(input int entry, input bit pair);
+    req_t req = unlock_request(entry, pair);
+    req.write  = 1'b0;
+    req.lock   = 1'b1;
+    req.unlock = 1'b0;
+    return req;
+  endfunction
+
+  function automatic req_t release_request(input int entry, input bit pair);
+    req_t req = unlock_request(entry, pair);
+    req.write = 1'b0;
+    return req;
+  endfunction
+
+  // Unlock requests. The grants, holds and the absence of read data are
+  // checked cycle by cycle against the model, so the steps below only set up
+  // the cases: a release that shares a cycle with a write to the entry's
+  // bank and a locking read of the entry, a release of a pair lock named by
+  // the second entry, and a stale release of an entry that is not locked.
+  task automatic run_unlock();
+    int entry;
+    int granted;
+    take_rate = 0;
+    phase(MODE_BUILD_A);
+    for (int step = 0; step < 64; step++) begin
+      entry = $urandom_range(ENTRIES - 1);
+
+      // Lock on port 0
+      client[0] = lock_read(entry, 1'b0);
+      wait_granted(0, "locking read");
+      ticks($urandom_range(0, 3));
+
+      // Write to the same bank, the release and a locking read together
+      client[0]        = unlock_request((entry + 8 * $urandom_range(1, 100)) % ENTRIES, 1'b0);
+      client[0].unlock = 1'b0;
+      client[1]        = release_request(entry, 1'b0);
+      client[2]        = lock_read(entry, 1'b0);
+      @(negedge clk);
+      #2;
+      if (client[1].valid) fail($sformatf("unlock request of entry %0d not granted at once", entry));
+      if (!client[2].valid) fail($sformatf("locking read of entry %0d granted with its release", entry));
+      granted = stat_lock_reads;
+      wait_granted(2, "locking read after the release");
+      if (stat_lock_reads != granted + 1) fail("locking read after the release not counted");
+      wait_granted(0, "write");
+
+      // Port 2 now holds the lock and hands it back the same way
+      client[3] = release_request(entry, 1'b0);
+      wait_granted(3, "unlock request");
+      client_held[2] = -1;
+
+      // Pair lock released through its second entry
+      entry = entry & ~4;
+      client[1] = lock_read(entry, 1'b1);
+      wait_granted(1, "pair locking read");
+      client[2] = release_request(entry + 4, 1'b1);
+      client[3] = lock_read(entry, 1'b1);
+      wait_granted(2, "pair unlock request");
+      wait_granted(3, "pair locking read after the release");
+      client[0] = release_request(entry, 1'b1);
+      wait_granted(0, "pair unlock request");
+      client_held[1] = -1;
+      client_held[3] = -1;
+
+      // A release of an entry that holds no lock changes nothing
+      client[2] = release_request($urandom_range(ENTRIES - 1), 1'b0);
+      wait_granted(2, "stale unlock request");
+      ticks(RD_LAT + 1);
+      if (model_lock_count != 0) fail($sformatf("%0d locks left", model_lock_count));
+    end
+    $display("unlock: %0d unlock requests granted", stat_releases);
+    if (stat_releases < 64 * 4) fail("too few unlock requests");
+  endtask
+
+  // The lock table holds PLACES locks: a locking read past them waits for a
+  // release, and the allocator offers nothing while the table is full
+  task automatic run_locks();
+    int entries[$];
+    int entry;
+    int guard;
+    take_rate = 0;
+    phase(MODE_BUILD_A);
+    while (entries.size() < PLACES) begin
+      entry = $urandom_range(ENTRIES - 1);
+      if (entry inside {entries}) continue;
+      client[entries.size() % PORTS] = lock_read(entry, 1'b0);
+      wait_granted(entries.size() % PORTS, "locking read");
+      entries.push_back(entry);
+    end
+    if (model_lock_count != PLACES) fail($sformatf("%0d locks held", model_lock_count));
+
+    // One more must wait
+    do entry = $urandom_range(ENTRIES - 1); while (entry inside {entries});
+    client[0] = lock_read(entry, 1'b0);
+    take_rate = 100;
+    ticks(50);
+    if (!client[0].valid) fail("locking read granted with every place held");
+    if (alloc_valid != '0) fail("allocator offers with every place held");
+    take_rate = 0;
+    ticks(2);
+
+    // Until a release frees a place
+    client[1] = release_request(entries.pop_front(), 1'b0);
+    wait_granted(1, "unlock request");
+    wait_granted(0, "locking read after a release");
+    entries.push_back(entry);
+    for (int index = 0; index < entries.size(); index++) begin
+      client[1 + index % (PORTS - 1)] = release_request(entries[index], 1'b0);
+      wait_granted(1 + index % (PORTS - 1), "unlock request");
+    end
+    for (int port = 0; port < PORTS; port++) client_held[port] = -1;
+    ticks(RD_LAT + 1);
+    if (model_lock_count != 0) fail($sformatf("%0d locks left", model_lock_count));
+    guard = 0;
+    while (alloc_valid == '0 && guard < 100) begin
+      ticks(1);
+      guard++;
+    end
+    if (alloc_valid == '0) fail("allocator offers nothing after the locks are released");
+    $display("locks: %0d places filled and released", PLACES);
+  endtask
+
+  // AGGREGATE traffic with pair requests, then the walk over the occupied
+  // slots in GROUP_OUT
+  task automatic run_group_walk(input int cycles);
+    int guard = 0;
+    phase(MODE_AGGREGATE);
+    traffic_on = 1'b1;
+    take_rate  = 50;
+    ticks(cycles);
+    settle();
+    group_out_walk();
+    if (model_walk_size < 100) fail("too few group slots to test the walk");
+  endtask
+
+  // Take every offered slot, then check that the walk stays quiet
+  task automatic group_out_walk();
+    int guard = 0;
+    phase(MODE_GROUP_OUT);
+    while (model_walk_taken < model_walk_size && guard < 200000) begin
+      ticks(1);
+      guard++;
+    end
+    park_take_rate = 100;
+    ticks(500);
+    if (park_valid) fail("walk still offers after every slot was taken");
+    if (model_walk_taken != model_walk_size)
+      fail($sformatf("walk gave %0d of %0d group slots", model_walk_taken, model_walk_size));
+    $display("group walk: %0d slots taken in %0d cycles", model_walk_taken, guard);
   endtask
 
   initial begin
@@ -882,6 +1103,30 @@ module tb_tbl;
         run_random(cycles / 4);
       end
       "take_race": run_take_race();
+      "unlock": run_unlock();
+      "locks": run_locks();
+      "group_alloc": begin
+        run_exhaust(0, MODE_AGGREGATE);
+        group_out_walk();
+        if (model_walk_size != SLOTS)
+          fail($sformatf("full table walk offered %0d slots", model_walk_size));
+      end
+      "group_claim": begin
+        claim_release = 1'b1;
+        run_exhaust(40, MODE_AGGREGATE);
+      end
+      "group_walk": begin
+        pair_rate     = 60;
+        range_entries = 4096;
+        run_group_walk(cycles);
+
+        // An empty table offers nothing
+        phase(MODE_AGGREGATE);
+        ticks(100);
+        group_out_walk();
+        if (model_walk_size != 0) fail("empty table has group slots");
+      end
+      "group_race": run_take_race(MODE_AGGREGATE);
       default:   fail($sformatf("unknown +TEST=%s", test));
     endcase
     ticks(10);
@@ -889,7 +1134,9 @@ module tb_tbl;
              stat_writes, stat_lock_reads, stat_takes, stat_park_takes);
     $display("held: %0d by the sweep, %0d by bank, %0d by lock, %0d writes by the update queue",
              stat_busy_held, stat_bank_held, stat_lock_held, stat_write_held);
-    if (stat_reads == 0 && test != "exhaust") fail("no read was checked");
+    if (stat_reads == 0 && test != "exhaust" && test != "group_alloc" && test != "locks" &&
+        test != "unlock")
+      fail("no read was checked");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;

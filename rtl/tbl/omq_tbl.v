@@ -83,7 +83,9 @@ module omq_tbl (
   wire                       tbl_job_start;
   wire                       tbl_walk_start;
   wire                       tbl_walk_stop;
+  wire                       tbl_walk_group;
   wire                       tbl_sweep_start;
+  reg                        tbl_group_q;
   reg     [     EPOCH_W-1:0] tbl_epoch_q;
   reg                        tbl_sweep_q;
   reg     [       ROW_W-1:0] tbl_sweep_row_q;
@@ -92,6 +94,8 @@ module omq_tbl (
   wire    [ PORTS*IDX_W-1:0] tbl_entry;
   wire    [       LANES-1:0] tbl_take;
   wire    [       PORTS-1:0] tbl_lock_read;
+  wire    [       PORTS-1:0] tbl_release;
+  wire    [       PORTS-1:0] tbl_bank_req;
   wire    [       PORTS-1:0] tbl_lock_hit;
   reg     [       PORTS-1:0] tbl_take_hit;
   wire    [     COUNT_W-1:0] tbl_lock_free;
@@ -149,6 +153,7 @@ module omq_tbl (
   wire    [       DEPTH-1:0] tbl_q_valid;
   wire    [ DEPTH*IDX_W-1:0] tbl_q_entry;
   wire    [       DEPTH-1:0] tbl_q_pair;
+  wire    [       LANES-1:0] tbl_take_pair;
   wire                       tbl_alloc_rd_req;
   wire    [     WADDR_W-1:0] tbl_alloc_rd_word;
   wire                       tbl_walk_rd_req;
@@ -161,6 +166,7 @@ module omq_tbl (
   wire    [      WORD_W-1:0] tbl_rd_park;
   wire    [       WORDS-1:0] tbl_notfull;
   wire    [       WORDS-1:0] tbl_parkany;
+  wire    [       WORDS-1:0] tbl_occany;
 
   // ==========================================================================
   // Epoch and sweep
@@ -168,8 +174,10 @@ module omq_tbl (
 
   assign tbl_job_start   = cmd_phase_start_i && ((cmd_phase_mode_i == OMQ_MODE_BUILD_A) ||
                                                  (cmd_phase_mode_i == OMQ_MODE_AGGREGATE));
-  assign tbl_walk_start = cmd_phase_start_i && (cmd_phase_mode_i == OMQ_MODE_BUILD_B);
-  assign tbl_walk_stop = cmd_phase_start_i && !tbl_walk_start;
+  assign tbl_walk_group  = cmd_phase_mode_i == OMQ_MODE_GROUP_OUT;
+  assign tbl_walk_start  = cmd_phase_start_i && ((cmd_phase_mode_i == OMQ_MODE_BUILD_B) ||
+                                                 tbl_walk_group);
+  assign tbl_walk_stop   = cmd_phase_start_i && !tbl_walk_start;
   assign tbl_sweep_start = tbl_job_start && (tbl_epoch_q == EPOCH_LAST);
 
   // The epoch skips 0 on a wrap, and the sweep after reset leaves it at 0
@@ -177,11 +185,13 @@ module omq_tbl (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tbl_epoch_q     <= {EPOCH_W{1'b0}};
+      tbl_group_q     <= 1'b0;
       tbl_sweep_q     <= 1'b1;
       tbl_sweep_row_q <= {ROW_W{1'b0}};
     end else begin
       if (tbl_job_start) begin
         tbl_epoch_q <= tbl_sweep_start ? EPOCH_FIRST : tbl_epoch_q + 1'b1;
+        tbl_group_q <= cmd_phase_mode_i == OMQ_MODE_AGGREGATE;
       end
       if (tbl_sweep_start) begin
         tbl_sweep_q     <= 1'b1;
@@ -215,7 +225,12 @@ module omq_tbl (
 
   assign tbl_take[0]   = tbl_alloc_take_i[0] && tbl_alloc_valid_o[0];
   assign tbl_take[1]   = tbl_alloc_take_i[1] && tbl_alloc_valid_o[1] && tbl_take[0];
-  assign tbl_lock_read = tbl_req_lock_i & ~tbl_req_write_i;
+
+  // An unlock request (unlock without write) only releases its lock. It
+  // needs no bank and no queue room, and any lock bit on it is ignored.
+  assign tbl_release   = tbl_req_unlock_i & ~tbl_req_write_i;
+  assign tbl_bank_req  = ~tbl_release;
+  assign tbl_lock_read = tbl_req_lock_i & ~tbl_req_write_i & ~tbl_req_unlock_i;
 
   // A take wins over a locking read of the same entry
   always @(*) begin
@@ -238,6 +253,9 @@ module omq_tbl (
       tbl_need = {{(BANKS - 1) {1'b0}}, 1'b1} << tbl_entry[grant_port*IDX_W+:BANK_W];
       if (tbl_req_pair_i[grant_port]) begin
         tbl_need = tbl_need | (tbl_need << HALF);
+      end
+      if (tbl_release[grant_port]) begin
+        tbl_need = {BANKS{1'b0}};
       end
       tbl_grant[grant_port] = tbl_req_valid_i[grant_port] && !tbl_sweep_q && !tbl_sweep_start &&
                         !(|(tbl_need & tbl_used)) &&
@@ -267,7 +285,7 @@ module omq_tbl (
     .lck_port_entry_i(tbl_entry),
     .lck_port_hit_o  (tbl_lock_hit),
     .lck_lock_i      (tbl_grant & tbl_lock_read),
-    .lck_unlock_i    (tbl_grant & tbl_req_write_i & tbl_req_unlock_i),
+    .lck_unlock_i    (tbl_grant & tbl_req_unlock_i),
     .lck_take_i      (tbl_take),
     .lck_take_entry_i(tbl_alloc_entry_o),
     .lck_free_o      (tbl_lock_free),
@@ -284,7 +302,7 @@ module omq_tbl (
       tbl_valid_s1 <= {PORTS{1'b0}};
       tbl_take_s1  <= {LANES{1'b0}};
     end else begin
-      tbl_valid_s1 <= tbl_grant;
+      tbl_valid_s1 <= tbl_grant & tbl_bank_req;
       tbl_take_s1  <= tbl_take;
     end
   end
@@ -430,6 +448,7 @@ module omq_tbl (
     .upd_entry_i      (tbl_entry_s1),
     .upd_take_i       (tbl_take_s1),
     .upd_take_entry_i (tbl_take_entry_s1),
+    .upd_take_pair_i  (tbl_take_pair),
     .bmp_room_o       (tbl_bmp_room),
     .bmp_idle_o       (tbl_bmp_idle),
     .bmp_q_valid_o    (tbl_q_valid),
@@ -446,18 +465,23 @@ module omq_tbl (
     .bmp_rd_occ_o     (tbl_rd_occ),
     .bmp_rd_park_o    (tbl_rd_park),
     .bmp_notfull_o    (tbl_notfull),
-    .bmp_parkany_o    (tbl_parkany)
+    .bmp_parkany_o    (tbl_parkany),
+    .bmp_occany_o     (tbl_occany)
   );
 
   // ==========================================================================
   // Allocator
   // ==========================================================================
 
+  // A take of a group slot occupies both of its entries
+  assign tbl_take_pair = {LANES{tbl_group_q}};
+
   omq_tbl_alloc u_alloc (
     .clk                (clk),
     .rst_n              (rst_n),
     .clear_i            (tbl_job_start),
     .enable_i           (!tbl_sweep_q),
+    .pair_i             (tbl_group_q),
     .alc_free_i         (tbl_lock_free),
     .alc_room_i         (tbl_bmp_room),
     .alc_take_i         (tbl_take),
@@ -482,7 +506,7 @@ module omq_tbl (
   );
 
   // ==========================================================================
-  // Parked walk
+  // Parked walk and group slot walk
   // ==========================================================================
 
   omq_tbl_walk u_walk (
@@ -490,13 +514,16 @@ module omq_tbl (
     .rst_n          (rst_n),
     .walk_start_i   (tbl_walk_start),
     .walk_stop_i    (tbl_walk_stop),
+    .walk_group_i   (tbl_walk_group),
     .walk_idle_i    (tbl_bmp_idle),
     .walk_parkany_i (tbl_parkany),
+    .walk_occany_i  (tbl_occany),
     .walk_rd_req_o  (tbl_walk_rd_req),
     .walk_rd_word_o (tbl_walk_rd_word),
     .walk_rd_grant_i(tbl_walk_grant),
     .walk_rd_valid_i(tbl_rd_walk),
     .walk_rd_park_i (tbl_rd_park),
+    .walk_rd_occ_i  (tbl_rd_occ),
     .walk_valid_o   (tbl_park_valid_o),
     .walk_entry_o   (tbl_park_entry_o),
     .walk_take_i    (tbl_park_take_i)

@@ -7,6 +7,7 @@ module omq_tbl_alloc (
   rst_n,
   clear_i,
   enable_i,
+  pair_i,
   alc_free_i,
   alc_room_i,
   alc_take_i,
@@ -47,6 +48,7 @@ module omq_tbl_alloc (
   localparam integer CANDS = SLOTS + LANES;
   localparam [BIT_W-1:0] PAIR_BIT = 4;
   localparam [IDX_W-1:0] PAIR_ENTRY = 4;
+  localparam [WORD_W-1:0] FIRST_BITS = {(WORD_W / 8) {8'h0F}};
   localparam integer ROOM_TWO = SLOTS - 2;
   localparam integer ROOM_ONE = SLOTS - 1;
 
@@ -54,6 +56,7 @@ module omq_tbl_alloc (
   input wire rst_n;
   input wire clear_i;
   input wire enable_i;
+  input wire pair_i;
   input wire [COUNT_W-1:0] alc_free_i;
   input wire alc_room_i;
   input wire [LANES-1:0] alc_take_i;
@@ -82,6 +85,8 @@ module omq_tbl_alloc (
   reg     [WADDR_W-1:0] alc_ptr_q;
   reg     [ WORD_W-1:0] alc_load_mask;
   reg     [ WORD_W-1:0] alc_s1_mask;
+  wire    [ WORD_W-1:0] alc_s1_block;
+  wire    [ WORD_W-1:0] alc_loaded;
   wire    [ WORD_W-1:0] alc_avail;
   reg     [ WORD_W-1:0] alc_avail_rev;
   wire    [  WORDS-1:0] alc_upper;
@@ -129,9 +134,11 @@ module omq_tbl_alloc (
     end
   endfunction
 
-  // The entry was locked or written by last cycle's grants
+  // The entry (or the slot from it) was locked or written by last cycle's
+  // grants
   function automatic touched;
     input [IDX_W-1:0] entry;
+    input entry_pair;
     input [PORTS-1:0] touch;
     input [PORTS-1:0] pair;
     input [PORTS*IDX_W-1:0] port_entry;
@@ -140,11 +147,28 @@ module omq_tbl_alloc (
       touched = 1'b0;
       for (index = 0; index < PORTS; index = index + 1) begin
         if (touch[index] && ((entry == port_entry[index*IDX_W+:IDX_W]) ||
-                             (pair[index] &&
-                              (entry == (port_entry[index*IDX_W+:IDX_W] | PAIR_ENTRY))))) begin
+                             ((entry_pair || pair[index]) &&
+                              ((entry | PAIR_ENTRY) ==
+                               (port_entry[index*IDX_W+:IDX_W] | PAIR_ENTRY))))) begin
           touched = 1'b1;
         end
       end
+    end
+  endfunction
+
+  // Group slots: a first entry stands for its slot, which is blocked when
+  // either entry is and free only when both are
+  function automatic [WORD_W-1:0] slot_blocked;
+    input [WORD_W-1:0] mask;
+    begin
+      slot_blocked = (mask | (mask >> PAIR_BIT)) & FIRST_BITS;
+    end
+  endfunction
+
+  function automatic [WORD_W-1:0] slot_free;
+    input [WORD_W-1:0] free;
+    begin
+      slot_free = free & (free >> PAIR_BIT) & FIRST_BITS;
     end
   endfunction
 
@@ -217,7 +241,7 @@ module omq_tbl_alloc (
     for (s1_src = 0; s1_src < LANES; s1_src = s1_src + 1) begin
       if (alc_s1_take_i[s1_src] &&
           (alc_s1_take_entry_i[s1_src*IDX_W+BIT_W+:WADDR_W] == alc_word_q)) begin
-        alc_s1_mask = alc_s1_mask | entry_bits(alc_s1_take_entry_i[s1_src*IDX_W+:BIT_W], 1'b0);
+        alc_s1_mask = alc_s1_mask | entry_bits(alc_s1_take_entry_i[s1_src*IDX_W+:BIT_W], pair_i);
       end
     end
   end
@@ -226,7 +250,11 @@ module omq_tbl_alloc (
   // Pick
   // ==========================================================================
 
-  assign alc_avail = alc_free_q & ~alc_s1_mask;
+  // In AGGREGATE the held word keeps only the first entries of free slots
+  assign alc_s1_block = pair_i ? slot_blocked(alc_s1_mask) : alc_s1_mask;
+  assign alc_loaded   = pair_i ? slot_free(~alc_rd_occ_i) & ~slot_blocked(alc_load_mask | alc_s1_mask) :
+                                 ~alc_rd_occ_i & ~alc_load_mask & ~alc_s1_mask;
+  assign alc_avail    = alc_free_q & ~alc_s1_block;
 
   always @(*) begin
     for (bit_idx = 0; bit_idx < WORD_W; bit_idx = bit_idx + 1) begin
@@ -281,7 +309,7 @@ module omq_tbl_alloc (
       alc_ptr_q  <= {WADDR_W{1'b0}};
     end else begin
       if (alc_rd_valid_i) begin
-        alc_free_q <= ~alc_rd_occ_i & ~alc_load_mask & ~alc_s1_mask;
+        alc_free_q <= alc_loaded;
       end else begin
         alc_free_q <= alc_avail & ~alc_picked;
       end
@@ -311,7 +339,7 @@ module omq_tbl_alloc (
         alc_cand_entry[next_cand] = {alc_word_q, alc_high_idx};
         alc_cand_valid[next_cand] = alc_pick_high;
       end
-      if (touched(alc_cand_entry[next_cand], alc_s1_touch_i, alc_s1_pair_i, alc_s1_entry_i)) begin
+      if (touched(alc_cand_entry[next_cand], pair_i, alc_s1_touch_i, alc_s1_pair_i, alc_s1_entry_i)) begin
         alc_cand_valid[next_cand] = 1'b0;
       end
     end
@@ -359,7 +387,7 @@ module omq_tbl_alloc (
       wire clear;
 
       assign clear = alc_buf_valid_q[lane] && !touched(
-          alc_buf_entry_q[lane], alc_s1_touch_i, alc_s1_pair_i, alc_s1_entry_i
+          alc_buf_entry_q[lane], pair_i, alc_s1_touch_i, alc_s1_pair_i, alc_s1_entry_i
       );
       if (lane == 0) begin : g_first
         assign alc_valid_o[lane] = enable_i && alc_room_i && clear && (alc_free_i > lane);

@@ -12,6 +12,7 @@ module omq_tbl_bmp (
   upd_entry_i,
   upd_take_i,
   upd_take_entry_i,
+  upd_take_pair_i,
   bmp_room_o,
   bmp_idle_o,
   bmp_q_valid_o,
@@ -28,7 +29,8 @@ module omq_tbl_bmp (
   bmp_rd_occ_o,
   bmp_rd_park_o,
   bmp_notfull_o,
-  bmp_parkany_o
+  bmp_parkany_o,
+  bmp_occany_o
 );
 
   `include "omq_cfg.vh"
@@ -63,6 +65,7 @@ module omq_tbl_bmp (
   input wire [PORTS*IDX_W-1:0] upd_entry_i;
   input wire [LANES-1:0] upd_take_i;
   input wire [LANES*IDX_W-1:0] upd_take_entry_i;
+  input wire [LANES-1:0] upd_take_pair_i;
   output wire bmp_room_o;
   output wire bmp_idle_o;
   output wire [DEPTH-1:0] bmp_q_valid_o;
@@ -80,6 +83,7 @@ module omq_tbl_bmp (
   output wire [WORD_W-1:0] bmp_rd_park_o;
   output wire [WORDS-1:0] bmp_notfull_o;
   output wire [WORDS-1:0] bmp_parkany_o;
+  output wire [WORDS-1:0] bmp_occany_o;
 
   // Queue
   reg     [  DEPTH-1:0] bmp_q_valid_q;
@@ -151,7 +155,7 @@ module omq_tbl_bmp (
         bmp_in_valid[in_upd]  = upd_take_i[in_upd-PORTS];
         bmp_in_entry[in_upd]  = upd_take_entry_i[(in_upd-PORTS)*IDX_W+:IDX_W];
         bmp_in_write[in_upd]  = 1'b0;
-        bmp_in_pair[in_upd]   = 1'b0;
+        bmp_in_pair[in_upd]   = upd_take_pair_i[in_upd-PORTS];
         bmp_in_parked[in_upd] = 1'b0;
       end
     end
@@ -343,5 +347,9 @@ module omq_tbl_bmp (
   assign bmp_rd_park_o  = bmp_park_old;
   assign bmp_notfull_o  = bmp_notfull_q;
   assign bmp_parkany_o  = bmp_parkany_q;
+
+  // Every update sets at least one occupancy bit, so a word written in this
+  // job holds an occupied entry
+  assign bmp_occany_o   = bmp_written_q;
 
 endmodule

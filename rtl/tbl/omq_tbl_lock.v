@@ -121,7 +121,8 @@ module omq_tbl_lock (
     end
   end
 
-  // Places released by last cycle's unlocking writes
+  // Places released by last cycle's unlocking writes and unlock requests. A
+  // release finds only locks granted before its own cycle.
   always @(*) begin
     lck_release = {PLACES{1'b0}};
     for (rel_place = 0; rel_place < PLACES; rel_place = rel_place + 1) begin

@@ -1,5 +1,5 @@
 // ============================================================================
-// omq_tbl_walk.v : walk over the parked bitmap in BUILD_B
+// omq_tbl_walk.v : parked entry and group slot walk
 // ============================================================================
 
 module omq_tbl_walk (
@@ -7,13 +7,16 @@ module omq_tbl_walk (
   rst_n,
   walk_start_i,
   walk_stop_i,
+  walk_group_i,
   walk_idle_i,
   walk_parkany_i,
+  walk_occany_i,
   walk_rd_req_o,
   walk_rd_word_o,
   walk_rd_grant_i,
   walk_rd_valid_i,
   walk_rd_park_i,
+  walk_rd_occ_i,
   walk_valid_o,
   walk_entry_o,
   walk_take_i
@@ -29,23 +32,29 @@ module omq_tbl_walk (
   localparam integer SLOTS = 3;
   localparam integer SLOT_W = $clog2(SLOTS + 1);
   localparam [SLOT_W-1:0] SLOT_LIMIT = SLOTS[SLOT_W-1:0];
+  localparam [WORD_W-1:0] FIRST_BITS = {(WORD_W / 8) {8'h0F}};
 
   input wire clk;
   input wire rst_n;
   input wire walk_start_i;
   input wire walk_stop_i;
+  input wire walk_group_i;
   input wire walk_idle_i;
   input wire [WORDS-1:0] walk_parkany_i;
+  input wire [WORDS-1:0] walk_occany_i;
   output wire walk_rd_req_o;
   output wire [WADDR_W-1:0] walk_rd_word_o;
   input wire walk_rd_grant_i;
   input wire walk_rd_valid_i;
   input wire [WORD_W-1:0] walk_rd_park_i;
+  input wire [WORD_W-1:0] walk_rd_occ_i;
   output wire walk_valid_o;
   output wire [IDX_W-1:0] walk_entry_o;
   input wire walk_take_i;
 
   reg                   walk_arm_q;
+  reg                   walk_group_q;
+  wire    [ WORD_W-1:0] walk_rd_bits;
   reg                   walk_run_q;
   reg     [  WORDS-1:0] walk_left_q;
   wire                  walk_any_left;
@@ -68,7 +77,24 @@ module omq_tbl_walk (
   // Word fetch
   // ==========================================================================
 
-  // The summary is taken once the updates of BUILD_A have all landed
+  // BUILD_B walks the parked bits and GROUP_OUT the occupancy bits of the
+  // first entries of group slots. The summary is taken once the updates of
+  // the phase before have all landed, and every offered entry was set at
+  // that point.
+  //
+  // The walk has no end marker. Once every entry has been taken, walk_valid_o
+  // stays low until the next phase start, so the client counts the entries
+  // it expects: the parked records of BUILD_A, or the group slots it filled
+  // in AGGREGATE (an empty table offers nothing). A phase start of any other
+  // mode ends the walk.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_group_q <= 1'b0;
+    end else if (walk_start_i) begin
+      walk_group_q <= walk_group_i;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       walk_arm_q  <= 1'b0;
@@ -85,7 +111,7 @@ module omq_tbl_walk (
     end else if (walk_arm_q && walk_idle_i) begin
       walk_arm_q  <= 1'b0;
       walk_run_q  <= 1'b1;
-      walk_left_q <= walk_parkany_i;
+      walk_left_q <= walk_group_q ? walk_occany_i : walk_parkany_i;
     end else if (walk_rd_grant_i) begin
       walk_left_q[walk_rd_word_o] <= 1'b0;
     end
@@ -122,7 +148,8 @@ module omq_tbl_walk (
   assign walk_head_left = walk_bits_q[0] &
                           ~({{(WORD_W - 1) {1'b0}}, walk_take_i && walk_valid_o} << walk_bit_idx);
   assign walk_head_done = (walk_count_q != {SLOT_W{1'b0}}) && (walk_head_left == {WORD_W{1'b0}});
-  assign walk_push = walk_rd_valid_i && (walk_rd_park_i != {WORD_W{1'b0}});
+  assign walk_rd_bits = walk_group_q ? (walk_rd_occ_i & FIRST_BITS) : walk_rd_park_i;
+  assign walk_push = walk_rd_valid_i && (walk_rd_bits != {WORD_W{1'b0}});
 
   // Words with parked entries queue up behind the head word
   always @(*) begin
@@ -143,7 +170,7 @@ module omq_tbl_walk (
       for (next_slot = 0; next_slot < SLOTS; next_slot = next_slot + 1) begin
         if (walk_count_d == next_slot[SLOT_W-1:0]) begin
           walk_word_d[next_slot] = walk_rd_word_q;
-          walk_bits_d[next_slot] = walk_rd_park_i;
+          walk_bits_d[next_slot] = walk_rd_bits;
         end
       end
       walk_count_d = walk_count_d + 1'b1;
