@@ -85,5 +85,18 @@ rtl/join/omq_join_prb_req.v
 rtl/join/omq_join_prb_rot.v
 rtl/join/omq_join_prb_two.v
 
+// Group-by unit
+rtl/agg/omq_agg.v
+rtl/agg/omq_agg_cache.v
+rtl/agg/omq_agg_cache_ent.v
+rtl/agg/omq_agg_cache_res.v
+rtl/agg/omq_agg_cfg.v
+rtl/agg/omq_agg_merge.v
+rtl/agg/omq_agg_out.v
+rtl/agg/omq_agg_upd.v
+rtl/agg/omq_agg_upd_ctx.v
+rtl/agg/omq_agg_upd_rsp.v
+rtl/agg/omq_agg_upd_wr.v
+
 // Top level
 rtl/top/omq_top.v

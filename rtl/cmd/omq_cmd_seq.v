@@ -171,17 +171,21 @@ module omq_cmd_seq (
   wire [OMQ_MODE_W-1:0] ph_mode_first;
   wire                  ph_last;
   wire                  ph_join;
+  wire                  ph_group;
   reg  [OMQ_MODE_W-1:0] ph_mode_q;
 
   assign ph_join       = fch_opcode_i == OMQ_OP_JOIN;
-  assign ph_mode_first = ph_join ? OMQ_MODE_BUILD_A : OMQ_MODE_SCAN;
-  assign ph_last       = !ph_join || (ph_mode_q == OMQ_MODE_PROBE);
+  assign ph_group      = fch_opcode_i == OMQ_OP_GROUPBY;
+  assign ph_mode_first = ph_join ? OMQ_MODE_BUILD_A : ph_group ? OMQ_MODE_AGGREGATE : OMQ_MODE_SCAN;
+  assign ph_last       = ph_join ? (ph_mode_q == OMQ_MODE_PROBE) :
+                         ph_group ? (ph_mode_q == OMQ_MODE_GROUP_OUT) : 1'b1;
 
   always @(*) begin
     case (ph_mode_q)
-      OMQ_MODE_BUILD_A: ph_mode_next = OMQ_MODE_BUILD_B;
-      OMQ_MODE_BUILD_B: ph_mode_next = OMQ_MODE_PROBE;
-      default:          ph_mode_next = ph_mode_first;
+      OMQ_MODE_BUILD_A:   ph_mode_next = OMQ_MODE_BUILD_B;
+      OMQ_MODE_BUILD_B:   ph_mode_next = OMQ_MODE_PROBE;
+      OMQ_MODE_AGGREGATE: ph_mode_next = OMQ_MODE_GROUP_OUT;
+      default:            ph_mode_next = ph_mode_first;
     endcase
   end
 

@@ -38,6 +38,9 @@ module omq_cmd_val (
   localparam [BYTE_W-1:0] MAX_LEAVES = OMQ_MAX_LEAVES[BYTE_W-1:0];
   localparam [BYTE_W-1:0] MAX_PATTERN = OMQ_MAX_PATTERN[BYTE_W-1:0];
   localparam [BYTE_W-1:0] MAX_KEY_COLS = OMQ_MAX_KEY_COLS[BYTE_W-1:0];
+  localparam [BYTE_W-1:0] MAX_AGGS = OMQ_MAX_AGGS[BYTE_W-1:0];
+  localparam integer FUNC_W = 3;
+  localparam integer AGG_COL_LO = 4;
   localparam integer KEY_SUM_W = 6;
   localparam [KEY_SUM_W-1:0] MAX_KEY_BYTES = OMQ_MAX_KEY_BYTES[KEY_SUM_W-1:0];
   localparam LIKE_BUILT = OMQ_CAPS_VALUE[OMQ_CAPS_LIKE];
@@ -82,9 +85,11 @@ module omq_cmd_val (
 
   wire val_filter;
   wire val_join;
+  wire val_group;
 
   assign val_filter = val_opcode_i == OMQ_OP_FILTER;
   assign val_join   = val_opcode_i == OMQ_OP_JOIN;
+  assign val_group  = val_opcode_i == OMQ_OP_GROUPBY;
 
   // ==========================================================================
   // Header fields kept for the later sections
@@ -313,6 +318,66 @@ module omq_cmd_val (
                                    oper_key_bad);
 
   // ==========================================================================
+  // GROUPBY operator section
+  // ==========================================================================
+
+  reg     [   BYTE_W-1:0] grp_naggs;
+  reg     [   FUNC_W-1:0] grp_func;
+  reg     [OMQ_COL_W-1:0] grp_col;
+  reg     [          3:0] grp_type;
+  reg                     grp_key_bad;
+  reg                     grp_agg_bad;
+  reg                     grp_sum_double;
+  wire                    grp_take;
+  wire                    grp_wide;
+  wire                    grp_bad;
+  integer                 grp_item;
+
+  assign grp_take = val_valid_i && (val_index_i == SEC_OPER) && val_group;
+
+  // Only the first three aggregates are looked at, so NAGGS above 3 is
+  // SUM_ON_DOUBLE when one of them is a SUM on a DOUBLE and BAD_JOB
+  // otherwise. The type of a SUM column comes from COL_TYPE even when the
+  // column is not below NCOLS, which makes that case SUM_ON_DOUBLE as well.
+  always @(*) begin
+    grp_naggs      = val_data_i[OMQ_OPER_NAGGS*8+:BYTE_W];
+    grp_key_bad    = 1'b0;
+    grp_agg_bad    = 1'b0;
+    grp_sum_double = 1'b0;
+    grp_func       = {FUNC_W{1'b0}};
+    grp_col        = {OMQ_COL_W{1'b0}};
+    grp_type       = 4'd0;
+    for (grp_item = 0; grp_item < OMQ_MAX_KEY_COLS; grp_item = grp_item + 1) begin
+      if ((grp_item[BYTE_W-1:0] < oper_keys) &&
+          (!col_used_q[grp_item] || (col_type_q[grp_item*4+:4] == OMQ_TYPE_STRING))) begin
+        grp_key_bad = 1'b1;
+      end
+    end
+    for (grp_item = 0; grp_item < OMQ_MAX_AGGS; grp_item = grp_item + 1) begin
+      grp_func = val_data_i[(OMQ_OPER_AGG0+grp_item)*8+:FUNC_W];
+      grp_col  = val_data_i[(OMQ_OPER_AGG0+grp_item)*8+AGG_COL_LO+:OMQ_COL_W];
+      grp_type = col_type_q[grp_col*4+:4];
+      if (grp_item[BYTE_W-1:0] < grp_naggs) begin
+        if ((grp_func > OMQ_AGG_MAX) ||
+            ((grp_func != OMQ_AGG_COUNT_STAR) && !col_used_q[grp_col]) ||
+            (((grp_func == OMQ_AGG_SUM) || (grp_func == OMQ_AGG_MIN) ||
+              (grp_func == OMQ_AGG_MAX)) &&
+             (grp_type != OMQ_TYPE_INT64) && (grp_type != OMQ_TYPE_DECIMAL64))) begin
+          grp_agg_bad = 1'b1;
+        end
+        if ((grp_func == OMQ_AGG_SUM) && (grp_type == OMQ_TYPE_DOUBLE)) begin
+          grp_sum_double = 1'b1;
+        end
+      end
+    end
+  end
+
+  // The key sum of the JOIN section covers the same columns 0 to KEYS - 1
+  assign grp_wide = grp_take && (oper_build_bytes > MAX_KEY_BYTES);
+  assign grp_bad  = grp_take && ((oper_keys == {BYTE_W{1'b0}}) || (oper_keys > MAX_KEY_COLS) ||
+                                 (grp_naggs > MAX_AGGS) || grp_key_bad || grp_agg_bad);
+
+  // ==========================================================================
   // Stage 1: section results
   // ==========================================================================
 
@@ -326,6 +391,7 @@ module omq_cmd_val (
   reg [7:0] s1_bytes_bad_q;
   reg       s1_pat_big_q;
   reg       s1_key_wide_q;
+  reg       s1_sum_double_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -339,14 +405,16 @@ module omq_cmd_val (
       s1_bytes_bad_q  <= 8'd0;
       s1_pat_big_q    <= 1'b0;
       s1_key_wide_q   <= 1'b0;
+      s1_sum_double_q <= 1'b0;
     end else begin
       s1_valid_q <= val_valid_i && !val_clear_i;
       s1_last_q <= val_valid_i && !val_clear_i && (val_index_i == SEC_LAST);
       s1_too_cols_q <= hdr_take && (hdr_ncols > MAX_COLS);
       s1_too_leaves_q <= hdr_take && (hdr_nleaves > MAX_LEAVES);
       s1_bad_q <= (hdr_take && (hdr_bad || hdr_join_bad)) || col_bad || leaf_bad || node_bad ||
-                  oper_bad;
-      s1_key_wide_q <= oper_wide;
+                  oper_bad || grp_bad;
+      s1_key_wide_q <= oper_wide || grp_wide;
+      s1_sum_double_q <= grp_take && grp_sum_double;
       s1_like_q <= leaf_like;
       s1_like_col_q <= (leaf_like && leaf_col_ok) ? (8'd1 << leaf_column[2:0]) : 8'd0;
       s1_bytes_bad_q <= col_bytes_bad ? (8'd1 << col_num) : 8'd0;
@@ -368,6 +436,7 @@ module omq_cmd_val (
   reg [7:0] s2_bytes_bad_q;
   reg       s2_pat_big_q;
   reg       s2_key_wide_q;
+  reg       s2_sum_double_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -380,6 +449,7 @@ module omq_cmd_val (
       s2_bytes_bad_q  <= 8'd0;
       s2_pat_big_q    <= 1'b0;
       s2_key_wide_q   <= 1'b0;
+      s2_sum_double_q <= 1'b0;
     end else if (val_clear_i) begin
       s2_last_q       <= 1'b0;
       s2_too_cols_q   <= 1'b0;
@@ -390,6 +460,7 @@ module omq_cmd_val (
       s2_bytes_bad_q  <= 8'd0;
       s2_pat_big_q    <= 1'b0;
       s2_key_wide_q   <= 1'b0;
+      s2_sum_double_q <= 1'b0;
     end else if (s1_valid_q) begin
       s2_last_q       <= s1_last_q;
       s2_too_cols_q   <= s2_too_cols_q || s1_too_cols_q;
@@ -402,6 +473,7 @@ module omq_cmd_val (
       s2_bytes_bad_q <= s2_bytes_bad_q | s1_bytes_bad_q;
       s2_pat_big_q   <= s2_pat_big_q || s1_pat_big_q;
       s2_key_wide_q  <= s2_key_wide_q || s1_key_wide_q;
+      s2_sum_double_q <= s2_sum_double_q || s1_sum_double_q;
     end
   end
 
@@ -429,6 +501,8 @@ module omq_cmd_val (
       s3_status = OMQ_ST_PATTERN_LONG;
     end else if (s2_key_wide_q) begin
       s3_status = OMQ_ST_KEY_WIDE;
+    end else if (s2_sum_double_q) begin
+      s3_status = OMQ_ST_SUM_DOUBLE;
     end else if (s3_bad) begin
       s3_status = OMQ_ST_BAD_JOB;
     end else begin

@@ -56,11 +56,13 @@ localparam integer OMQ_CAPS_QCHANNEL   = 5;
 // Ring SIZE
 localparam integer OMQ_SIZE_LOG2_LO    = 0;
 localparam integer OMQ_SIZE_LOG2_HI    = 3;
+localparam integer OMQ_SIZE_LOG2_W     = 4;
 
 // Ring CTRL
 localparam integer OMQ_RCTRL_ENABLE    = 0;
 localparam integer OMQ_RCTRL_PRIO_LO   = 1;
 localparam integer OMQ_RCTRL_PRIO_HI   = 2;
+localparam integer OMQ_PRIO_W          = 2;
 localparam integer OMQ_RCTRL_ABORT     = 3;
 localparam integer OMQ_RCTRL_ACTIVE    = 4;
 
@@ -72,4 +74,4 @@ localparam integer OMQ_RERR_CODE_HI    = 23;
 localparam integer OMQ_RERR_VALID      = 31;
 
 // CAPS of this build
-localparam [31:0] OMQ_CAPS_VALUE       = 32'h0000_0003;
+localparam [31:0] OMQ_CAPS_VALUE       = 32'h0000_0007;

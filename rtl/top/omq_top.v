@@ -191,6 +191,14 @@ module omq_top (
   wire [     OMQ_DATA_W-1:0] snk_rec_data;
   wire [OMQ_REC_BYTES_W-1:0] snk_rec_bytes;
   wire [OMQ_REC_COUNT_W-1:0] snk_rec_count;
+  wire                       join_rec_valid;
+  wire [     OMQ_DATA_W-1:0] join_rec_data;
+  wire [OMQ_REC_BYTES_W-1:0] join_rec_bytes;
+  wire [OMQ_REC_COUNT_W-1:0] join_rec_count;
+  wire                       agg_rec_valid;
+  wire [     OMQ_DATA_W-1:0] agg_rec_data;
+  wire [OMQ_REC_BYTES_W-1:0] agg_rec_bytes;
+  wire [OMQ_REC_COUNT_W-1:0] agg_rec_count;
 
   // Key stream
   wire                                    hsh_key_valid;
@@ -200,13 +208,11 @@ module omq_top (
   wire [       OMQ_KEY_LANES*OMQ_KEY_W-1:0] hsh_key_data;
   wire [  OMQ_KEY_LANES*OMQ_KEY_NULL_W-1:0] hsh_key_null;
   wire [       OMQ_KEY_LANES*OMQ_ROW_W-1:0] hsh_key_row;
-  // Aggregate inputs have no consumer until the group-by unit is present
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [OMQ_KEY_LANES*OMQ_MAX_AGGS*OMQ_AGG_W-1:0] hsh_key_agg;
   wire [     OMQ_KEY_LANES*OMQ_MAX_AGGS-1:0] hsh_key_agg_null;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire                                    hsh_key_last;
   wire                                    join_key_ready;
+  wire                                    agg_key_ready;
 
   // Hash table ports
   wire [                 OMQ_TBL_PORTS-1:0] tbl_req_valid;
@@ -229,6 +235,28 @@ module omq_top (
   wire [                 OMQ_TBL_IDX_W-1:0] tbl_park_entry;
   wire                                    tbl_park_take;
 
+  // Table requests of each client, zero while it has no phase
+  wire [                 OMQ_TBL_PORTS-1:0] join_req_valid;
+  wire [                 OMQ_TBL_PORTS-1:0] join_req_write;
+  wire [                 OMQ_TBL_PORTS-1:0] join_req_pair;
+  wire [                 OMQ_TBL_PORTS-1:0] join_req_lock;
+  wire [                 OMQ_TBL_PORTS-1:0] join_req_unlock;
+  wire [   OMQ_TBL_PORTS*OMQ_TBL_IDX_W-1:0] join_req_entry;
+  wire [  OMQ_TBL_PORTS*OMQ_TBL_PAIR_W-1:0] join_req_wdata;
+  wire [   OMQ_TBL_PORTS*OMQ_TBL_TAG_W-1:0] join_req_tag;
+  wire [                 OMQ_KEY_LANES-1:0] join_alloc_take;
+  wire                                    join_park_take;
+  wire [                 OMQ_TBL_PORTS-1:0] agg_req_valid;
+  wire [                 OMQ_TBL_PORTS-1:0] agg_req_write;
+  wire [                 OMQ_TBL_PORTS-1:0] agg_req_pair;
+  wire [                 OMQ_TBL_PORTS-1:0] agg_req_lock;
+  wire [                 OMQ_TBL_PORTS-1:0] agg_req_unlock;
+  wire [   OMQ_TBL_PORTS*OMQ_TBL_IDX_W-1:0] agg_req_entry;
+  wire [  OMQ_TBL_PORTS*OMQ_TBL_PAIR_W-1:0] agg_req_wdata;
+  wire [   OMQ_TBL_PORTS*OMQ_TBL_TAG_W-1:0] agg_req_tag;
+  wire [                 OMQ_KEY_LANES-1:0] agg_alloc_take;
+  wire                                    agg_park_take;
+
   // Unit status
   wire       rd_done;
   wire       rd_ack;
@@ -244,20 +272,45 @@ module omq_top (
   wire       hsh_ack;
   wire       join_done;
   wire       join_ack;
+  wire       agg_done;
+  wire       agg_ack;
+  wire       agg_err;
+  wire [7:0] agg_err_code;
 
   // Units of later releases acknowledge at once
-  assign unit_done = {3'b111, join_done, hsh_done, 1'b1, wr_done, flt_done, rd_done};
-  assign unit_ack  = {3'b111, join_ack, hsh_ack, 1'b1, wr_ack, flt_ack, rd_ack};
-  assign unit_err  = {6'b000000, wr_err, 1'b0, rd_err};
-  assign unit_err_code = {48'd0, wr_err_code, 8'd0, rd_err_code};
+  assign unit_done = {2'b11, agg_done, join_done, hsh_done, 1'b1, wr_done, flt_done, rd_done};
+  assign unit_ack  = {2'b11, agg_ack, join_ack, hsh_ack, 1'b1, wr_ack, flt_ack, rd_ack};
+  assign unit_err  = {2'b00, agg_err, 3'b000, wr_err, 1'b0, rd_err};
+  assign unit_err_code = {16'd0, agg_err_code, 24'd0, wr_err_code, 8'd0, rd_err_code};
 
   assign rd_str_ready = 1'b1;
 
   // Only the receiver that takes part in a phase raises its ready
   assign flt_sel_ready = wr_sel_ready || hsh_sel_ready;
 
-  // Only the join takes keys and table ports in this release
-  assign hsh_key_ready = join_key_ready;
+  assign hsh_key_ready = join_key_ready || agg_key_ready;
+
+  // Table clients and record sinks, each idle outside its own phases
+  assign tbl_req_valid  = join_req_valid | agg_req_valid;
+  assign tbl_req_write  = join_req_write | agg_req_write;
+  assign tbl_req_pair   = join_req_pair | agg_req_pair;
+  assign tbl_req_lock   = join_req_lock | agg_req_lock;
+  assign tbl_req_unlock = join_req_unlock | agg_req_unlock;
+  assign tbl_req_entry  = join_req_entry | agg_req_entry;
+  assign tbl_req_wdata  = join_req_wdata | agg_req_wdata;
+  assign tbl_req_tag    = join_req_tag | agg_req_tag;
+  assign tbl_alloc_take = join_alloc_take | agg_alloc_take;
+  assign tbl_park_take  = join_park_take | agg_park_take;
+
+  // A record source may hold its last fields while valid is low, so each
+  // one is gated by its own valid
+  assign snk_rec_valid  = join_rec_valid | agg_rec_valid;
+  assign snk_rec_data   = ({OMQ_DATA_W{join_rec_valid}} & join_rec_data) |
+                          ({OMQ_DATA_W{agg_rec_valid}} & agg_rec_data);
+  assign snk_rec_bytes  = ({OMQ_REC_BYTES_W{join_rec_valid}} & join_rec_bytes) |
+                          ({OMQ_REC_BYTES_W{agg_rec_valid}} & agg_rec_bytes);
+  assign snk_rec_count  = ({OMQ_REC_COUNT_W{join_rec_valid}} & join_rec_count) |
+                          ({OMQ_REC_COUNT_W{agg_rec_valid}} & agg_rec_count);
 
   // ==========================================================================
   // Command unit
@@ -506,14 +559,14 @@ module omq_top (
     .hsh_key_row_i     (hsh_key_row),
     .hsh_key_last_i    (hsh_key_last),
     .join_key_ready_o  (join_key_ready),
-    .join_req_valid_o  (tbl_req_valid),
-    .join_req_write_o  (tbl_req_write),
-    .join_req_pair_o   (tbl_req_pair),
-    .join_req_lock_o   (tbl_req_lock),
-    .join_req_unlock_o (tbl_req_unlock),
-    .join_req_entry_o  (tbl_req_entry),
-    .join_req_wdata_o  (tbl_req_wdata),
-    .join_req_tag_o    (tbl_req_tag),
+    .join_req_valid_o  (join_req_valid),
+    .join_req_write_o  (join_req_write),
+    .join_req_pair_o   (join_req_pair),
+    .join_req_lock_o   (join_req_lock),
+    .join_req_unlock_o (join_req_unlock),
+    .join_req_entry_o  (join_req_entry),
+    .join_req_wdata_o  (join_req_wdata),
+    .join_req_tag_o    (join_req_tag),
     .tbl_req_ready_i   (tbl_req_ready),
     .tbl_rsp_valid_i   (tbl_rsp_valid),
     .tbl_rsp_tag_i     (tbl_rsp_tag),
@@ -521,15 +574,67 @@ module omq_top (
     .tbl_busy_i        (tbl_busy),
     .tbl_alloc_valid_i (tbl_alloc_valid),
     .tbl_alloc_entry_i (tbl_alloc_entry),
-    .join_alloc_take_o (tbl_alloc_take),
+    .join_alloc_take_o (join_alloc_take),
     .tbl_park_valid_i  (tbl_park_valid),
     .tbl_park_entry_i  (tbl_park_entry),
-    .join_park_take_o  (tbl_park_take),
-    .snk_rec_valid_o   (snk_rec_valid),
-    .snk_rec_data_o    (snk_rec_data),
-    .snk_rec_bytes_o   (snk_rec_bytes),
-    .snk_rec_count_o   (snk_rec_count),
+    .join_park_take_o  (join_park_take),
+    .snk_rec_valid_o   (join_rec_valid),
+    .snk_rec_data_o    (join_rec_data),
+    .snk_rec_bytes_o   (join_rec_bytes),
+    .snk_rec_count_o   (join_rec_count),
     .snk_rec_ready_i   (snk_rec_ready)
+  );
+
+  // ==========================================================================
+  // Group-by
+  // ==========================================================================
+
+  omq_agg u_agg (
+    .clk                (clk),
+    .rst_n              (top_rst_n),
+    .cmd_cfg_valid_i    (cmd_cfg_valid),
+    .cmd_cfg_index_i    (cmd_cfg_index),
+    .cmd_cfg_data_i     (cmd_cfg_data),
+    .cmd_phase_start_i  (cmd_phase_start),
+    .cmd_phase_mode_i   (cmd_phase_mode),
+    .cmd_phase_flush_i  (cmd_phase_flush),
+    .agg_done_o         (agg_done),
+    .agg_ack_o          (agg_ack),
+    .agg_err_o          (agg_err),
+    .agg_err_code_o     (agg_err_code),
+    .hsh_key_valid_i    (hsh_key_valid),
+    .hsh_key_lanes_i    (hsh_key_lanes),
+    .hsh_key_hash_i     (hsh_key_hash),
+    .hsh_key_data_i     (hsh_key_data),
+    .hsh_key_null_i     (hsh_key_null),
+    .hsh_key_agg_i      (hsh_key_agg),
+    .hsh_key_agg_null_i (hsh_key_agg_null),
+    .hsh_key_last_i     (hsh_key_last),
+    .agg_key_ready_o    (agg_key_ready),
+    .agg_req_valid_o    (agg_req_valid),
+    .agg_req_write_o    (agg_req_write),
+    .agg_req_pair_o     (agg_req_pair),
+    .agg_req_lock_o     (agg_req_lock),
+    .agg_req_unlock_o   (agg_req_unlock),
+    .agg_req_entry_o    (agg_req_entry),
+    .agg_req_wdata_o    (agg_req_wdata),
+    .agg_req_tag_o      (agg_req_tag),
+    .tbl_req_ready_i    (tbl_req_ready),
+    .tbl_rsp_valid_i    (tbl_rsp_valid),
+    .tbl_rsp_tag_i      (tbl_rsp_tag),
+    .tbl_rsp_data_i     (tbl_rsp_data),
+    .tbl_busy_i         (tbl_busy),
+    .tbl_alloc_valid_i  (tbl_alloc_valid),
+    .tbl_alloc_entry_i  (tbl_alloc_entry),
+    .agg_alloc_take_o   (agg_alloc_take),
+    .tbl_park_valid_i   (tbl_park_valid),
+    .tbl_park_entry_i   (tbl_park_entry),
+    .agg_park_take_o    (agg_park_take),
+    .snk_rec_valid_o    (agg_rec_valid),
+    .snk_rec_data_o     (agg_rec_data),
+    .snk_rec_bytes_o    (agg_rec_bytes),
+    .snk_rec_count_o    (agg_rec_count),
+    .snk_rec_ready_i    (snk_rec_ready)
   );
 
   // ==========================================================================

@@ -341,7 +341,9 @@ module omq_wr (
               wr_state_q  <= ST_RUN;
               wr_drain_q  <= 1'b0;
               wr_filter_q <= (wr_opcode_q == OMQ_OP_FILTER) && (cmd_phase_mode_i == OMQ_MODE_SCAN);
-              wr_sink_q   <= (wr_opcode_q == OMQ_OP_JOIN) && (cmd_phase_mode_i == OMQ_MODE_PROBE);
+              wr_sink_q   <= ((wr_opcode_q == OMQ_OP_JOIN) && (cmd_phase_mode_i == OMQ_MODE_PROBE)) ||
+                             ((wr_opcode_q == OMQ_OP_GROUPBY) &&
+                              (cmd_phase_mode_i == OMQ_MODE_GROUP_OUT));
             end
           end
           ST_RUN: begin
@@ -475,7 +477,8 @@ module omq_wr (
   );
 
   assign wr_rows_out_o = {{(OMQ_COUNT_W - OMQ_ROW_W) {1'b0}},
-                          (wr_opcode_q == OMQ_OP_JOIN) ? snk_rows : cmp_rows};
+                          ((wr_opcode_q == OMQ_OP_JOIN) || (wr_opcode_q == OMQ_OP_GROUPBY)) ?
+                          snk_rows : cmp_rows};
 
   // ==========================================================================
   // Packing registers

@@ -97,8 +97,11 @@ module omq_wr_snk (
   // After the first refused transfer every later one is dropped as well
   assign in_ready = snk_drop_i || snk_stop_q || !snk_stage_valid_q || snk_adv_i;
   assign in_take = in_valid && in_ready;
+  // A record split over transfers starts with a count of zero, so no bytes at
+  // all go out once CAPACITY records are complete
   assign snk_over  = (snk_remain_q[OMQ_ROW_W-1:OMQ_REC_COUNT_W] == {HIGH_W{1'b0}}) &&
-                     (in_count > snk_remain_q[OMQ_REC_COUNT_W-1:0]);
+                     ((in_count > snk_remain_q[OMQ_REC_COUNT_W-1:0]) ||
+                      (snk_remain_q[OMQ_REC_COUNT_W-1:0] == {OMQ_REC_COUNT_W{1'b0}}));
   assign snk_write = in_take && !snk_drop_i && !snk_stop_q && !snk_over;
 
   always @(posedge clk or negedge rst_n) begin

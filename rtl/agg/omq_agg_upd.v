@@ -1,0 +1,798 @@
+// ============================================================================
+// omq_agg_upd.v : group update engine for AGGREGATE
+// ============================================================================
+
+module omq_agg_upd (
+  clk,
+  rst_n,
+  cfg_func_i,
+  cfg_used_i,
+  upd_start_i,
+  upd_stop_i,
+  upd_done_o,
+  upd_err_o,
+  upd_groups_o,
+  agg_ev_valid_i,
+  agg_ev_ready_o,
+  agg_ev_group_i,
+  agg_ev_key_i,
+  agg_ev_null_i,
+  agg_ev_home_i,
+  agg_ev_fp_i,
+  agg_ev_value_i,
+  agg_ev_seen_i,
+  agg_ev_last_i,
+  upd_req_valid_o,
+  upd_req_write_o,
+  upd_req_pair_o,
+  upd_req_lock_o,
+  upd_req_unlock_o,
+  upd_req_entry_o,
+  upd_req_wdata_o,
+  upd_req_tag_o,
+  tbl_req_ready_i,
+  tbl_rsp_valid_i,
+  tbl_rsp_tag_i,
+  tbl_rsp_data_i,
+  tbl_alloc_valid_i,
+  tbl_alloc_entry_i,
+  upd_alloc_take_o
+);
+
+  `include "omq_cfg.vh"
+  `include "omq_job.vh"
+  `include "omq_tbl.vh"
+
+  // Widths
+  localparam integer PORTS = OMQ_TBL_PORTS;
+  localparam integer LANES = OMQ_KEY_LANES;
+  localparam integer TAG_W = OMQ_TBL_TAG_W;
+  localparam integer IDX_W = OMQ_TBL_IDX_W;
+  localparam integer PAIR_W = OMQ_TBL_PAIR_W;
+  localparam integer KEY_W = OMQ_KEY_W;
+  localparam integer NULL_W = OMQ_KEY_NULL_W;
+  localparam integer FP_W = OMQ_FP_W;
+  localparam integer SLOT_W = OMQ_GRP_SLOT_W;
+  localparam integer AGGS = OMQ_MAX_AGGS;
+  localparam integer FUNC_W = 3;
+  localparam integer ACC_W = OMQ_AGG_ACC_W;
+  localparam integer VAL_W = OMQ_AGG_W;
+  localparam integer GRD_W = OMQ_AGG_GUARD_W;
+  localparam integer EXT_W = ACC_W - VAL_W;
+  localparam integer CTXS = OMQ_AGG_CTX;
+  localparam integer CTX_W = $clog2(CTXS);
+  localparam integer COUNT_W = $clog2(OMQ_MAX_GROUPS + 1);
+
+  // Ports by request kind
+  localparam integer P_LOCK = 0;
+  localparam integer P_WALK = 1;
+  localparam integer P_GRP = 2;
+  localparam integer P_HOME = 3;
+
+  localparam integer CTX_TOP = CTXS - 1;
+  localparam [CTX_W-1:0] CTX_LAST = CTX_TOP[CTX_W-1:0];
+  localparam [COUNT_W-1:0] COUNT_MAX = OMQ_MAX_GROUPS[COUNT_W-1:0];
+
+  input wire clk;
+  input wire rst_n;
+  input wire [AGGS*FUNC_W-1:0] cfg_func_i;
+  input wire [AGGS-1:0] cfg_used_i;
+  input wire upd_start_i;
+  input wire upd_stop_i;
+  output wire upd_done_o;
+  output wire upd_err_o;
+  output wire [COUNT_W-1:0] upd_groups_o;
+  input wire agg_ev_valid_i;
+  output wire agg_ev_ready_o;
+  input wire agg_ev_group_i;
+  input wire [KEY_W-1:0] agg_ev_key_i;
+  input wire [NULL_W-1:0] agg_ev_null_i;
+  input wire [SLOT_W-1:0] agg_ev_home_i;
+  input wire [FP_W-1:0] agg_ev_fp_i;
+  input wire [AGGS*ACC_W-1:0] agg_ev_value_i;
+  input wire [AGGS-1:0] agg_ev_seen_i;
+  input wire agg_ev_last_i;
+  output wire [PORTS-1:0] upd_req_valid_o;
+  output wire [PORTS-1:0] upd_req_write_o;
+  output wire [PORTS-1:0] upd_req_pair_o;
+  output wire [PORTS-1:0] upd_req_lock_o;
+  output wire [PORTS-1:0] upd_req_unlock_o;
+  output wire [PORTS*IDX_W-1:0] upd_req_entry_o;
+  output wire [PORTS*PAIR_W-1:0] upd_req_wdata_o;
+  output wire [PORTS*TAG_W-1:0] upd_req_tag_o;
+  input wire [PORTS-1:0] tbl_req_ready_i;
+  input wire [PORTS-1:0] tbl_rsp_valid_i;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Responses come on ports 0 and 1 only, tagged with a context
+  input wire [PORTS*TAG_W-1:0] tbl_rsp_tag_i;
+  input wire [PORTS*PAIR_W-1:0] tbl_rsp_data_i;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only lane 0 of the allocator is taken, and it offers first entries
+  input wire [LANES-1:0] tbl_alloc_valid_i;
+  input wire [LANES*IDX_W-1:0] tbl_alloc_entry_i;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output wire [LANES-1:0] upd_alloc_take_o;
+
+  // Phase
+  reg                           upd_run_q;
+  reg                           upd_last_q;
+  reg                           upd_err_q;
+  reg                           upd_done_q;
+  reg                           upd_err_pulse_q;
+  reg     [        COUNT_W-1:0] upd_count_q;
+  wire                          upd_stop;
+  wire                          upd_go;
+  wire                          upd_busy;
+  wire                          upd_ev_take;
+  wire                          upd_assign;
+  wire                          upd_key_busy;
+  wire                          upd_room;
+  wire                          upd_full;
+  wire                          upd_overflow;
+  reg     [        COUNT_W-1:0] upd_created;
+
+  // Contexts
+  wire    [           CTXS-1:0] ctx_idle;
+  wire    [     CTXS*KEY_W-1:0] ctx_key;
+  wire    [    CTXS*NULL_W-1:0] ctx_null;
+  wire    [      CTXS*FP_W-1:0] ctx_fp;
+  wire    [    CTXS*SLOT_W-1:0] ctx_home;
+  wire    [    CTXS*SLOT_W-1:0] ctx_target;
+  wire    [    CTXS*SLOT_W-1:0] ctx_new;
+  wire    [CTXS*AGGS*ACC_W-1:0] ctx_value;
+  wire    [      CTXS*AGGS-1:0] ctx_seen;
+  wire    [    CTXS*PAIR_W-1:0] ctx_slot;
+  wire    [           CTXS-1:0] ctx_lock_req;
+  wire    [           CTXS-1:0] ctx_lock_held;
+  wire    [           CTXS-1:0] ctx_new_held;
+  wire    [           CTXS-1:0] ctx_blocked;
+  wire    [         SLOT_W-1:0] grp_held_slot;
+  wire    [         SLOT_W-1:0] home_held_slot;
+  wire    [           CTXS-1:0] ctx_key_hit;
+  wire    [           CTXS-1:0] ctx_create_home;
+  wire    [           CTXS-1:0] ctx_walk_req;
+  wire    [    CTXS*SLOT_W-1:0] ctx_walk_slot;
+  wire    [           CTXS-1:0] ctx_alloc_req;
+  wire    [           CTXS-1:0] ctx_wr_req;
+  wire    [           CTXS-1:0] ctx_wr_create;
+  wire    [           CTXS-1:0] ctx_home_req;
+  wire    [           CTXS-1:0] ctx_home_found;
+
+  // Pickers
+  wire    [          CTX_W-1:0] idle_pick;
+  wire                          idle_any;
+  wire    [          CTX_W-1:0] lock_pick;
+  wire                          lock_any;
+  wire    [          CTX_W-1:0] walk_pick;
+  wire                          walk_any;
+  wire    [           CTXS-1:0] lock_open;
+  wire    [           CTXS-1:0] lock_flip;
+  wire    [          CTX_W-1:0] lock2_flip;
+  wire                          lock2_seen;
+  wire    [          CTX_W-1:0] lock2_pick;
+  wire                          lock2_any;
+  wire                          lock2_load;
+  wire    [          CTX_W-1:0] grp_pick;
+  wire                          grp_any;
+  wire    [          CTX_W-1:0] grp_clear_pick;
+  wire                          grp_clear_any;
+  wire    [          CTX_W-1:0] grp_any_pick;
+  wire    [           CTXS-1:0] grp_clear;
+  wire    [                1:0] read0_pair;
+  wire    [                1:0] read1_pair;
+  wire    [          CTX_W-1:0] home_pick;
+  wire                          home_any;
+  wire    [           CTXS-1:0] spare_cand;
+  wire    [           CTXS-1:0] spare_clear;
+  wire    [           CTXS-1:0] spare_flip;
+  wire    [           CTXS-1:0] clear_flip;
+  wire    [          CTX_W-1:0] spare_clear_flip;
+  wire                          spare_clear_any;
+  wire    [          CTX_W-1:0] spare_any_flip;
+  wire                          spare_seen;
+  wire                          spare_any;
+  wire    [          CTX_W-1:0] spare_pick;
+  wire                          spare_load;
+  wire    [           CTXS-1:0] ctx_wr_pair_clear;
+  wire    [          CTX_W-1:0] alloc_pick;
+  wire                          alloc_any;
+  wire                          alloc_take;
+  wire    [         SLOT_W-1:0] alloc_slot;
+
+  // Request registers, one per port
+  reg     [          PORTS-1:0] rq_valid_q;
+  reg     [          PORTS-1:0] rq_write_q;
+  reg     [    PORTS*IDX_W-1:0] rq_entry_q;
+  reg     [    PORTS*CTX_W-1:0] rq_ctx_q;
+  reg     [         PAIR_W-1:0] rq_grp_data_q;
+  reg     [         PAIR_W-1:0] rq_home_data_q;
+  reg                           rq_lock1_q;
+  reg                           rq_grp_new_q;
+  wire    [          PORTS-1:0] rq_grant;
+  wire    [          PORTS-1:0] rq_free;
+  wire    [          PORTS-1:0] rq_load;
+  wire    [         PAIR_W-1:0] grp_data_d;
+  wire    [         PAIR_W-1:0] home_data_d;
+  wire    [          IDX_W-1:0] grp_entry_d;
+
+  // Picked context fields for the writes
+  wire    [          KEY_W-1:0] grp_key;
+  wire    [         NULL_W-1:0] grp_null;
+  wire    [     AGGS*ACC_W-1:0] grp_value;
+  wire    [           AGGS-1:0] grp_seen;
+  wire    [         PAIR_W-1:0] grp_slot;
+  wire                          grp_create;
+  wire    [         PAIR_W-1:0] home_slot;
+  wire    [         SLOT_W-1:0] home_new;
+  wire    [           FP_W-1:0] home_fp;
+  wire                          home_found;
+
+  // Read responses
+  wire    [                1:0] rsp_raw_valid;
+  wire    [        2*CTX_W-1:0] rsp_raw_ctx;
+  wire    [                1:0] rsp_mrg_valid;
+  wire    [        2*CTX_W-1:0] rsp_mrg_ctx;
+  wire    [                1:0] rsp_mrg_rec;
+  wire    [                1:0] rsp_mrg_eq;
+  wire    [   2*AGGS*ACC_W-1:0] rsp_mrg_value;
+  wire    [         2*AGGS-1:0] rsp_mrg_seen;
+  wire                          wk_valid;
+  wire    [          CTX_W-1:0] wk_ctx;
+  wire                          wk_hit;
+  wire                          wk_next_valid;
+  wire    [         SLOT_W-1:0] wk_next;
+
+  integer                       ctx_idx;
+
+  // ==========================================================================
+  // Slot and entry numbers
+  // ==========================================================================
+
+  // Slot s is entries {s[12:2], 0, s[1:0]} and that entry + 4
+  function automatic [IDX_W-1:0] slot_entry;
+    input [SLOT_W-1:0] slot;
+    begin
+      slot_entry = {slot[SLOT_W-1:2], 1'b0, slot[1:0]};
+    end
+  endfunction
+
+
+  // ==========================================================================
+  // Phase control
+  // ==========================================================================
+
+  assign upd_stop = upd_stop_i;
+  assign upd_go   = upd_run_q && !upd_err_q && !upd_stop;
+  assign upd_busy = !(&ctx_idle) || (|rq_valid_q);
+
+  assign upd_room = upd_count_q < COUNT_MAX;
+  assign upd_full = !upd_room;
+
+  // Both locking read ports can find an empty home in one cycle
+  always @(*) begin
+    upd_created = upd_count_q;
+    for (ctx_idx = 0; ctx_idx < CTXS; ctx_idx = ctx_idx + 1) begin
+      upd_created = upd_created + {{(COUNT_W - 1) {1'b0}}, ctx_create_home[ctx_idx]};
+    end
+  end
+  assign upd_overflow = upd_go && upd_full && (|ctx_alloc_req);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      upd_run_q       <= 1'b0;
+      upd_last_q      <= 1'b0;
+      upd_err_q       <= 1'b0;
+      upd_done_q      <= 1'b0;
+      upd_err_pulse_q <= 1'b0;
+      upd_count_q     <= {COUNT_W{1'b0}};
+    end else begin
+      upd_done_q      <= 1'b0;
+      upd_err_pulse_q <= 1'b0;
+
+      if (upd_ev_take && agg_ev_last_i) begin
+        upd_last_q <= 1'b1;
+      end
+
+      upd_count_q <= upd_created + {{(COUNT_W - 1) {1'b0}}, alloc_take};
+
+      // The job ends on the error, so the phase never reports done
+      if (upd_overflow) begin
+        upd_err_q       <= 1'b1;
+        upd_err_pulse_q <= 1'b1;
+      end
+
+      if (upd_run_q && !upd_err_q && upd_last_q && !upd_busy) begin
+        upd_run_q  <= 1'b0;
+        upd_done_q <= 1'b1;
+      end
+
+      if (upd_start_i) begin
+        upd_run_q   <= 1'b1;
+        upd_last_q  <= 1'b0;
+        upd_err_q   <= 1'b0;
+        upd_count_q <= {COUNT_W{1'b0}};
+      end
+
+      if (upd_stop) begin
+        upd_run_q       <= 1'b0;
+        upd_last_q      <= 1'b0;
+        upd_err_q       <= 1'b0;
+        upd_done_q      <= 1'b0;
+        upd_err_pulse_q <= 1'b0;
+        upd_count_q     <= {COUNT_W{1'b0}};
+      end
+    end
+  end
+
+  assign upd_done_o   = upd_done_q;
+  assign upd_err_o    = upd_err_pulse_q;
+  assign upd_groups_o = upd_count_q;
+
+  // ==========================================================================
+  // Eviction intake
+  // ==========================================================================
+
+  // An eviction waits while another context holds its group, so one group
+  // has at most one update in flight
+  genvar ctx;
+  generate
+    for (ctx = 0; ctx < CTXS; ctx = ctx + 1) begin : g_hit
+      assign ctx_key_hit[ctx] = !ctx_idle[ctx] &&
+                                ctx_key[ctx*KEY_W+:KEY_W] == agg_ev_key_i &&
+                                ctx_null[ctx*NULL_W+:NULL_W] == agg_ev_null_i;
+    end
+  endgenerate
+
+  assign upd_key_busy = |ctx_key_hit;
+  assign agg_ev_ready_o = upd_go && !upd_last_q && (!agg_ev_group_i || (idle_any && !upd_key_busy));
+  assign upd_ev_take = agg_ev_valid_i && agg_ev_ready_o;
+  assign upd_assign = upd_ev_take && agg_ev_group_i;
+
+  omq_prio_enc #(
+    .N    (CTXS),
+    .IDX_W(CTX_W)
+  ) u_idle_pick (
+    .req_i  (ctx_idle),
+    .idx_o  (idle_pick),
+    .valid_o(idle_any)
+  );
+
+  // ==========================================================================
+  // Lock order
+  // ==========================================================================
+
+  // A locking read waits off the port while another context holds that
+  // slot, or holds it from the allocator, or a final write of it waits in a
+  // port register, so the read ports never stall on a lock
+  assign grp_held_slot  = {rq_entry_q[P_GRP*IDX_W+3+:SLOT_W-2], rq_entry_q[P_GRP*IDX_W+:2]};
+  assign home_held_slot = {rq_entry_q[P_HOME*IDX_W+3+:SLOT_W-2], rq_entry_q[P_HOME*IDX_W+:2]};
+
+  genvar row;
+  genvar col;
+  generate
+    for (row = 0; row < CTXS; row = row + 1) begin : g_block
+      wire [CTXS+1:0] owner;
+
+      assign owner[CTXS] = rq_valid_q[P_GRP] && grp_held_slot == ctx_target[row*SLOT_W+:SLOT_W];
+      assign owner[CTXS+1] = rq_valid_q[P_HOME] && rq_write_q[P_HOME] &&
+                             home_held_slot == ctx_target[row*SLOT_W+:SLOT_W];
+
+      for (col = 0; col < CTXS; col = col + 1) begin : g_col
+        assign owner[col] = (ctx_lock_held[col] &&
+                             ctx_target[col*SLOT_W+:SLOT_W] == ctx_target[row*SLOT_W+:SLOT_W]) ||
+                            (ctx_new_held[col] &&
+                             ctx_new[col*SLOT_W+:SLOT_W] == ctx_target[row*SLOT_W+:SLOT_W]);
+      end
+
+      assign ctx_blocked[row] = |owner;
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Pickers
+  // ==========================================================================
+
+  omq_prio_enc #(
+    .N    (CTXS),
+    .IDX_W(CTX_W)
+  ) u_lock_pick (
+    .req_i  (ctx_lock_req & ~ctx_blocked),
+    .idx_o  (lock_pick),
+    .valid_o(lock_any)
+  );
+
+  // Port 1 takes a second locking read when no walk read waits. It is the
+  // highest candidate, so that it needs no result of the port 0 pick, and
+  // it is dropped when it reads the same slot.
+  assign lock_open = ctx_lock_req & ~ctx_blocked;
+
+  generate
+    for (ctx = 0; ctx < CTXS; ctx = ctx + 1) begin : g_flip
+      assign lock_flip[ctx]  = lock_open[CTXS-1-ctx];
+      assign spare_flip[ctx] = spare_cand[CTXS-1-ctx];
+      assign clear_flip[ctx] = spare_clear[CTXS-1-ctx];
+    end
+  endgenerate
+
+  omq_prio_enc #(
+    .N    (CTXS),
+    .IDX_W(CTX_W)
+  ) u_lock2_pick (
+    .req_i  (lock_flip),
+    .idx_o  (lock2_flip),
+    .valid_o(lock2_seen)
+  );
+
+  assign lock2_pick = CTX_LAST - lock2_flip;
+  assign lock2_any  = lock2_seen &&
+                      !(lock_any && ctx_target[lock2_pick*SLOT_W+:SLOT_W] ==
+                                    ctx_target[lock_pick*SLOT_W+:SLOT_W]);
+
+  omq_prio_enc #(
+    .N    (CTXS),
+    .IDX_W(CTX_W)
+  ) u_walk_pick (
+    .req_i  (ctx_walk_req),
+    .idx_o  (walk_pick),
+    .valid_o(walk_any)
+  );
+
+  // A group write goes to banks b and b + 4, which the reads on ports 0
+  // and 1 win. The write picked is one whose bank pair the next reads are
+  // not likely to use, taken from the read about to load or the one held.
+  assign read0_pair = lock_any ? ctx_target[lock_pick*SLOT_W+:2] : rq_entry_q[P_LOCK*IDX_W+:2];
+  assign read1_pair = walk_any  ? ctx_walk_slot[walk_pick*SLOT_W+:2] :
+                      lock2_seen ? ctx_target[lock2_pick*SLOT_W+:2] :
+                                  rq_entry_q[P_WALK*IDX_W+:2];
+
+  generate
+    for (ctx = 0; ctx < CTXS; ctx = ctx + 1) begin : g_clear
+      wire [1:0] pair;
+
+      assign pair = ctx_wr_create[ctx] ? ctx_new[ctx*SLOT_W+:2] : ctx_target[ctx*SLOT_W+:2];
+      assign ctx_wr_pair_clear[ctx] = !((lock_any || rq_valid_q[P_LOCK]) && pair == read0_pair) &&
+                                      !((walk_any || lock2_seen || rq_valid_q[P_WALK]) &&
+                                        pair == read1_pair);
+      assign grp_clear[ctx] = ctx_wr_req[ctx] && ctx_wr_pair_clear[ctx];
+
+      // Port 3 carries a merge write when it has no home request. It takes
+      // the highest candidate and port 2 the lowest.
+      assign spare_cand[ctx] = ctx_wr_req[ctx] && !ctx_wr_create[ctx];
+      assign spare_clear[ctx] = spare_cand[ctx] && ctx_wr_pair_clear[ctx];
+    end
+  endgenerate
+
+  omq_prio_enc #(
+    .N    (CTXS),
+    .IDX_W(CTX_W)
+  ) u_grp_clear_pick (
+    .req_i  (grp_clear),
+    .idx_o  (grp_clear_pick),
+    .valid_o(grp_clear_any)
+  );
+
+  omq_prio_enc #(
+    .N    (CTXS),
+    .IDX_W(CTX_W)
+  ) u_grp_pick (
+    .req_i  (ctx_wr_req),
+    .idx_o  (grp_any_pick),
+    .valid_o(grp_any)
+  );
+
+  assign grp_pick = grp_clear_any ? grp_clear_pick : grp_any_pick;
+
+  omq_prio_enc #(
+    .N    (CTXS),
+    .IDX_W(CTX_W)
+  ) u_spare_clear_pick (
+    .req_i  (clear_flip),
+    .idx_o  (spare_clear_flip),
+    .valid_o(spare_clear_any)
+  );
+
+  omq_prio_enc #(
+    .N    (CTXS),
+    .IDX_W(CTX_W)
+  ) u_spare_pick (
+    .req_i  (spare_flip),
+    .idx_o  (spare_any_flip),
+    .valid_o(spare_seen)
+  );
+
+  assign spare_pick = CTX_LAST - (spare_clear_any ? spare_clear_flip : spare_any_flip);
+  assign spare_any  = spare_seen && !(grp_any && spare_pick == grp_pick);
+
+  omq_prio_enc #(
+    .N    (CTXS),
+    .IDX_W(CTX_W)
+  ) u_home_pick (
+    .req_i  (ctx_home_req),
+    .idx_o  (home_pick),
+    .valid_o(home_any)
+  );
+
+  omq_prio_enc #(
+    .N    (CTXS),
+    .IDX_W(CTX_W)
+  ) u_alloc_pick (
+    .req_i  (ctx_alloc_req),
+    .idx_o  (alloc_pick),
+    .valid_o(alloc_any)
+  );
+
+  // One slot a cycle from lane 0. The count may lag the home creations by
+  // the merge, but an offered slot is free and unlocked, so the take never
+  // passes the limit.
+  assign alloc_take = upd_go && alloc_any && tbl_alloc_valid_i[0] && upd_room;
+  assign upd_alloc_take_o = {{(LANES - 1) {1'b0}}, alloc_take};
+  assign alloc_slot = {tbl_alloc_entry_i[IDX_W-1:3], tbl_alloc_entry_i[1:0]};
+
+  assign rq_grant = rq_valid_q & tbl_req_ready_i;
+  assign rq_free = ~rq_valid_q | tbl_req_ready_i;
+
+  assign rq_load[P_LOCK] = upd_go && rq_free[P_LOCK] && lock_any;
+  assign rq_load[P_WALK] = upd_go && rq_free[P_WALK] && (walk_any || lock2_any);
+  assign lock2_load = rq_load[P_WALK] && !walk_any;
+  assign rq_load[P_GRP] = upd_go && rq_free[P_GRP] && grp_any;
+  assign rq_load[P_HOME] = upd_go && rq_free[P_HOME] && (home_any || spare_any);
+  assign spare_load = rq_load[P_HOME] && !home_any;
+
+  // ==========================================================================
+  // Write data
+  // ==========================================================================
+
+  assign grp_key = ctx_key[grp_pick*KEY_W+:KEY_W];
+  assign grp_null = ctx_null[grp_pick*NULL_W+:NULL_W];
+  assign grp_value = ctx_value[grp_pick*AGGS*ACC_W+:AGGS*ACC_W];
+  assign grp_seen = ctx_seen[grp_pick*AGGS+:AGGS];
+  assign grp_slot = ctx_slot[grp_pick*PAIR_W+:PAIR_W];
+  assign grp_create = ctx_wr_create[grp_pick];
+
+  assign grp_entry_d = slot_entry(
+      grp_create ? ctx_new[grp_pick*SLOT_W+:SLOT_W] : ctx_target[grp_pick*SLOT_W+:SLOT_W]
+  );
+
+  assign home_slot = ctx_slot[home_pick*PAIR_W+:PAIR_W];
+  assign home_new = ctx_new[home_pick*SLOT_W+:SLOT_W];
+  assign home_fp = ctx_fp[home_pick*FP_W+:FP_W];
+  assign home_found = ctx_home_found[home_pick];
+
+  omq_agg_upd_wr u_wr (
+    .cfg_func_i  (cfg_func_i),
+    .cfg_used_i  (cfg_used_i),
+    .grp_create_i(grp_create),
+    .grp_key_i   (grp_key),
+    .grp_null_i  (grp_null),
+    .grp_value_i (grp_value),
+    .grp_seen_i  (grp_seen),
+    .grp_slot_i  (grp_slot),
+    .home_found_i(home_found),
+    .home_slot_i (home_slot),
+    .home_new_i  (home_new),
+    .home_fp_i   (home_fp),
+    .grp_data_o  (grp_data_d),
+    .home_data_o (home_data_d)
+  );
+
+  // ==========================================================================
+  // Request registers
+  // ==========================================================================
+
+  // A request not yet granted is dropped on flush
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rq_valid_q     <= {PORTS{1'b0}};
+      rq_write_q     <= {PORTS{1'b0}};
+      rq_entry_q     <= {(PORTS * IDX_W) {1'b0}};
+      rq_ctx_q       <= {(PORTS * CTX_W) {1'b0}};
+      rq_grp_data_q  <= {PAIR_W{1'b0}};
+      rq_home_data_q <= {PAIR_W{1'b0}};
+      rq_lock1_q     <= 1'b0;
+      rq_grp_new_q   <= 1'b0;
+    end else if (upd_stop) begin
+      rq_valid_q     <= {PORTS{1'b0}};
+      rq_write_q     <= {PORTS{1'b0}};
+      rq_entry_q     <= {(PORTS * IDX_W) {1'b0}};
+      rq_ctx_q       <= {(PORTS * CTX_W) {1'b0}};
+      rq_grp_data_q  <= {PAIR_W{1'b0}};
+      rq_home_data_q <= {PAIR_W{1'b0}};
+      rq_lock1_q     <= 1'b0;
+      rq_grp_new_q   <= 1'b0;
+    end else begin
+      if (rq_load[P_LOCK]) begin
+        rq_valid_q[P_LOCK]              <= 1'b1;
+        rq_entry_q[P_LOCK*IDX_W+:IDX_W] <= slot_entry(ctx_target[lock_pick*SLOT_W+:SLOT_W]);
+        rq_ctx_q[P_LOCK*CTX_W+:CTX_W]   <= lock_pick;
+      end else if (rq_grant[P_LOCK]) begin
+        rq_valid_q[P_LOCK]              <= 1'b0;
+        rq_entry_q[P_LOCK*IDX_W+:IDX_W] <= {IDX_W{1'b0}};
+        rq_ctx_q[P_LOCK*CTX_W+:CTX_W]   <= {CTX_W{1'b0}};
+      end
+
+      if (lock2_load) begin
+        rq_valid_q[P_WALK]              <= 1'b1;
+        rq_entry_q[P_WALK*IDX_W+:IDX_W] <= slot_entry(ctx_target[lock2_pick*SLOT_W+:SLOT_W]);
+        rq_ctx_q[P_WALK*CTX_W+:CTX_W]   <= lock2_pick;
+        rq_lock1_q                      <= 1'b1;
+      end else if (rq_load[P_WALK]) begin
+        rq_valid_q[P_WALK]              <= 1'b1;
+        rq_entry_q[P_WALK*IDX_W+:IDX_W] <= slot_entry(ctx_walk_slot[walk_pick*SLOT_W+:SLOT_W]);
+        rq_ctx_q[P_WALK*CTX_W+:CTX_W]   <= walk_pick;
+        rq_lock1_q                      <= 1'b0;
+      end else if (rq_grant[P_WALK]) begin
+        rq_lock1_q                      <= 1'b0;
+        rq_valid_q[P_WALK]              <= 1'b0;
+        rq_entry_q[P_WALK*IDX_W+:IDX_W] <= {IDX_W{1'b0}};
+        rq_ctx_q[P_WALK*CTX_W+:CTX_W]   <= {CTX_W{1'b0}};
+      end
+
+      if (rq_load[P_GRP]) begin
+        rq_valid_q[P_GRP]              <= 1'b1;
+        rq_write_q[P_GRP]              <= 1'b1;
+        rq_entry_q[P_GRP*IDX_W+:IDX_W] <= grp_entry_d;
+        rq_ctx_q[P_GRP*CTX_W+:CTX_W]   <= grp_pick;
+        rq_grp_data_q                  <= grp_data_d;
+        rq_grp_new_q                   <= grp_create;
+      end else if (rq_grant[P_GRP]) begin
+        rq_grp_new_q                   <= 1'b0;
+        rq_valid_q[P_GRP]              <= 1'b0;
+        rq_write_q[P_GRP]              <= 1'b0;
+        rq_entry_q[P_GRP*IDX_W+:IDX_W] <= {IDX_W{1'b0}};
+        rq_ctx_q[P_GRP*CTX_W+:CTX_W]   <= {CTX_W{1'b0}};
+        rq_grp_data_q                  <= {PAIR_W{1'b0}};
+      end
+
+      if (spare_load) begin
+        rq_valid_q[P_HOME]              <= 1'b1;
+        rq_write_q[P_HOME]              <= 1'b1;
+        rq_entry_q[P_HOME*IDX_W+:IDX_W] <= slot_entry(ctx_target[spare_pick*SLOT_W+:SLOT_W]);
+        rq_ctx_q[P_HOME*CTX_W+:CTX_W]   <= spare_pick;
+        rq_home_data_q                  <= ctx_slot[spare_pick*PAIR_W+:PAIR_W];
+      end else if (rq_load[P_HOME]) begin
+        rq_valid_q[P_HOME]              <= 1'b1;
+        rq_write_q[P_HOME]              <= !home_found;
+        rq_entry_q[P_HOME*IDX_W+:IDX_W] <= slot_entry(ctx_home[home_pick*SLOT_W+:SLOT_W]);
+        rq_ctx_q[P_HOME*CTX_W+:CTX_W]   <= home_pick;
+        rq_home_data_q                  <= home_data_d;
+      end else if (rq_grant[P_HOME]) begin
+        rq_valid_q[P_HOME]              <= 1'b0;
+        rq_write_q[P_HOME]              <= 1'b0;
+        rq_entry_q[P_HOME*IDX_W+:IDX_W] <= {IDX_W{1'b0}};
+        rq_ctx_q[P_HOME*CTX_W+:CTX_W]   <= {CTX_W{1'b0}};
+        rq_home_data_q                  <= {PAIR_W{1'b0}};
+      end
+    end
+  end
+
+  // Every request is a pair. Writes and the unlock request release a lock.
+  assign upd_req_valid_o = rq_valid_q;
+  assign upd_req_write_o = rq_write_q;
+  assign upd_req_pair_o = rq_valid_q;
+  assign upd_req_lock_o = {{(PORTS - 2) {1'b0}}, rq_lock1_q, rq_valid_q[P_LOCK]};
+  assign upd_req_unlock_o = {rq_valid_q[P_HOME], rq_valid_q[P_GRP], {(PORTS - 2) {1'b0}}};
+  assign upd_req_entry_o = rq_entry_q;
+  assign upd_req_wdata_o = {rq_home_data_q, rq_grp_data_q, {(2 * PAIR_W) {1'b0}}};
+  assign upd_req_tag_o = {
+    {(2 * TAG_W) {1'b0}},
+    {(TAG_W - CTX_W - 1) {1'b0}},
+    rq_lock1_q,
+    rq_ctx_q[P_WALK*CTX_W+:CTX_W],
+    {(TAG_W - CTX_W - 1) {1'b0}},
+    rq_valid_q[P_LOCK],
+    rq_ctx_q[P_LOCK*CTX_W+:CTX_W]
+  };
+
+  // ==========================================================================
+  // Read responses
+  // ==========================================================================
+
+  omq_agg_upd_rsp u_rsp (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .stop_i         (upd_stop),
+    .own_i          (upd_run_q),
+    .cfg_func_i     (cfg_func_i),
+    .cfg_used_i     (cfg_used_i),
+    .tbl_rsp_valid_i(tbl_rsp_valid_i),
+    .tbl_rsp_tag_i  (tbl_rsp_tag_i),
+    .tbl_rsp_data_i (tbl_rsp_data_i),
+    .ctx_key_i      (ctx_key),
+    .ctx_null_i     (ctx_null),
+    .ctx_value_i    (ctx_value),
+    .ctx_seen_i     (ctx_seen),
+    .raw_valid_o    (rsp_raw_valid),
+    .raw_ctx_o      (rsp_raw_ctx),
+    .mrg_valid_o    (rsp_mrg_valid),
+    .mrg_ctx_o      (rsp_mrg_ctx),
+    .mrg_rec_o      (rsp_mrg_rec),
+    .mrg_eq_o       (rsp_mrg_eq),
+    .mrg_value_o    (rsp_mrg_value),
+    .mrg_seen_o     (rsp_mrg_seen),
+    .wk_valid_o     (wk_valid),
+    .wk_ctx_o       (wk_ctx),
+    .wk_hit_o       (wk_hit),
+    .wk_next_valid_o(wk_next_valid),
+    .wk_next_o      (wk_next)
+  );
+
+  // ==========================================================================
+  // Contexts
+  // ==========================================================================
+
+  generate
+    for (ctx = 0; ctx < CTXS; ctx = ctx + 1) begin : g_ctx
+      localparam [CTX_W-1:0] ID = ctx;
+
+      wire raw_sel;
+      wire mrg_sel;
+
+      // Only a new group write and an unlock request have a context waiting
+      // for their grant. Any other write was the last step of its context.
+
+      // The two locking read ports never answer one context together
+      assign raw_sel = rsp_raw_valid[1] && rsp_raw_ctx[CTX_W+:CTX_W] == ID;
+      assign mrg_sel = rsp_mrg_valid[1] && rsp_mrg_ctx[CTX_W+:CTX_W] == ID;
+
+      omq_agg_upd_ctx u_ctx (
+        .clk(clk),
+        .rst_n(rst_n),
+        .stop_i(upd_stop),
+        .assign_i(upd_assign && idle_pick == ID),
+        .ev_key_i(agg_ev_key_i),
+        .ev_null_i(agg_ev_null_i),
+        .ev_home_i(agg_ev_home_i),
+        .ev_fp_i(agg_ev_fp_i),
+        .ev_value_i(agg_ev_value_i),
+        .ev_seen_i(agg_ev_seen_i),
+        .idle_o(ctx_idle[ctx]),
+        .key_o(ctx_key[ctx*KEY_W+:KEY_W]),
+        .null_o(ctx_null[ctx*NULL_W+:NULL_W]),
+        .fp_o(ctx_fp[ctx*FP_W+:FP_W]),
+        .home_o(ctx_home[ctx*SLOT_W+:SLOT_W]),
+        .target_o(ctx_target[ctx*SLOT_W+:SLOT_W]),
+        .new_o(ctx_new[ctx*SLOT_W+:SLOT_W]),
+        .value_o(ctx_value[ctx*AGGS*ACC_W+:AGGS*ACC_W]),
+        .seen_o(ctx_seen[ctx*AGGS+:AGGS]),
+        .slot_o(ctx_slot[ctx*PAIR_W+:PAIR_W]),
+        .lock_req_o(ctx_lock_req[ctx]),
+        .lock_held_o(ctx_lock_held[ctx]),
+        .new_held_o(ctx_new_held[ctx]),
+        .lock_load_i((rq_load[P_LOCK] && lock_pick == ID) || (lock2_load && lock2_pick == ID)),
+        .lock_grant_i     ((rq_grant[P_LOCK] && rq_ctx_q[P_LOCK*CTX_W+:CTX_W] == ID) ||
+                           (rq_grant[P_WALK] && rq_lock1_q &&
+                            rq_ctx_q[P_WALK*CTX_W+:CTX_W] == ID)),
+        .raw_valid_i(raw_sel || (rsp_raw_valid[0] && rsp_raw_ctx[0+:CTX_W] == ID)),
+        .raw_data_i(tbl_rsp_data_i[(raw_sel?P_WALK : P_LOCK)*PAIR_W+:PAIR_W]),
+        .mrg_valid_i(mrg_sel || (rsp_mrg_valid[0] && rsp_mrg_ctx[0+:CTX_W] == ID)),
+        .mrg_rec_i(rsp_mrg_rec[mrg_sel]),
+        .mrg_eq_i(rsp_mrg_eq[mrg_sel]),
+        .mrg_value_i(rsp_mrg_value[mrg_sel*AGGS*ACC_W+:AGGS*ACC_W]),
+        .mrg_seen_i(rsp_mrg_seen[mrg_sel*AGGS+:AGGS]),
+        .create_home_o(ctx_create_home[ctx]),
+        .walk_req_o(ctx_walk_req[ctx]),
+        .walk_slot_o(ctx_walk_slot[ctx*SLOT_W+:SLOT_W]),
+        .walk_load_i(rq_load[P_WALK] && walk_any && walk_pick == ID),
+        .walk_grant_i(rq_grant[P_WALK] && !rq_lock1_q && rq_ctx_q[P_WALK*CTX_W+:CTX_W] == ID),
+        .walk_valid_i(wk_valid && wk_ctx == ID),
+        .walk_hit_i(wk_hit),
+        .walk_next_valid_i(wk_next_valid),
+        .walk_next_i(wk_next),
+        .alloc_req_o(ctx_alloc_req[ctx]),
+        .alloc_grant_i(alloc_take && alloc_pick == ID),
+        .alloc_slot_i(alloc_slot),
+        .wr_req_o(ctx_wr_req[ctx]),
+        .wr_create_o(ctx_wr_create[ctx]),
+        .wr_load_i((rq_load[P_GRP] && grp_pick == ID) || (spare_load && spare_pick == ID)),
+        .wr_grant_i(rq_grant[P_GRP] && rq_grp_new_q && rq_ctx_q[P_GRP*CTX_W+:CTX_W] == ID),
+        .home_req_o(ctx_home_req[ctx]),
+        .home_found_o(ctx_home_found[ctx]),
+        .home_load_i(rq_load[P_HOME] && home_any && home_pick == ID),
+        .home_grant_i     (rq_grant[P_HOME] && !rq_write_q[P_HOME] &&
+                           rq_ctx_q[P_HOME*CTX_W+:CTX_W] == ID)
+      );
+    end
+  endgenerate
+
+endmodule

@@ -1,0 +1,191 @@
+// ============================================================================
+// omq_agg_upd_rsp.v : read responses of the update engine
+// ============================================================================
+
+module omq_agg_upd_rsp (
+  clk,
+  rst_n,
+  stop_i,
+  own_i,
+  cfg_func_i,
+  cfg_used_i,
+  tbl_rsp_valid_i,
+  tbl_rsp_tag_i,
+  tbl_rsp_data_i,
+  ctx_key_i,
+  ctx_null_i,
+  ctx_value_i,
+  ctx_seen_i,
+  raw_valid_o,
+  raw_ctx_o,
+  mrg_valid_o,
+  mrg_ctx_o,
+  mrg_rec_o,
+  mrg_eq_o,
+  mrg_value_o,
+  mrg_seen_o,
+  wk_valid_o,
+  wk_ctx_o,
+  wk_hit_o,
+  wk_next_valid_o,
+  wk_next_o
+);
+
+  `include "omq_cfg.vh"
+  `include "omq_tbl.vh"
+
+  localparam integer PORTS = OMQ_TBL_PORTS;
+  localparam integer RD_PORTS = 2;
+  localparam integer TAG_W = OMQ_TBL_TAG_W;
+  localparam integer PAIR_W = OMQ_TBL_PAIR_W;
+  localparam integer KEY_W = OMQ_KEY_W;
+  localparam integer NULL_W = OMQ_KEY_NULL_W;
+  localparam integer SLOT_W = OMQ_GRP_SLOT_W;
+  localparam integer AGGS = OMQ_MAX_AGGS;
+  localparam integer FUNC_W = 3;
+  localparam integer ACC_W = OMQ_AGG_ACC_W;
+  localparam integer VAL_W = OMQ_AGG_W;
+  localparam integer GRD_W = OMQ_AGG_GUARD_W;
+  localparam integer CTXS = OMQ_AGG_CTX;
+  localparam integer CTX_W = $clog2(CTXS);
+  localparam integer TAG_LOCK = CTX_W;
+  localparam integer P_WALK = 1;
+
+  input wire clk;
+  input wire rst_n;
+  input wire stop_i;
+  input wire own_i;
+  input wire [AGGS*FUNC_W-1:0] cfg_func_i;
+  input wire [AGGS-1:0] cfg_used_i;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Reads use ports 0 and 1, and a tag holds a context and the lock flag
+  input wire [PORTS-1:0] tbl_rsp_valid_i;
+  input wire [PORTS*TAG_W-1:0] tbl_rsp_tag_i;
+  input wire [PORTS*PAIR_W-1:0] tbl_rsp_data_i;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [CTXS*KEY_W-1:0] ctx_key_i;
+  input wire [CTXS*NULL_W-1:0] ctx_null_i;
+  input wire [CTXS*AGGS*ACC_W-1:0] ctx_value_i;
+  input wire [CTXS*AGGS-1:0] ctx_seen_i;
+  output wire [RD_PORTS-1:0] raw_valid_o;
+  output wire [RD_PORTS*CTX_W-1:0] raw_ctx_o;
+  output wire [RD_PORTS-1:0] mrg_valid_o;
+  output wire [RD_PORTS*CTX_W-1:0] mrg_ctx_o;
+  output wire [RD_PORTS-1:0] mrg_rec_o;
+  output wire [RD_PORTS-1:0] mrg_eq_o;
+  output wire [RD_PORTS*AGGS*ACC_W-1:0] mrg_value_o;
+  output wire [RD_PORTS*AGGS-1:0] mrg_seen_o;
+  output reg wk_valid_o;
+  output reg [CTX_W-1:0] wk_ctx_o;
+  output reg wk_hit_o;
+  output reg wk_next_valid_o;
+  output reg [SLOT_W-1:0] wk_next_o;
+
+  wire              wk_valid;
+  wire [ CTX_W-1:0] wk_ctx;
+  wire [PAIR_W-1:0] wk_data;
+
+  // Slot position of aggregate a
+  function automatic integer agg_lo;
+    input integer index;
+    begin
+      case (index)
+        0:       agg_lo = OMQ_GRP_AGG0_LO;
+        1:       agg_lo = OMQ_GRP_AGG1_LO;
+        default: agg_lo = OMQ_GRP_AGG2_LO;
+      endcase
+    end
+  endfunction
+
+  function automatic integer guard_lo;
+    input integer index;
+    begin
+      case (index)
+        0:       guard_lo = OMQ_GRP_GUARD0_LO;
+        1:       guard_lo = OMQ_GRP_GUARD1_LO;
+        default: guard_lo = OMQ_GRP_GUARD2_LO;
+      endcase
+    end
+  endfunction
+
+  // ==========================================================================
+  // Locking reads
+  // ==========================================================================
+
+  // Port 0 carries locking reads only. Port 1 marks them in the tag.
+  genvar port;
+  genvar agg;
+  generate
+    for (port = 0; port < RD_PORTS; port = port + 1) begin : g_lock
+      wire                  valid;
+      wire [     CTX_W-1:0] ctx;
+      wire [    PAIR_W-1:0] data;
+      wire                  eq;
+      wire [AGGS*ACC_W-1:0] base;
+
+      assign data = tbl_rsp_data_i[port*PAIR_W+:PAIR_W];
+      assign ctx = tbl_rsp_tag_i[port*TAG_W+:CTX_W];
+      assign valid = tbl_rsp_valid_i[port] && own_i &&
+                     (port == 0 || tbl_rsp_tag_i[port*TAG_W+TAG_LOCK]);
+      assign eq    = data[OMQ_GRP_KEY_LO+:KEY_W] == ctx_key_i[ctx*KEY_W+:KEY_W] &&
+                     data[OMQ_GRP_NULL_LO+:NULL_W] == ctx_null_i[ctx*NULL_W+:NULL_W];
+
+      for (agg = 0; agg < AGGS; agg = agg + 1) begin : g_base
+        assign base[agg*ACC_W+:ACC_W] = {data[guard_lo(agg)+:GRD_W], data[agg_lo(agg)+:VAL_W]};
+      end
+
+      assign raw_valid_o[port]            = valid;
+      assign raw_ctx_o[port*CTX_W+:CTX_W] = ctx;
+
+      omq_agg_merge #(
+        .CTX_W(CTX_W)
+      ) u_merge (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .stop_i         (stop_i),
+        .cfg_func_i     (cfg_func_i),
+        .cfg_used_i     (cfg_used_i),
+        .in_valid_i     (valid),
+        .in_ctx_i       (ctx),
+        .in_rec_i       (data[OMQ_GRP_REC]),
+        .in_eq_i        (eq),
+        .in_base_i      (base),
+        .in_base_seen_i (data[OMQ_GRP_SEEN_LO+:AGGS]),
+        .in_delta_i     (ctx_value_i[ctx*AGGS*ACC_W+:AGGS*ACC_W]),
+        .in_delta_seen_i(ctx_seen_i[ctx*AGGS+:AGGS]),
+        .out_valid_o    (mrg_valid_o[port]),
+        .out_ctx_o      (mrg_ctx_o[port*CTX_W+:CTX_W]),
+        .out_rec_o      (mrg_rec_o[port]),
+        .out_eq_o       (mrg_eq_o[port]),
+        .out_value_o    (mrg_value_o[port*AGGS*ACC_W+:AGGS*ACC_W]),
+        .out_seen_o     (mrg_seen_o[port*AGGS+:AGGS])
+      );
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Walk reads
+  // ==========================================================================
+
+  assign wk_valid = tbl_rsp_valid_i[P_WALK] && own_i && !tbl_rsp_tag_i[P_WALK*TAG_W+TAG_LOCK];
+  assign wk_ctx   = tbl_rsp_tag_i[P_WALK*TAG_W+:CTX_W];
+  assign wk_data  = tbl_rsp_data_i[P_WALK*PAIR_W+:PAIR_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wk_valid_o <= 1'b0;
+    end else begin
+      wk_valid_o <= wk_valid && !stop_i;
+    end
+  end
+
+  always @(posedge clk) begin
+    wk_ctx_o <= wk_ctx;
+    wk_hit_o        <= wk_data[OMQ_GRP_REC] &&
+                       wk_data[OMQ_GRP_KEY_LO+:KEY_W] == ctx_key_i[wk_ctx*KEY_W+:KEY_W] &&
+                       wk_data[OMQ_GRP_NULL_LO+:NULL_W] == ctx_null_i[wk_ctx*NULL_W+:NULL_W];
+    wk_next_valid_o <= wk_data[OMQ_GRP_NEXT_VALID];
+    wk_next_o <= wk_data[OMQ_GRP_NEXT_LO+:SLOT_W];
+  end
+
+endmodule
