@@ -1846,4 +1846,495 @@ package omq_gen_pkg;
     omq_gen_mark(info, status, 1 << OMQ_CAPS_JOIN);
   endfunction
 
+  // --------------------------------------------------------------------------
+  // GROUPBY jobs
+  // --------------------------------------------------------------------------
+
+  // Layout of a GROUPBY job. Key columns are 0 to keys - 1, the other
+  // columns below ncols feed the aggregates and the predicate.
+  typedef struct {
+    int unsigned  rows;
+    int unsigned  keys;
+    int unsigned  ncols;
+    byte unsigned type_code [8];
+    bit           nullable  [8];
+    int unsigned  null_pct  [8];
+    int unsigned  spread    [8];
+    int unsigned  groups;
+    bit           every_key;
+    bit           skewed;
+    int unsigned  collide;
+    int unsigned  home;
+    int unsigned  naggs;
+    byte unsigned agg_func  [3];
+    int unsigned  agg_col   [3];
+    int unsigned  nleaves;
+    int unsigned  cap_mode;
+    int unsigned  capacity;
+  } omq_gen_grp_spec_t;
+
+  // Key placement: free, every pool key on home slot spec.home, or every
+  // pool key on bank pair spec.home mod 4
+  localparam int unsigned OMQ_GRP_FREE      = 0;
+  localparam int unsigned OMQ_GRP_SAME_HOME = 1;
+  localparam int unsigned OMQ_GRP_SAME_PAIR = 2;
+
+  // Aggregate column spreads beyond those of omq_gen_value
+  localparam int unsigned OMQ_GRP_EXTREME   = 3;
+  localparam int unsigned OMQ_GRP_MIN_ONLY  = 4;
+
+  localparam int unsigned OMQ_GEN_GRP_BAD   = 14;
+
+  function automatic void omq_gen_grp_plain_spec(input int unsigned rows, input int unsigned keys,
+                                                 input byte unsigned key_type,
+                                                 input int unsigned groups,
+                                                 output omq_gen_grp_spec_t spec);
+    spec.rows      = rows;
+    spec.keys      = keys;
+    spec.ncols     = keys;
+    spec.groups    = groups;
+    spec.every_key = 1'b1;
+    spec.skewed    = 1'b0;
+    spec.collide   = OMQ_GRP_FREE;
+    spec.home      = 0;
+    spec.naggs     = 0;
+    spec.nleaves   = 0;
+    spec.cap_mode  = OMQ_CAP_ENOUGH;
+    spec.capacity  = 0;
+    for (int c = 0; c < 8; c++) begin
+      spec.type_code[c] = c < keys ? key_type : OMQ_TYPE_INT64;
+      spec.nullable[c]  = 1'b0;
+      spec.null_pct[c]  = 0;
+      spec.spread[c]    = 1;
+    end
+    for (int a = 0; a < 3; a++) begin
+      spec.agg_func[a] = OMQ_AGG_COUNT_STAR;
+      spec.agg_col[a]  = 0;
+    end
+  endfunction
+
+  // Adds one aggregate on a new column of the given type, or on column
+  // col when col is below ncols
+  function automatic void omq_gen_grp_add_agg(ref omq_gen_grp_spec_t spec,
+                                              input byte unsigned func, input int unsigned col,
+                                              input byte unsigned type_code, input bit nullable,
+                                              input int unsigned null_pct,
+                                              input int unsigned spread);
+    if (col >= spec.ncols) begin
+      col                  = spec.ncols;
+      spec.type_code[col]  = type_code;
+      spec.nullable[col]   = nullable;
+      spec.null_pct[col]   = null_pct;
+      spec.spread[col]     = spread;
+      spec.ncols++;
+    end
+    spec.agg_func[spec.naggs] = func;
+    spec.agg_col[spec.naggs]  = col;
+    spec.naggs++;
+  endfunction
+
+  function automatic bit omq_gen_grp_summable(input byte unsigned type_code);
+    return type_code == OMQ_TYPE_INT64 || type_code == OMQ_TYPE_DECIMAL64;
+  endfunction
+
+  // Random layout: one to four key columns of mixed widths, zero to three
+  // aggregates of every function, nullable columns and a predicate
+  function automatic void omq_gen_grp_random_spec(input omq_gen_knobs_t knobs,
+                                                  output omq_gen_grp_spec_t spec);
+    int unsigned width = 0;
+    int unsigned extra;
+    int unsigned sums[$];
+    omq_gen_grp_plain_spec(omq_gen_rows(knobs), omq_gen_range(1, 4), OMQ_TYPE_INT32, 1, spec);
+
+    // Keys
+    for (int c = 0; c < spec.keys; c++) begin
+      byte unsigned t = $urandom % 7;
+      while (width + omq_ref_width(t) + (spec.keys - 1 - c) > OMQ_MAX_KEY_BYTES) t = $urandom % 3;
+      width += omq_ref_width(t);
+      spec.type_code[c] = t;
+      spec.nullable[c]  = omq_gen_chance(knobs.nullable_pct);
+      spec.null_pct[c]  = omq_gen_null_pct(knobs);
+      spec.spread[c]    = $urandom % 3;
+    end
+    case ($urandom % 6)
+      0:       spec.groups = 1;
+      1, 2:    spec.groups = omq_gen_range(2, 12);
+      3:       spec.groups = omq_gen_range(13, 300);
+      default: spec.groups = omq_gen_range(1, spec.rows + 1);
+    endcase
+    if (spec.groups > 30) for (int c = 0; c < spec.keys; c++) spec.spread[c] = 1;
+    spec.every_key = omq_gen_chance(50);
+    spec.skewed    = omq_gen_chance(30);
+    if (omq_gen_chance(10)) spec.collide = omq_gen_chance(50) ? OMQ_GRP_SAME_HOME : OMQ_GRP_SAME_PAIR;
+    if (spec.collide == OMQ_GRP_SAME_HOME && spec.groups > 48) spec.groups = 48;
+
+    // Other columns, most of them summable
+    extra = omq_gen_range(0, 8 - spec.keys);
+    for (int c = spec.keys; c < spec.keys + extra; c++) begin
+      spec.type_code[c] = omq_gen_chance(70) ? (omq_gen_chance(50) ? OMQ_TYPE_INT64
+                                                                    : OMQ_TYPE_DECIMAL64)
+                                             : $urandom % 7;
+      spec.nullable[c]  = omq_gen_chance(knobs.nullable_pct);
+      spec.null_pct[c]  = omq_gen_null_pct(knobs);
+      spec.spread[c]    = $urandom % 4;
+    end
+    spec.ncols = spec.keys + extra;
+    for (int c = 0; c < spec.ncols; c++) if (omq_gen_grp_summable(spec.type_code[c])) sums.push_back(c);
+
+    // Aggregates
+    spec.naggs = $urandom % 4;
+    for (int a = 0; a < spec.naggs; a++) begin
+      spec.agg_func[a] = $urandom % 5;
+      spec.agg_col[a]  = $urandom % spec.ncols;
+      if (spec.agg_func[a] > OMQ_AGG_COUNT) begin
+        if (sums.size() == 0) spec.agg_func[a] = OMQ_AGG_COUNT;
+        else spec.agg_col[a] = sums[$urandom%sums.size()];
+      end
+    end
+
+    // Predicate
+    case ($urandom % 4)
+      0, 1:    spec.nleaves = 0;
+      2:       spec.nleaves = 1;
+      default: spec.nleaves = omq_gen_range(2, 4);
+    endcase
+    if (omq_gen_chance(knobs.exact_cap_pct)) spec.cap_mode = OMQ_CAP_EXACT;
+    if (omq_gen_chance(knobs.small_cap_pct)) spec.cap_mode = OMQ_CAP_SMALL;
+  endfunction
+
+  function automatic omq_key_t omq_gen_grp_tuple_key(input omq_gen_grp_spec_t spec,
+                                                     input longint unsigned raw[4]);
+    int unsigned             widths[4];
+    bit                      valid[4];
+    bit [OMQ_KEY_NULL_W-1:0] nulls;
+    for (int c = 0; c < 4; c++) begin
+      widths[c] = omq_ref_width(spec.type_code[c]);
+      valid[c]  = 1'b1;
+    end
+    return omq_ref_join_key(spec.keys, widths, raw, valid, nulls);
+  endfunction
+
+  // Value of a non-key column
+  function automatic longint unsigned omq_gen_grp_value(input byte unsigned type_code,
+                                                        input int unsigned spread);
+    if (spread == OMQ_GRP_MIN_ONLY) return 64'h8000_0000_0000_0000;
+    if (spread != OMQ_GRP_EXTREME || !omq_gen_grp_summable(type_code))
+      return omq_gen_value(type_code, spread > 2 ? 1 : spread);
+    case ($urandom % 6)
+      0:       return 64'h8000_0000_0000_0000;
+      1:       return 64'h7FFF_FFFF_FFFF_FFFF;
+      2:       return 64'h8000_0000_0000_0001;
+      3:       return 64'h7FFF_FFFF_FFFF_FFFE;
+      4:       return omq_gen_rand64() | 64'h4000_0000_0000_0000;
+      default: return omq_gen_rand64();
+    endcase
+  endfunction
+
+  // Column values indexed c x rows + r. Key tuples come from a pool of
+  // spec.groups distinct keys, each drawn at least once when spec.every_key is
+  // set. A null row holds zero or junk.
+  function automatic void omq_gen_grp_values(input omq_gen_grp_spec_t spec,
+                                             ref longint unsigned values[], ref bit valid[]);
+    longint unsigned pool[$];
+    bit              seen[omq_key_t];
+    int unsigned     tuples = 0;
+    int unsigned     order[];
+    int unsigned     limit;
+    values = new[spec.ncols * spec.rows];
+    valid  = new[spec.ncols * spec.rows];
+
+    // Distinct tuples, on one home or bank pair when asked
+    limit = spec.collide == OMQ_GRP_SAME_HOME ? 40000 * spec.groups + 1000 : 8 * spec.groups + 64;
+    for (int attempt = 0; attempt < limit && tuples < spec.groups; attempt++) begin
+      longint unsigned raw[4];
+      omq_key_t        key;
+      for (int c = 0; c < 4; c++)
+        raw[c] = c < spec.keys ? omq_gen_value(spec.type_code[c], spec.spread[c]) : 0;
+      key = omq_gen_grp_tuple_key(spec, raw);
+      if (seen.exists(key)) continue;
+      if (spec.collide == OMQ_GRP_SAME_HOME && omq_ref_group_home(key) != spec.home) continue;
+      if (spec.collide == OMQ_GRP_SAME_PAIR && omq_ref_group_pair(key) != spec.home % 4) continue;
+      seen[key] = 1'b1;
+      for (int c = 0; c < 4; c++) pool.push_back(raw[c]);
+      tuples++;
+    end
+
+    // Rows: the first ones walk the pool in a shuffled order
+    order = new[tuples];
+    foreach (order[i]) order[i] = i;
+    order.shuffle();
+    for (int unsigned r = 0; r < spec.rows; r++) begin
+      int unsigned idx;
+      if (spec.every_key && r < tuples) idx = order[r];
+      else idx = tuples == 0 ? 0 : omq_gen_pick(tuples, spec.skewed);
+      for (int c = 0; c < spec.keys; c++) begin
+        int unsigned i = c * spec.rows + r;
+        values[i] = tuples == 0 ? omq_gen_value(spec.type_code[c], 1) : pool[4*idx+c];
+        valid[i]  = !(spec.nullable[c] && omq_gen_chance(spec.null_pct[c]));
+        if (!valid[i]) values[i] = omq_gen_chance(50) ? 0 : omq_gen_mask(spec.type_code[c],
+                                                                          omq_gen_rand64());
+      end
+    end
+
+    // Other columns
+    for (int c = spec.keys; c < spec.ncols; c++)
+      for (int unsigned r = 0; r < spec.rows; r++) begin
+        int unsigned i = c * spec.rows + r;
+        values[i] = omq_gen_mask(spec.type_code[c], omq_gen_grp_value(spec.type_code[c],
+                                                                      spec.spread[c]));
+        valid[i]  = !(spec.nullable[c] && omq_gen_chance(spec.null_pct[c]));
+      end
+  endfunction
+
+  // Places a GROUPBY job: columns, predicate, job block and descriptor
+  function automatic void omq_gen_grp_build(ref omq_mem_t mem, ref omq_region_t used[$],
+                                            input omq_gen_knobs_t knobs,
+                                            input longint unsigned desc_addr,
+                                            input omq_gen_grp_spec_t spec,
+                                            ref longint unsigned values[], ref bit valid[],
+                                            output omq_gen_info_t info);
+    omq_job_t        job;
+    omq_desc_t       desc;
+    omq_gen_spec_t   tree;
+    omq_group_t      groups[$];
+    byte unsigned    block[];
+    longint unsigned records;
+    longint unsigned scratch;
+    int unsigned     count;
+    int unsigned     last_section;
+    int unsigned     sec = OMQ_SEC_OPER * OMQ_SECTION_BYTES;
+
+    info.desc_addr   = desc_addr;
+    info.opcode      = OMQ_OP_GROUPBY;
+    info.rows        = spec.rows;
+    info.rows_b      = 0;
+    info.keys        = spec.keys;
+    info.jtype       = 0;
+    info.ncols       = spec.ncols;
+    info.nleaves     = spec.nleaves;
+    info.nnodes      = spec.nleaves == 0 ? 0 : spec.nleaves - 1;
+    info.n_out       = 0;
+    info.intended    = OMQ_ST_OK;
+    info.caps_needed = 1 << OMQ_CAPS_GROUPBY;
+
+    // Columns
+    for (int c = 0; c < 8; c++) begin
+      info.col_type[c]        = spec.type_code[c];
+      info.nullable[c]        = spec.nullable[c];
+      info.project[c]         = 1'b0;
+      info.values_addr[c]     = omq_gen_rand64() & 64'h0000_FFFF_FFFF_FFFF;
+      info.nulls_addr[c]      = omq_gen_rand64() & 64'h0000_FFFF_FFFF_FFFF;
+      info.out_values_addr[c] = omq_gen_rand64() & 64'h0000_FFFF_FFFF_FFFF;
+      info.out_nulls_addr[c]  = omq_gen_rand64() & 64'h0000_FFFF_FFFF_FFFF;
+      if (!knobs.junk) begin
+        info.values_addr[c]     = 0;
+        info.nulls_addr[c]      = 0;
+        info.out_values_addr[c] = 0;
+        info.out_nulls_addr[c]  = 0;
+      end
+      if (c < spec.ncols)
+        omq_gen_put_column(mem, used, knobs, c, spec.type_code[c], spec.nullable[c], spec.rows,
+                           values, valid, info.values_addr[c], info.nulls_addr[c]);
+    end
+
+    // Job contents, leaves on random columns with constants from the data
+    job.ncols    = spec.ncols;
+    job.nleaves  = spec.nleaves;
+    job.nnodes   = info.nnodes;
+    job.capacity = 0;
+    job.out_addr = 0;
+    job.pat_len  = 0;
+    for (int c = 0; c < 8; c++) begin
+      job.col_type[c]   = spec.type_code[c] | (spec.nullable[c] ? 8'h10 : 8'h00) |
+                          (knobs.junk && omq_gen_chance(20) ? 8'h20 : 8'h00);
+      job.col_scale[c]  = $urandom % 19;
+      job.values[c]     = info.values_addr[c];
+      job.nulls[c]      = info.nulls_addr[c];
+      job.out_values[c] = info.out_values_addr[c];
+      job.out_nulls[c]  = info.out_nulls_addr[c];
+    end
+    tree.nleaves = spec.nleaves;
+    omq_gen_random_tree(tree, knobs.not_pct);
+    job.root = tree.root;
+    for (int l = 0; l < 16; l++) begin
+      int unsigned col = $urandom % spec.ncols;
+      job.leaf_col[l] = col;
+      job.leaf_op[l]  = $urandom % 9;
+      job.const_a[l]  = omq_gen_pick_const(spec.type_code[col], spec.spread[col] % 3, values,
+                                           col * spec.rows, spec.rows);
+      job.const_b[l]  = omq_gen_pick_const(spec.type_code[col], spec.spread[col] % 3, values,
+                                           col * spec.rows, spec.rows);
+    end
+    for (int i = 0; i < 15; i++) begin
+      job.node_op[i]    = tree.node_op[i];
+      job.node_left[i]  = tree.node_left[i];
+      job.node_right[i] = tree.node_right[i];
+    end
+    for (int i = 0; i < 64; i++) begin
+      job.pat[i]       = 0;
+      job.pat_class[i] = 0;
+    end
+    for (int i = 0; i < 32; i++) job.oper[i] = 0;
+    job.oper[OMQ_OPER_KEYS]  = spec.keys;
+    job.oper[OMQ_OPER_NAGGS] = spec.naggs;
+    for (int a = 0; a < 3; a++)
+      job.oper[OMQ_OPER_AGG0+a] = a < spec.naggs ? spec.agg_func[a] | (spec.agg_col[a] << 4) :
+                                  knobs.junk ? 8'($urandom) : 8'h00;
+
+    // Job block and descriptor
+    block = new[OMQ_JOB_MAX_BYTES];
+    foreach (block[i]) block[i] = knobs.junk ? 8'($urandom) : 8'd0;
+    omq_gen_pack_job(job, tree, knobs.junk, block);
+    info.job_len = 32 * omq_gen_range(OMQ_SEC_OPER + 1, OMQ_SECTIONS);
+    if (omq_gen_chance(50)) info.job_len = 32 * (OMQ_SEC_OPER + 1);
+    info.job_addr = omq_gen_alloc(used, knobs, OMQ_JOB_MAX_BYTES);
+    omq_mem_write_bytes(mem, info.job_addr, OMQ_JOB_MAX_BYTES, block);
+    scratch           = 64 * longint'(spec.rows) + 8192;
+    desc.opcode       = OMQ_OP_GROUPBY;
+    desc.flags        = knobs.junk ? $urandom : 0;
+    desc.job_len      = info.job_len;
+    desc.job_addr     = info.job_addr;
+    desc.rows_a       = spec.rows;
+    desc.rows_b       = knobs.junk ? $urandom : 0;
+    desc.scratch_addr = omq_gen_alloc(used, knobs, scratch);
+    desc.scratch_size = scratch;
+    desc.user_tag     = omq_gen_rand64();
+    if (knobs.junk) omq_gen_fill_random(mem, desc_addr & ~64'd63, 64);
+    omq_gen_write_desc(mem, desc_addr, desc);
+    info.user_tag = desc.user_tag;
+
+    // Capacity from the group count, clear of PART_OVERFLOW
+    omq_ref_decode_job(mem, desc, job);
+    omq_ref_group_rows(mem, desc, job, groups);
+    count         = groups.size();
+    info.selected = count;
+    case (spec.cap_mode)
+      OMQ_CAP_EXACT: info.capacity = count;
+      OMQ_CAP_SMALL: info.capacity = count == 0 ? 0 : $urandom % count;
+      OMQ_CAP_GIVEN: info.capacity = spec.capacity;
+      default:       info.capacity = omq_gen_chance(70) ? count + ($urandom % 64) : 32'hFFFF_FFFF;
+    endcase
+    if (count > OMQ_MAX_GROUPS) begin
+      if (info.capacity < count) info.capacity = 32'hFFFF_FFFF;
+      info.intended = OMQ_ST_PART_OVERFLOW;
+    end else if (count > info.capacity) info.intended = OMQ_ST_CAPACITY;
+
+    // Output sized for what the engine may write, trimmed to the groups
+    // and a margin so that a large unbounded job stays small
+    records = info.capacity < spec.rows ? info.capacity : spec.rows;
+    if (records > count + 256) records = count + 256;
+    info.out_addr = omq_gen_alloc(used, knobs, OMQ_GROUP_REC_BYTES * records);
+    omq_gen_fill_random(mem, info.out_addr, OMQ_GROUP_REC_BYTES * records + 128);
+    omq_gen_add_out(info, info.out_addr, OMQ_GROUP_REC_BYTES * count);
+    omq_gen_set_job(mem, info, OMQ_HDR_CAPACITY, 4, info.capacity);
+    omq_gen_set_job(mem, info, OMQ_HDR_OUT_ADDR, 8, info.out_addr);
+
+    info.text = $sformatf("groupby rows %0d keys %0d groups %0d cap %0d leaves %0d aggs", spec.rows,
+                          spec.keys, count, info.capacity, spec.nleaves);
+    for (int a = 0; a < spec.naggs; a++)
+      info.text = {info.text, $sformatf(" %0d:%0d", spec.agg_func[a], spec.agg_col[a])};
+    info.text = {info.text, " types"};
+    for (int c = 0; c < spec.ncols; c++)
+      info.text = {info.text, $sformatf(" %0d%s", spec.type_code[c], spec.nullable[c] ? "n" : "")};
+    if (spec.collide != OMQ_GRP_FREE)
+      info.text = {info.text, $sformatf(" collide %0d home %0d", spec.collide, spec.home)};
+  endfunction
+
+  // GROUPBY job from a spec, values drawn by omq_gen_grp_values
+  function automatic void omq_gen_grp_job(ref omq_mem_t mem, ref omq_region_t used[$],
+                                          input omq_gen_knobs_t knobs,
+                                          input longint unsigned desc_addr,
+                                          input omq_gen_grp_spec_t spec,
+                                          output omq_gen_info_t info);
+    longint unsigned values[];
+    bit              valid[];
+    omq_gen_grp_values(spec, values, valid);
+    omq_gen_grp_build(mem, used, knobs, desc_addr, spec, values, valid, info);
+  endfunction
+
+  // Random GROUPBY job
+  function automatic void omq_gen_groupby(ref omq_mem_t mem, ref omq_region_t used[$],
+                                          input omq_gen_knobs_t knobs,
+                                          input longint unsigned desc_addr,
+                                          output omq_gen_info_t info);
+    omq_gen_grp_spec_t spec;
+    omq_gen_grp_random_spec(knobs, spec);
+    spec.home = $urandom % (1 << OMQ_GRP_SLOT_W);
+    omq_gen_grp_job(mem, used, knobs, desc_addr, spec, info);
+  endfunction
+
+  // Malformed GROUPBY jobs, with the status expected:
+  //    0 key columns of 17 to 24 bytes       KEY_WIDE
+  //    1 SUM on a DOUBLE column              SUM_ON_DOUBLE
+  //    2 KEYS 0                              BAD_JOB
+  //    3 KEYS above 4                        BAD_JOB
+  //    4 key column not below NCOLS          BAD_JOB
+  //    5 STRING key column                   BAD_JOB
+  //    6 NAGGS above 3                       BAD_JOB
+  //    7 aggregate function above 4          BAD_JOB
+  //    8 aggregate column not below NCOLS    BAD_JOB
+  //    9 MIN or MAX on an INT32 column       BAD_JOB
+  //   10 SUM on a DOUBLE with KEY_WIDE too   KEY_WIDE
+  //   11 OUT_ADDR not 128-byte aligned       BAD_JOB
+  //   12 SCRATCH_ADDR at or above 2^48       BAD_JOB
+  //   13 JOB_LEN unusable                    BAD_JOB
+  function automatic void omq_gen_grp_bad(ref omq_mem_t mem, ref omq_region_t used[$],
+                                          input omq_gen_knobs_t knobs,
+                                          input longint unsigned desc_addr,
+                                          input int unsigned variant,
+                                          output omq_gen_info_t info);
+    omq_gen_grp_spec_t spec;
+    byte unsigned      status = OMQ_ST_BAD_JOB;
+    int unsigned       oper   = OMQ_SEC_OPER * OMQ_SECTION_BYTES;
+    omq_gen_grp_plain_spec(omq_gen_range(1, 100), 2, OMQ_TYPE_INT64, 5, spec);
+    omq_gen_grp_add_agg(spec, OMQ_AGG_SUM, 8, OMQ_TYPE_INT64, 1'b1, 20, 0);
+    omq_gen_grp_add_agg(spec, OMQ_AGG_COUNT, 8, OMQ_TYPE_INT32, 1'b1, 20, 0);
+    omq_gen_grp_add_agg(spec, OMQ_AGG_MAX, 2, OMQ_TYPE_INT64, 1'b0, 0, 0);
+    omq_gen_grp_job(mem, used, knobs, desc_addr, spec, info);
+    case (variant)
+      0, 10: begin
+        omq_gen_set_job(mem, info, OMQ_HDR_NCOLS, 1, 4);
+        omq_gen_set_job(mem, info, oper + OMQ_OPER_KEYS, 1, 3);
+        omq_gen_set_job(mem, info, OMQ_HDR_COL_TYPE + 2, 1, OMQ_TYPE_INT8 + $urandom % 4);
+        omq_gen_set_job(mem, info, oper + OMQ_OPER_AGG0, 1, 8'h30 | OMQ_AGG_COUNT);
+        if (variant == 10) begin
+          omq_gen_set_job(mem, info, OMQ_HDR_COL_TYPE + 3, 1, OMQ_TYPE_DOUBLE);
+          omq_gen_set_job(mem, info, oper + OMQ_OPER_AGG0, 1, 8'h30 | OMQ_AGG_SUM);
+        end
+        omq_gen_set_job(mem, info, oper + OMQ_OPER_AGG0 + 2, 1, 8'h00 | OMQ_AGG_MAX);
+        status = OMQ_ST_KEY_WIDE;
+      end
+      1: begin
+        omq_gen_set_job(mem, info, OMQ_HDR_COL_TYPE + 2, 1, OMQ_TYPE_DOUBLE | 8'h10);
+        omq_gen_set_job(mem, info, oper + OMQ_OPER_AGG0 + 2, 1, 8'h00 | OMQ_AGG_MIN);
+        status = OMQ_ST_SUM_DOUBLE;
+      end
+      2: omq_gen_set_job(mem, info, oper + OMQ_OPER_KEYS, 1, 0);
+      3: begin
+        omq_gen_set_job(mem, info, oper + OMQ_OPER_KEYS, 1, omq_gen_range(5, 255));
+        for (int c = 0; c < 4; c++) omq_gen_set_job(mem, info, OMQ_HDR_COL_TYPE + c, 1, OMQ_TYPE_INT32);
+      end
+      4: begin
+        omq_gen_set_job(mem, info, OMQ_HDR_NCOLS, 1, 1);
+        omq_gen_set_job(mem, info, oper + OMQ_OPER_NAGGS, 1, 1);
+        omq_gen_set_job(mem, info, oper + OMQ_OPER_AGG0, 1, OMQ_AGG_COUNT_STAR);
+      end
+      5: omq_gen_set_job(mem, info, OMQ_HDR_COL_TYPE + $urandom % 2, 1, OMQ_TYPE_STRING);
+      6: omq_gen_set_job(mem, info, oper + OMQ_OPER_NAGGS, 1, omq_gen_range(4, 255));
+      7: omq_gen_set_job(mem, info, oper + OMQ_OPER_AGG0 + $urandom % 3, 1,
+                         8'h10 | omq_gen_range(5, 7));
+      8: begin
+        omq_gen_set_job(mem, info, oper + OMQ_OPER_AGG0 + 1, 1, 8'h50 | OMQ_AGG_COUNT);
+        omq_gen_set_job(mem, info, OMQ_HDR_COL_TYPE + 5, 1, OMQ_TYPE_INT64);
+      end
+      9: omq_gen_set_job(mem, info, oper + OMQ_OPER_AGG0 + 1, 1,
+                         8'h30 | (omq_gen_chance(50) ? OMQ_AGG_MIN : OMQ_AGG_MAX));
+      11: omq_gen_set_job(mem, info, OMQ_HDR_OUT_ADDR, 8, info.out_addr + 32 * omq_gen_range(1, 3));
+      12: omq_gen_set_desc(mem, info, OMQ_DESC_SCR_ADDR, 8, 64'h1 << omq_gen_range(48, 63));
+      default: omq_gen_set_desc(mem, info, OMQ_DESC_JOB_LEN, 4,
+                                omq_gen_chance(50) ? 0 : info.job_len + omq_gen_range(1, 31));
+    endcase
+    omq_gen_mark(info, status, 1 << OMQ_CAPS_GROUPBY);
+  endfunction
+
 endpackage

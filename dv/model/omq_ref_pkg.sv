@@ -1126,6 +1126,223 @@ package omq_ref_pkg;
   endfunction
 
   // --------------------------------------------------------------------------
+  // GROUPBY
+  // --------------------------------------------------------------------------
+
+  // Group identity: key null bits above the 16-byte key
+  typedef bit [OMQ_KEY_NULL_W+OMQ_KEY_W-1:0] omq_group_key_t;
+
+  // Output record, byte i in bits 8i+7:8i
+  typedef bit [511:0] omq_group_rec_t;
+
+  localparam int unsigned OMQ_GROUP_REC_BYTES = 64;
+  localparam int unsigned OMQ_GROUP_KEY_NULL  = 16;
+  localparam int unsigned OMQ_GROUP_AGG_NULL  = 17;
+  localparam int unsigned OMQ_GROUP_OVERFLOW  = 18;
+  localparam int unsigned OMQ_GROUP_AGG0      = 32;
+
+  // SUM in 128 bits, so any 2^32 int64 values add up exactly
+  typedef struct {
+    bit [OMQ_KEY_W-1:0]      key;
+    bit [OMQ_KEY_NULL_W-1:0] nulls;
+    longint unsigned         count     [OMQ_MAX_AGGS];
+    bit signed [127:0]       sum       [OMQ_MAX_AGGS];
+    longint                  min_value [OMQ_MAX_AGGS];
+    longint                  max_value [OMQ_MAX_AGGS];
+    bit                      seen      [OMQ_MAX_AGGS];
+  } omq_group_t;
+
+  // Home slot {hash[13:3], hash[1:0]} and bank pair hash[1:0] of a group
+  // (Microarchitecture, section 8.4.1)
+  function automatic int unsigned omq_ref_group_home(input omq_key_t key);
+    bit [OMQ_HASH_W-1:0] hash = omq_ref_hash(key);
+    return {hash[13:3], hash[1:0]};
+  endfunction
+
+  function automatic int unsigned omq_ref_group_pair(input omq_key_t key);
+    bit [OMQ_HASH_W-1:0] hash = omq_ref_hash(key);
+    return hash[1:0];
+  endfunction
+
+  function automatic byte unsigned omq_ref_agg_func(input omq_job_t job, input int unsigned agg);
+    return job.oper[OMQ_OPER_AGG0+agg] & 8'h7;
+  endfunction
+
+  function automatic int unsigned omq_ref_agg_col(input omq_job_t job, input int unsigned agg);
+    return (job.oper[OMQ_OPER_AGG0+agg] >> 4) & 8'h7;
+  endfunction
+
+  // Selected rows gathered into groups in order of first appearance
+  function automatic void omq_ref_group_rows(ref omq_mem_t mem, input omq_desc_t desc,
+                                             input omq_job_t job, ref omq_group_t groups[$]);
+    longint unsigned rows  = desc.rows_a;
+    int unsigned     keys  = job.oper[OMQ_OPER_KEYS];
+    int unsigned     naggs = job.oper[OMQ_OPER_NAGGS];
+    longint unsigned values[];
+    bit              valid[];
+    longint unsigned offsets[];
+    byte unsigned    strings[];
+    bit              selected[];
+    int unsigned     index[omq_group_key_t];
+
+    omq_ref_read_columns(mem, job, rows, values, valid, offsets, strings);
+    omq_ref_eval(job, rows, values, valid, offsets, strings, selected);
+    groups.delete();
+    for (longint unsigned r = 0; r < rows; r++) begin
+      omq_key_t                key   = '0;
+      bit [OMQ_KEY_NULL_W-1:0] nulls = '0;
+      int unsigned             pos   = 0;
+      int unsigned             g;
+      if (!selected[r]) continue;
+
+      // Key
+      for (int c = 0; c < keys; c++) begin
+        int unsigned width = omq_ref_width(omq_ref_type(job, c));
+        if (valid[c*rows+r]) key = omq_ref_key_put(key, pos, width, values[c*rows+r]);
+        else nulls[c] = 1'b1;
+        pos += width;
+      end
+      if (!index.exists({nulls, key})) begin
+        omq_group_t fresh;
+        fresh.key   = key;
+        fresh.nulls = nulls;
+        for (int a = 0; a < OMQ_MAX_AGGS; a++) begin
+          fresh.count[a]     = 0;
+          fresh.sum[a]       = 0;
+          fresh.min_value[a] = 0;
+          fresh.max_value[a] = 0;
+          fresh.seen[a]      = 1'b0;
+        end
+        index[{nulls, key}] = groups.size();
+        groups.push_back(fresh);
+      end
+      g = index[{nulls, key}];
+
+      // Aggregates
+      for (int a = 0; a < naggs; a++) begin
+        int unsigned     col   = omq_ref_agg_col(job, a);
+        bit              has   = valid[col*rows+r];
+        longint          value = longint'(values[col*rows+r]);
+        case (omq_ref_agg_func(job, a))
+          OMQ_AGG_COUNT_STAR: groups[g].count[a]++;
+          OMQ_AGG_COUNT:      if (has) groups[g].count[a]++;
+          default: if (has) begin
+            if (!groups[g].seen[a] || value < groups[g].min_value[a]) groups[g].min_value[a] = value;
+            if (!groups[g].seen[a] || value > groups[g].max_value[a]) groups[g].max_value[a] = value;
+            groups[g].sum[a]  = groups[g].sum[a] + 128'(signed'(value));
+            groups[g].seen[a] = 1'b1;
+          end
+        endcase
+      end
+    end
+  endfunction
+
+  function automatic bit omq_ref_sum_overflow(input bit signed [127:0] sum);
+    return sum > 128'sh7FFF_FFFF_FFFF_FFFF || sum < -128'sh8000_0000_0000_0000;
+  endfunction
+
+  // Record of one group (Interface Specification, section 6.5)
+  function automatic omq_group_rec_t omq_ref_group_record(input omq_job_t job,
+                                                          input omq_group_t group);
+    omq_group_rec_t rec   = '0;
+    int unsigned    naggs = job.oper[OMQ_OPER_NAGGS];
+    rec[OMQ_KEY_W-1:0]                        = group.key;
+    rec[8*OMQ_GROUP_KEY_NULL+:OMQ_KEY_NULL_W] = group.nulls;
+    for (int a = 0; a < naggs; a++) begin
+      longint unsigned field = 0;
+      case (omq_ref_agg_func(job, a))
+        OMQ_AGG_COUNT_STAR, OMQ_AGG_COUNT: field = group.count[a];
+        OMQ_AGG_SUM: if (group.seen[a]) begin
+          field = group.sum[a][63:0];
+          rec[8*OMQ_GROUP_OVERFLOW+a] = omq_ref_sum_overflow(group.sum[a]);
+        end
+        OMQ_AGG_MIN: if (group.seen[a]) field = group.min_value[a];
+        default:     if (group.seen[a]) field = group.max_value[a];
+      endcase
+      if (omq_ref_agg_func(job, a) > OMQ_AGG_COUNT && !group.seen[a])
+        rec[8*OMQ_GROUP_AGG_NULL+a] = 1'b1;
+      rec[8*(OMQ_GROUP_AGG0+8*a)+:64] = field;
+    end
+    return rec;
+  endfunction
+
+  // Records in ascending order of their bytes, byte 0 most significant
+  function automatic void omq_ref_group_sort(ref omq_group_rec_t recs[$]);
+    foreach (recs[i]) recs[i] = {<<8{recs[i]}};
+    recs.sort();
+    foreach (recs[i]) recs[i] = {<<8{recs[i]}};
+  endfunction
+
+  function automatic void omq_ref_group_bytes(ref omq_group_rec_t recs[$], ref byte unsigned out[]);
+    out = new[OMQ_GROUP_REC_BYTES * recs.size()];
+    foreach (recs[i])
+      for (int b = 0; b < OMQ_GROUP_REC_BYTES; b++)
+        out[OMQ_GROUP_REC_BYTES*i+b] = recs[i][8*b+:8];
+  endfunction
+
+  // Expected records of a GROUPBY job in canonical order, whatever the status
+  function automatic void omq_ref_group_records(ref omq_mem_t mem, input omq_desc_t desc,
+                                                input omq_job_t job,
+                                                ref omq_group_rec_t recs[$]);
+    omq_group_t groups[$];
+    omq_ref_group_rows(mem, desc, job, groups);
+    recs.delete();
+    foreach (groups[g]) recs.push_back(omq_ref_group_record(job, groups[g]));
+    omq_ref_group_sort(recs);
+  endfunction
+
+  // Expected GROUPBY output, status OK, CAPACITY or PART_OVERFLOW. A job
+  // past both limits reports PART_OVERFLOW here, but the record may hold
+  // either code, so generators keep clear of that case.
+  function automatic void omq_ref_groupby(ref omq_mem_t mem, input omq_desc_t desc,
+                                          input omq_job_t job, ref omq_mem_t exp_data,
+                                          ref omq_mask_t exp_mask, output byte unsigned status,
+                                          output longint unsigned rows_out);
+    omq_group_rec_t recs[$];
+    byte unsigned   out[];
+    omq_ref_group_records(mem, desc, job, recs);
+    rows_out = recs.size();
+    status   = OMQ_ST_OK;
+    if (rows_out > OMQ_MAX_GROUPS) status = OMQ_ST_PART_OVERFLOW;
+    else if (rows_out > job.capacity) status = OMQ_ST_CAPACITY;
+    if (status != OMQ_ST_OK) begin
+      rows_out = 0;
+      return;
+    end
+    omq_ref_group_bytes(recs, out);
+    omq_exp_put_bytes(exp_data, exp_mask, job.out_addr, out.size(), out);
+  endfunction
+
+  // Puts the first count records of a GROUPBY output in memory into the
+  // model's order. Other opcodes are left alone.
+  function automatic void omq_ref_groupby_canon(ref omq_mem_t mem,
+                                                input longint unsigned desc_addr,
+                                                input longint unsigned count);
+    omq_desc_t      desc;
+    omq_job_t       job;
+    byte unsigned   raw[];
+    omq_group_rec_t recs[$];
+    omq_ref_load(mem, desc_addr, desc, job);
+    if (desc.opcode != OMQ_OP_GROUPBY || count == 0) return;
+    omq_mem_read_bytes(mem, job.out_addr, OMQ_GROUP_REC_BYTES * count, raw);
+    for (longint unsigned i = 0; i < count; i++) begin
+      omq_group_rec_t rec;
+      for (int b = 0; b < OMQ_GROUP_REC_BYTES; b++) rec[8*b+:8] = raw[OMQ_GROUP_REC_BYTES*i+b];
+      recs.push_back(rec);
+    end
+    omq_ref_group_sort(recs);
+    omq_ref_group_bytes(recs, raw);
+    omq_mem_write_bytes(mem, job.out_addr, raw.size(), raw);
+  endfunction
+
+  // Output of any opcode in free order put into the model's order
+  function automatic void omq_ref_canon(ref omq_mem_t mem, input longint unsigned desc_addr,
+                                        input longint unsigned count);
+    omq_ref_join_canon(mem, desc_addr, count);
+    omq_ref_groupby_canon(mem, desc_addr, count);
+  endfunction
+
+  // --------------------------------------------------------------------------
   // Job
   // --------------------------------------------------------------------------
 
@@ -1150,6 +1367,7 @@ package omq_ref_pkg;
       case (desc.opcode)
         OMQ_OP_FILTER: omq_ref_filter(mem, desc, job, exp_data, exp_mask, status, rows_out);
         OMQ_OP_JOIN:   omq_ref_join(mem, desc, job, exp_data, exp_mask, status, rows_out);
+        OMQ_OP_GROUPBY: omq_ref_groupby(mem, desc, job, exp_data, exp_mask, status, rows_out);
         default: $fatal(1, "omq_ref_run: no model for opcode %0d", desc.opcode);
       endcase
     end

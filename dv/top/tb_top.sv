@@ -13,7 +13,7 @@ module tb_top;
 `include "omq_stream.vh"
 
   // Build constants
-  localparam bit [31:0] CAPS = 32'h0000_0003;
+  localparam bit [31:0] CAPS = 32'h0000_0007;
   localparam longint unsigned WIN_BASE = 64'h0000_1000_0000;
   localparam longint unsigned WIN_BYTES = 64'h0000_4000_0000;
   localparam real BW_TARGET = 90.0;
@@ -367,6 +367,29 @@ module tb_top;
     end
   end
 
+  // Key stream into omq_agg in AGGREGATE, counted by lanes. The mode reads
+  // AGGREGATE from before the phase starts until GROUP_OUT is set up.
+  longint unsigned agg_rows;
+  longint unsigned agg_first;
+  longint unsigned agg_last;
+  bit              agg_seen;
+  wire             agg_phase = u_dut.cmd_phase_mode == OMQ_MODE_AGGREGATE;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      agg_rows  <= 0;
+      agg_first <= 0;
+      agg_last  <= 0;
+      agg_seen  <= 1'b0;
+    end else if (agg_phase && u_dut.u_agg.hsh_key_valid_i && u_dut.u_agg.agg_key_ready_o &&
+                 u_dut.u_agg.hsh_key_lanes_i != 0) begin
+      if (!agg_seen) agg_first <= cycle;
+      agg_seen <= 1'b1;
+      agg_last <= cycle;
+      agg_rows <= agg_rows + $countones(u_dut.u_agg.hsh_key_lanes_i);
+    end
+  end
+
   // Watchdog
   always @(posedge clk) begin
     if (cycle > max_cycles) begin
@@ -401,6 +424,7 @@ module tb_top;
   job_t        jobs        [$];
   int unsigned head_seen;
   string       numpy_check;
+  string       numpy_groupby;
   string       dump_dir;
 
   function automatic longint unsigned ring_base_addr(input int ring);
@@ -510,8 +534,7 @@ module tb_top;
     foreach (jobs[i]) begin
       check_record(jobs[i]);
       if (jobs[i].status == OMQ_ST_OK) ok_jobs++;
-      if (jobs[i].status == OMQ_ST_OK)
-        omq_ref_join_canon(tb_mem, jobs[i].desc_addr, jobs[i].rows_out);
+      if (jobs[i].status == OMQ_ST_OK) omq_ref_canon(tb_mem, jobs[i].desc_addr, jobs[i].rows_out);
     end
     foreach (exp_mask[k]) expected += $countones(exp_mask[k]);
     mismatches = check_image(tag, exp_data, exp_mask, dontcare);
@@ -548,6 +571,8 @@ module tb_top;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("NUMPY_CHECK=%s", numpy_check)) numpy_check = "dv/numpy/check_filter.py";
     if (!$value$plusargs("DUMP_DIR=%s", dump_dir)) dump_dir = "build/dump";
+    if (!$value$plusargs("NUMPY_GROUPBY=%s", numpy_groupby))
+      numpy_groupby = "dv/numpy/check_groupby.py";
     void'($urandom(seed));
     omq_gen_seed(seed);
     knobs_default();
@@ -585,6 +610,27 @@ module tb_top;
       "join_abort":      test_join_abort();
       "join_probe_rate": test_join_probe("rate", 0);
       "join_probe_half": test_join_probe("half", 50);
+      "groupby_one":          test_groupby_one();
+      "groupby_distinct":     test_groupby_distinct();
+      "groupby_full":         test_groupby_full();
+      "groupby_keys":         test_groupby_keys();
+      "groupby_nulls":        test_groupby_nulls();
+      "groupby_dec_overflow": test_groupby_dec_overflow();
+      "groupby_min_sum":      test_groupby_min_sum();
+      "groupby_burst":        test_groupby_burst();
+      "groupby_collide":      test_groupby_collide();
+      "groupby_alternate":    test_groupby_alternate();
+      "groupby_random":       test_groupby_random();
+      "groupby_overflow":     test_groupby_overflow();
+      "groupby_capacity":     test_groupby_capacity();
+      "groupby_malformed":    test_groupby_malformed();
+      "groupby_abort":        test_groupby_abort();
+      "groupby_rderr":        test_groupby_errors(1'b0);
+      "groupby_wrerr":        test_groupby_errors(1'b1);
+      "groupby_reset":        test_groupby_reset();
+      "groupby_rate_one":     test_groupby_rate("one", 1);
+      "groupby_rate_1k":      test_groupby_rate("1k", 1000);
+      "groupby_rate_8k":      test_groupby_rate("8k", 8000);
       default:           tb_error($sformatf("unknown test %s", test_name));
     endcase
 

@@ -1397,7 +1397,7 @@ task automatic test_join_directed();
   post_job(0, info, 1'b0);
   omq_gen_join_int64(tb_mem, used, knobs, next_desc(0), OMQ_JOIN_ANTI, build, probe, info);
   post_job(0, info, 1'b0);
-  join_check("full table", 8_000_000);
+  join_check("full table");
 
   // Every build key on one home, probed with them and with absent keys of
   // the same home
@@ -1776,4 +1776,721 @@ task automatic test_join_probe(input string name, input int unsigned miss_pct);
     tb_error($sformatf("probe %s: %0.3f table reads a row, above 1.25", name, reads));
   else if (reads > 1.25)
     $display("probe %s: %0.3f table reads a row is above the 1.25 bound", name, reads);
+endtask
+
+// ==========================================================================
+// GROUPBY
+// ==========================================================================
+
+int unsigned grp_dumps;
+
+// Dump every GROUPBY job of the list and run the NumPy checker over them
+function automatic void grp_numpy(input string tag, ref omq_mem_t inputs);
+  string dir;
+  int    dumped = 0;
+  int    rc;
+  dir = $sformatf("%s/%s_%0d_%0d", dump_dir, test_name, seed, grp_dumps++);
+  void'($system({"rm -rf ", dir}));
+  foreach (jobs[i]) begin
+    omq_desc_t desc;
+    omq_job_t  job;
+    omq_ref_load(inputs, jobs[i].desc_addr, desc, job);
+    if (desc.opcode != OMQ_OP_GROUPBY) continue;
+    if (omq_dump_pkg::omq_dump_job($sformatf("%s/job%0d", dir, i), inputs, tb_mem,
+                                   jobs[i].desc_addr, jobs[i].ring, jobs[i].slot,
+                                   u_host.ring_cmpl[jobs[i].ring], CAPS))
+      dumped++;
+  end
+  if (dumped == 0) return;
+  $fflush();
+  rc = $system({"python3 -B ", numpy_groupby, " ", dir});
+  if (rc != 0) tb_error($sformatf("%s: NumPy checker failed on %s (status %0d)", tag, dir, rc));
+endfunction
+
+// Wait for every posted job. A stuck engine stops the test, because every
+// later job would wait out its limit as well.
+task automatic grp_drain(input string tag, input longint unsigned limit);
+  bit [31:0] head;
+  int        pending;
+  wait_drain(limit);
+  pending = 0;
+  for (int r = 0; r < 4; r++) begin
+    u_host.read32(u_host.ring_reg(r, OMQ_RING_HEAD), head);
+    pending += (u_host.ring_tail[r] - head) & ((1 << u_host.ring_log2[r]) - 1);
+  end
+  if (pending == 0) return;
+  tb_error($sformatf("%s: %0d jobs still pending, phase mode %0d, test stopped", tag, pending,
+                     u_dut.cmd_phase_mode));
+  void'(check_jobs(tag));
+  $display("TEST FAILED");
+  $fatal(1);
+endtask
+
+// Run every posted job, check them against the model and NumPy, start
+// afresh. Without a limit the wait allows 20 cycles a row and 100,000 more.
+task automatic grp_run(input string tag, input longint unsigned limit = 0,
+                       input bit numpy = 1'b1);
+  omq_mem_t        inputs;
+  longint unsigned rows = 0;
+  foreach (jobs[i]) rows += omq_mem_rd(tb_mem, jobs[i].desc_addr + OMQ_DESC_ROWS_A, 4);
+  if (limit == 0) limit = 100_000 + 20 * rows;
+  if (numpy) inputs = tb_mem;
+  $display("%s: %0d jobs, %0d rows posted at cycle %0d", tag, jobs.size(), rows, cycle);
+  $fflush();
+  for (int r = 0; r < 4; r++) u_host.write_tail(r);
+  grp_drain(tag, limit);
+  void'(check_jobs(tag));
+  if (numpy) grp_numpy(tag, inputs);
+  expect_clear();
+  mem_clear_data();
+  jobs.delete();
+endtask
+
+// Job whose key column 0 is given row by row, other columns drawn from spec
+task automatic grp_build_keys(input int ring, input omq_gen_grp_spec_t spec,
+                              input longint unsigned keys[], output omq_gen_info_t info);
+  longint unsigned values[];
+  bit              valid [];
+  spec.rows   = keys.size();
+  spec.groups = 1;
+  omq_gen_grp_values(spec, values, valid);
+  foreach (keys[r]) values[r] = keys[r];
+  omq_gen_grp_build(tb_mem, used, knobs, next_desc(ring), spec, values, valid, info);
+endtask
+
+task automatic grp_post_keys(input int ring, input omq_gen_grp_spec_t spec,
+                             input longint unsigned keys[], output omq_gen_info_t info);
+  grp_build_keys(ring, spec, keys, info);
+  post_job(ring, info, 1'b0);
+endtask
+
+task automatic grp_post(input int ring, input omq_gen_grp_spec_t spec,
+                        output omq_gen_info_t info);
+  omq_gen_grp_job(tb_mem, used, knobs, next_desc(ring), spec, info);
+  post_job(ring, info, 1'b0);
+endtask
+
+// COUNT(*), a nullable SUM and the MIN and MAX of a DECIMAL64 column
+function automatic void grp_aggs(ref omq_gen_grp_spec_t spec, input int unsigned spread = 1);
+  omq_gen_grp_add_agg(spec, OMQ_AGG_COUNT_STAR, 0, 0, 0, 0, 0);
+  omq_gen_grp_add_agg(spec, OMQ_AGG_SUM, 8, OMQ_TYPE_INT64, 1'b1, 10, spread);
+  omq_gen_grp_add_agg(spec, $urandom % 2 ? OMQ_AGG_MIN : OMQ_AGG_MAX, 8, OMQ_TYPE_DECIMAL64,
+                      1'b0, 0, spread);
+endfunction
+
+task automatic grp_expect(input omq_gen_info_t info, input byte unsigned status,
+                          input string tag);
+  if (info.intended != status)
+    tb_error($sformatf("%s: generator aimed at status %02h, not %02h (%s)", tag, info.intended,
+                       status, info.text));
+endtask
+
+// One group: every row on one key, several key types and row counts
+task automatic test_groupby_one();
+  byte unsigned      types [] = '{OMQ_TYPE_INT8, OMQ_TYPE_INT64, OMQ_TYPE_DOUBLE, OMQ_TYPE_DATE,
+                                  OMQ_TYPE_INT16};
+  int unsigned       rows  [] = '{1, 2, 7, 8, 9, 1000, 20000};
+  omq_gen_grp_spec_t spec;
+  omq_gen_info_t     info;
+  max_cycles = 20_000_000;
+  bring_up(4);
+  memory_stress(10);
+  foreach (rows[i]) begin
+    omq_gen_grp_plain_spec(rows[i], 1, types[i%types.size()], 1, spec);
+    spec.nullable[0] = i % 3 == 2;
+    spec.null_pct[0] = 0;
+    grp_aggs(spec);
+    grp_post(i % 4, spec, info);
+    if (info.selected != 1) tb_error($sformatf("one group: %0d groups generated", info.selected));
+  end
+  grp_run("one group");
+endtask
+
+// Every row a group of its own
+task automatic test_groupby_distinct();
+  int unsigned       rows [] = '{2, 100, 3000, 8192};
+  omq_gen_grp_spec_t spec;
+  omq_gen_info_t     info;
+  max_cycles = 20_000_000;
+  bring_up(4);
+  memory_stress(10);
+  foreach (rows[i]) begin
+    omq_gen_grp_plain_spec(rows[i], i % 2 + 1, OMQ_TYPE_INT64, rows[i], spec);
+    grp_aggs(spec);
+    grp_post(i % 4, spec, info);
+    if (info.selected != rows[i])
+      tb_error($sformatf("distinct: %0d groups for %0d rows", info.selected, rows[i]));
+  end
+  grp_run("distinct");
+endtask
+
+// Exactly 8,192 groups, over as many rows and over more
+task automatic test_groupby_full();
+  omq_gen_grp_spec_t spec;
+  omq_gen_info_t     info;
+  max_cycles = 40_000_000;
+  bring_up(4);
+  memory_stress(10);
+  for (int n = 0; n < 4; n++) begin
+    omq_gen_grp_plain_spec(n < 2 ? OMQ_MAX_GROUPS : 30000, n % 2 ? 2 : 1, OMQ_TYPE_INT64,
+                           OMQ_MAX_GROUPS, spec);
+    if (n % 2) spec.type_code[1] = OMQ_TYPE_INT32;
+    spec.skewed = n == 3;
+    grp_aggs(spec);
+    grp_post(n, spec, info);
+    grp_expect(info, OMQ_ST_OK, "full");
+    if (info.selected != OMQ_MAX_GROUPS)
+      tb_error($sformatf("full: %0d groups generated", info.selected));
+    grp_run($sformatf("full %0d", n));
+  end
+endtask
+
+// One to four key columns of mixed widths, DOUBLE, DATE and DECIMAL64 keys
+task automatic test_groupby_keys();
+  byte unsigned      sets  [6][4];
+  int unsigned       count [6];
+  omq_gen_grp_spec_t spec;
+  omq_gen_info_t     info;
+  max_cycles = 20_000_000;
+  bring_up(4);
+  memory_stress(10);
+  sets[0] = '{OMQ_TYPE_DOUBLE, OMQ_TYPE_INT64, 0, 0};
+  sets[1] = '{OMQ_TYPE_INT8, OMQ_TYPE_INT16, OMQ_TYPE_INT32, OMQ_TYPE_INT64};
+  sets[2] = '{OMQ_TYPE_DATE, OMQ_TYPE_DECIMAL64, OMQ_TYPE_INT32, 0};
+  sets[3] = '{OMQ_TYPE_INT32, OMQ_TYPE_DATE, OMQ_TYPE_INT32, OMQ_TYPE_INT32};
+  sets[4] = '{OMQ_TYPE_INT64, OMQ_TYPE_INT8, OMQ_TYPE_INT8, OMQ_TYPE_INT16};
+  sets[5] = '{OMQ_TYPE_INT16, OMQ_TYPE_DOUBLE, 0, 0};
+  count   = '{2, 4, 3, 4, 4, 2};
+  for (int n = 0; n < 6; n++) begin
+    omq_gen_grp_plain_spec(omq_gen_range(500, 4000), count[n], OMQ_TYPE_INT8,
+                           omq_gen_range(1, 400), spec);
+    for (int c = 0; c < count[n]; c++) begin
+      spec.type_code[c] = sets[n][c];
+      spec.spread[c]    = spec.groups > 30 ? 1 : $urandom % 3;
+    end
+    grp_aggs(spec);
+    grp_post(n % 4, spec, info);
+  end
+  grp_run("key sets");
+
+  // Random layouts, each key count in turn
+  for (int batch = 0; batch < 4; batch++) begin
+    for (int k = 1; k <= 4; k++) begin
+      do omq_gen_grp_random_spec(knobs, spec); while (spec.keys != k);
+      spec.cap_mode = OMQ_CAP_ENOUGH;
+      spec.home     = $urandom % 8192;
+      grp_post($urandom_range(3), spec, info);
+    end
+    grp_run($sformatf("random keys %0d", batch));
+  end
+endtask
+
+// Nullable keys at every null rate, nullable aggregate columns
+task automatic test_groupby_nulls();
+  int unsigned       rates [] = '{0, 1, 10, 50, 90, 100};
+  omq_gen_grp_spec_t spec;
+  omq_gen_info_t     info;
+  max_cycles = 20_000_000;
+  bring_up(4);
+  memory_stress(10);
+  foreach (rates[i]) begin
+    omq_gen_grp_plain_spec(omq_gen_range(200, 3000), i % 3 + 1, OMQ_TYPE_INT32,
+                           omq_gen_range(1, 50), spec);
+    spec.type_code[1] = OMQ_TYPE_INT8;
+    spec.type_code[2] = OMQ_TYPE_DOUBLE;
+    for (int c = 0; c < spec.keys; c++) begin
+      spec.nullable[c] = 1'b1;
+      spec.null_pct[c] = c == 0 ? rates[i] : rates[(i+c)%rates.size()];
+      spec.spread[c]   = 0;
+    end
+    omq_gen_grp_add_agg(spec, OMQ_AGG_COUNT, 0, 0, 0, 0, 0);
+    omq_gen_grp_add_agg(spec, OMQ_AGG_SUM, 8, OMQ_TYPE_INT64, 1'b1, rates[(i+3)%rates.size()], 1);
+    omq_gen_grp_add_agg(spec, OMQ_AGG_MIN, 8, OMQ_TYPE_DECIMAL64, 1'b1, 100 - rates[i], 1);
+    grp_post(i % 4, spec, info);
+  end
+  grp_run("nulls");
+endtask
+
+// Sums of extreme INT64 and DECIMAL64 values that pass the int64 range
+task automatic test_groupby_dec_overflow();
+  omq_gen_grp_spec_t spec;
+  omq_gen_info_t     info;
+  int unsigned       flagged;
+  max_cycles = 20_000_000;
+  bring_up(4);
+  memory_stress(10);
+  flagged = 0;
+  for (int n = 0; n < 6; n++) begin
+    omq_gen_grp_plain_spec(omq_gen_range(100, 5000), 1, n % 2 ? OMQ_TYPE_INT16 : OMQ_TYPE_INT64,
+                           omq_gen_range(1, 20), spec);
+    spec.spread[0] = 0;
+    omq_gen_grp_add_agg(spec, OMQ_AGG_SUM, 8, OMQ_TYPE_DECIMAL64, 1'b1, 5, OMQ_GRP_EXTREME);
+    omq_gen_grp_add_agg(spec, OMQ_AGG_SUM, 8, OMQ_TYPE_INT64, 1'b0, 0, OMQ_GRP_EXTREME);
+    omq_gen_grp_add_agg(spec, OMQ_AGG_SUM, 8, OMQ_TYPE_DECIMAL64, 1'b0, 0, 0);
+    grp_post(n % 4, spec, info);
+
+    // The stimulus must pass the range in some group
+    for (int g = 0; g < info.selected; g++) begin
+      longint unsigned at;
+      at = info.out_addr + 64 * g + 18;
+      if (exp_mask.exists(at >> 5) && exp_data[at>>5][8*at[4:0]+:8] != 0) flagged++;
+    end
+  end
+  $display("decimal overflow: %0d groups with an overflow flag expected", flagged);
+  if (flagged == 0) tb_error("decimal overflow: no group passes the int64 range");
+  grp_run("decimal overflow");
+endtask
+
+// 65,536 rows of -2^63 under three SUMs: -2^79 in each, low bits zero
+task automatic test_groupby_min_sum();
+  omq_gen_grp_spec_t spec;
+  omq_gen_info_t     info;
+  longint unsigned   rec;
+  bit [255:0]        word;
+  max_cycles = 20_000_000;
+  bring_up(4);
+  memory_stress(5);
+  omq_gen_grp_plain_spec(65536, 1, OMQ_TYPE_INT64, 1, spec);
+  for (int a = 0; a < 3; a++)
+    omq_gen_grp_add_agg(spec, OMQ_AGG_SUM, 8, a == 1 ? OMQ_TYPE_DECIMAL64 : OMQ_TYPE_INT64, 1'b0,
+                        0, OMQ_GRP_MIN_ONLY);
+  grp_post(0, spec, info);
+
+  // Key, no null bits, overflow bits 0x07 and all-zero fields
+  rec  = info.out_addr;
+  word = exp_data.exists(rec >> 5) ? exp_data[rec>>5] : '0;
+  if (word[8*18+:8] != 8'h07 || word[8*16+:16] != 0)
+    tb_error($sformatf("min sum: model record flags %h", word[8*16+:24]));
+  word = exp_data.exists((rec + 32) >> 5) ? exp_data[(rec+32)>>5] : '1;
+  if (word != '0) tb_error($sformatf("min sum: model aggregates %h", word));
+  grp_run("min sum");
+endtask
+
+// Runs of one group back to back in both lanes
+task automatic test_groupby_burst();
+  omq_gen_grp_spec_t spec;
+  omq_gen_info_t     info;
+  longint unsigned   keys  [];
+  longint unsigned   pool  [$];
+  bit                taken [longint unsigned];
+  max_cycles = 20_000_000;
+  bring_up(4);
+  memory_stress(0);
+  distinct_keys(20, pool, taken);
+
+  // Runs of 1 to 40 rows over three keys, runs of two, one key throughout
+  for (int n = 0; n < 3; n++) begin
+    int unsigned row;
+    keys = new[20000];
+    row  = 0;
+    while (row < keys.size()) begin
+      int unsigned run;
+      longint unsigned key;
+      run = n == 0 ? omq_gen_range(1, 40) : n == 1 ? 2 : keys.size();
+      key = pool[$urandom%3];
+      for (int i = 0; i < run && row < keys.size(); i++) keys[row++] = key;
+    end
+    omq_gen_grp_plain_spec(0, 1, OMQ_TYPE_INT64, 1, spec);
+    grp_aggs(spec);
+    grp_post_keys(0, spec, keys, info);
+  end
+
+  // One key throughout, a predicate taking every third row
+  omq_gen_grp_plain_spec(0, 1, OMQ_TYPE_INT64, 1, spec);
+  omq_gen_grp_add_agg(spec, OMQ_AGG_COUNT_STAR, 0, 0, 0, 0, 0);
+  omq_gen_grp_add_agg(spec, OMQ_AGG_SUM, 8, OMQ_TYPE_INT64, 1'b0, 0, 0);
+  keys = new[9001];
+  foreach (keys[i]) keys[i] = pool[5];
+  grp_build_keys(1, spec, keys, info);
+  begin
+    int sec;
+    sec = OMQ_SEC_LEAF0 * OMQ_SECTION_BYTES;
+    omq_mem_wr(tb_mem, info.job_addr + OMQ_HDR_NLEAVES, 1, 1);
+    omq_mem_wr(tb_mem, info.job_addr + OMQ_HDR_NNODES, 1, 0);
+    omq_mem_wr(tb_mem, info.job_addr + OMQ_HDR_ROOT, 1, 0);
+    omq_mem_wr(tb_mem, info.job_addr + sec + OMQ_LEAF_COLUMN, 1, 1);
+    omq_mem_wr(tb_mem, info.job_addr + sec + OMQ_LEAF_OPER, 1, OMQ_CMP_GT);
+    omq_mem_wr(tb_mem, info.job_addr + sec + OMQ_LEAF_CONST_A, 8, 0);
+    for (int r = 0; r < keys.size(); r++)
+      omq_mem_wr(tb_mem, info.values_addr[1] + 8 * r, 8, r % 3 == 0 ? 5 : -64'sd5);
+  end
+  post_job(1, info, 1'b0);
+  grp_run("bursts");
+endtask
+
+// Groups whose home slots share one bank pair, and groups on one home slot
+task automatic test_groupby_collide();
+  omq_gen_grp_spec_t spec;
+  omq_gen_info_t     info;
+  max_cycles = 40_000_000;
+  bring_up(4);
+  memory_stress(10);
+  for (int n = 0; n < 8; n++) begin
+    bit same_home;
+    same_home = n % 2;
+    omq_gen_grp_plain_spec(omq_gen_range(2000, 6000), n < 4 ? 1 : 2, OMQ_TYPE_INT64,
+                           same_home ? omq_gen_range(8, 48) : omq_gen_range(200, 2000), spec);
+    if (n >= 4) spec.type_code[1] = OMQ_TYPE_INT32;
+    spec.collide = same_home ? OMQ_GRP_SAME_HOME : OMQ_GRP_SAME_PAIR;
+    spec.home    = $urandom % 8192;
+    spec.skewed  = n % 4 >= 2;
+    grp_aggs(spec);
+    grp_post(n % 4, spec, info);
+    if (n % 2) grp_run($sformatf("collide %0d", n / 2));
+  end
+endtask
+
+// Pairs of groups in turn: A B A B, A A B B and A B C, on distinct homes
+// and on one home
+task automatic test_groupby_alternate();
+  omq_gen_grp_spec_t spec;
+  omq_gen_info_t     info;
+  longint unsigned   keys  [];
+  longint unsigned   pool  [$];
+  bit                taken [longint unsigned];
+  max_cycles = 20_000_000;
+  bring_up(4);
+  memory_stress(0);
+  for (int n = 0; n < 6; n++) begin
+    if (n < 3) distinct_keys(3, pool, taken);
+    else omq_gen_home_keys($urandom % OMQ_TBL_ENTRIES, 3, pool);
+    keys = new[12000];
+    foreach (keys[i]) begin
+      case (n % 3)
+        0:       keys[i] = pool[i%2];
+        1:       keys[i] = pool[(i/2)%2];
+        default: keys[i] = pool[i%3];
+      endcase
+    end
+    omq_gen_grp_plain_spec(0, 1, OMQ_TYPE_INT64, 1, spec);
+    grp_aggs(spec);
+    grp_post_keys(n % 4, spec, keys, info);
+    if (n % 3 == 2) grp_run($sformatf("alternate %0d", n / 3));
+  end
+endtask
+
+// Random jobs over the four rings under random memory stalls
+task automatic test_groupby_random();
+  omq_gen_info_t info;
+  max_cycles     = 40_000_000;
+  bring_up(4);
+  knobs.max_rows = 3000;
+  for (int batch = 0; batch < 10; batch++) begin
+    memory_stress(batch % 4 == 0 ? 0 : 15);
+    u_mem.rd_latency = $urandom_range(1, 250);
+    for (int i = 0; i < 6; i++) begin
+      int ring;
+      ring = $urandom_range(3);
+      omq_gen_groupby(tb_mem, used, knobs, next_desc(ring), info);
+      post_job(ring, info, 1'b0);
+    end
+    grp_run($sformatf("random batch %0d", batch));
+  end
+endtask
+
+// More groups than the table holds, then a clean job
+task automatic test_groupby_overflow();
+  int unsigned       groups [] = '{OMQ_MAX_GROUPS + 1, OMQ_MAX_GROUPS + 1, 12000};
+  int unsigned       rows   [] = '{OMQ_MAX_GROUPS + 1, 30000, 12000};
+  omq_gen_grp_spec_t spec;
+  omq_gen_info_t     info;
+  max_cycles = 40_000_000;
+  bring_up(4);
+  memory_stress(10);
+  foreach (groups[i]) begin
+    omq_gen_grp_plain_spec(rows[i], 1, OMQ_TYPE_INT64, groups[i], spec);
+    grp_aggs(spec);
+    grp_post(i % 4, spec, info);
+    grp_expect(info, OMQ_ST_PART_OVERFLOW, "overflow");
+    omq_gen_grp_plain_spec(5000, 2, OMQ_TYPE_INT32, 3000, spec);
+    grp_aggs(spec);
+    grp_post((i + 1) % 4, spec, info);
+    grp_run($sformatf("overflow %0d", i));
+  end
+endtask
+
+// CAPACITY below, at and above the group count
+task automatic test_groupby_capacity();
+  omq_gen_grp_spec_t spec;
+  omq_gen_info_t     info;
+  max_cycles = 20_000_000;
+  bring_up(4);
+  memory_stress(10);
+  for (int n = 0; n < 9; n++) begin
+    omq_gen_grp_plain_spec(omq_gen_range(700, 3000), 1, OMQ_TYPE_INT32, omq_gen_range(2, 600),
+                           spec);
+    grp_aggs(spec);
+    spec.cap_mode = n % 3 == 0 ? OMQ_CAP_SMALL : n % 3 == 1 ? OMQ_CAP_EXACT : OMQ_CAP_GIVEN;
+    spec.capacity = n % 3 == 2 ? spec.groups + 1 : 0;
+    if (n == 6) begin
+      spec.cap_mode = OMQ_CAP_GIVEN;
+      spec.capacity = spec.groups - 1;
+    end
+    grp_post(n % 4, spec, info);
+    grp_expect(info, n % 3 == 0 || n == 6 ? OMQ_ST_CAPACITY : OMQ_ST_OK, "capacity");
+  end
+  omq_gen_grp_plain_spec(0, 1, OMQ_TYPE_INT32, 1, spec);
+  spec.cap_mode = OMQ_CAP_GIVEN;
+  spec.capacity = 0;
+  grp_post(0, spec, info);
+  grp_run("capacity");
+endtask
+
+// Faults found before the job starts
+task automatic test_groupby_malformed();
+  omq_gen_info_t info;
+  max_cycles = 20_000_000;
+  bring_up(5);
+  memory_stress(10);
+  for (int rep = 0; rep < 2; rep++)
+    for (int v = 0; v < OMQ_GEN_GRP_BAD; v++) begin
+      omq_gen_grp_bad(tb_mem, used, knobs, next_desc(0), v, info);
+      post_job(0, info, 1'b0);
+      if (v % 7 == 6) grp_run($sformatf("malformed up to %0d", v), 0, 1'b0);
+    end
+endtask
+
+// Wait until the mode reads target, after AGGREGATE was seen
+task automatic grp_wait_mode(input bit [OMQ_MODE_W-1:0] target, output bit found);
+  int unsigned waited;
+  waited = 0;
+  while (u_dut.cmd_phase_mode != OMQ_MODE_AGGREGATE && waited < 4_000_000) begin
+    @(posedge clk);
+    waited++;
+  end
+  while (u_dut.cmd_phase_mode != target && waited < 4_000_000) begin
+    @(posedge clk);
+    waited++;
+  end
+  found = u_dut.cmd_phase_mode == target;
+endtask
+
+// Abort in AGGREGATE and in GROUP_OUT, then a job on another ring
+task automatic test_groupby_abort();
+  bit [OMQ_MODE_W-1:0] phases [2];
+  int unsigned         landed [2];
+  omq_gen_grp_spec_t   spec;
+  omq_gen_info_t       info;
+  phases     = '{OMQ_MODE_AGGREGATE, OMQ_MODE_GROUP_OUT};
+  landed     = '{0, 0};
+  max_cycles = 40_000_000;
+  bring_up(4);
+  check_reads_drained = 1'b1;
+  u_host.max_delay    = 0;
+  for (int n = 0; n < 12; n++) begin
+    int                  target;
+    int                  ring;
+    int                  other;
+    bit                  found;
+    job_t                job;
+    bit [OMQ_MODE_W-1:0] start_mode;
+    bit [OMQ_MODE_W-1:0] end_mode;
+    bit [255:0]          seen;
+    target = n % 2;
+    ring   = $urandom_range(3);
+    other  = (ring + 1 + $urandom_range(2)) % 4;
+    expect_clear();
+    mem_clear_data();
+    jobs.delete();
+    memory_stress(n % 3 ? 10 : 0);
+    omq_gen_grp_plain_spec(20000, 1, OMQ_TYPE_INT64, 8000, spec);
+    grp_aggs(spec);
+    omq_gen_grp_job(tb_mem, used, knobs, next_desc(ring), spec, info);
+    exp_data.delete();
+    exp_mask.delete();
+    expect_job(ring, info.text, job);
+    u_host.write_tail(ring);
+    grp_wait_mode(phases[target], found);
+    if (!found) tb_error($sformatf("groupby abort %0d: phase mode %0d never seen", n,
+                                   phases[target]));
+    u_host.wait_cycles(target == 0 ? $urandom_range(10, 8000) : $urandom_range(10, 3000));
+    start_mode = u_dut.cmd_phase_mode;
+    u_host.ring_abort(ring);
+    end_mode = u_dut.cmd_phase_mode;
+    grp_drain(test_name, 1_000_000);
+    u_host.expect32(u_host.ring_reg(ring, OMQ_RING_HEAD), (job.index + 1) & 16'hffff, 32'hffff);
+    settle_abort($sformatf("groupby abort %0d", n), job, exp_data, exp_mask);
+    seen = '0;
+    if (tb_mem.exists((u_host.ring_cmpl[ring] + 32 * job.slot) >> 5))
+      seen = tb_mem[(u_host.ring_cmpl[ring] + 32 * job.slot) >> 5];
+    if (seen[8*OMQ_CMPL_STATUS+:8] == OMQ_ST_ABORTED && start_mode == phases[target] &&
+        end_mode == phases[target])
+      landed[target]++;
+
+    omq_gen_groupby(tb_mem, used, knobs, next_desc(other), info);
+    post_job(other, info);
+    grp_drain(test_name, 1_000_000);
+    void'(check_jobs($sformatf("groupby abort %0d", n)));
+    if (record_events.size() != 2)
+      tb_error($sformatf("groupby abort %0d: %0d completion records, expected 2", n,
+                         record_events.size()));
+    u_host.ring_ctrl(ring, 0, 1'b1);
+  end
+  $display("groupby abort: %0d in AGGREGATE, %0d in GROUP_OUT", landed[0], landed[1]);
+  foreach (landed[i])
+    if (landed[i] == 0)
+      tb_error($sformatf("groupby abort: no abort landed in phase mode %0d", phases[i]));
+endtask
+
+// Read error on an input column in AGGREGATE, or write error on the records
+// in GROUP_OUT, each followed by a clean job
+task automatic test_groupby_errors(input bit write);
+  omq_gen_grp_spec_t spec;
+  omq_gen_info_t     info;
+  max_cycles = 40_000_000;
+  bring_up(4);
+  memory_stress(5);
+  for (int n = 0; n < 6; n++) begin
+    job_t                  job;
+    longint unsigned       addr;
+    bit              [1:0] resp;
+    byte unsigned          status;
+    resp = n < 3 ? 2'b10 : 2'b11;
+    expect_clear();
+    mem_clear_data();
+    jobs.delete();
+    err_clear();
+    omq_gen_grp_plain_spec(8000, 1, OMQ_TYPE_INT64, 3000, spec);
+    grp_aggs(spec);
+    omq_gen_grp_job(tb_mem, used, knobs, next_desc(0), spec, info);
+    if (write) addr = info.out_addr + 128 * omq_gen_range(1, 64 * info.selected / 128 - 2) + 32;
+    else if (n % 2) addr = info.values_addr[0] + 128 * omq_gen_range(2, 400);
+    else addr = info.values_addr[1 + $urandom % 2] + 128 * omq_gen_range(2, 400);
+    if (write) status = resp == 2'b10 ? OMQ_ST_WRITE_SLVERR : OMQ_ST_WRITE_DECERR;
+    else status = resp == 2'b10 ? OMQ_ST_READ_SLVERR : OMQ_ST_READ_DECERR;
+    err_add(addr, 32, resp, write);
+
+    job.ring      = 0;
+    job.index     = u_host.ring_tail[0];
+    job.slot      = u_host.ring_slot(0, job.index);
+    job.desc_addr = next_desc(0);
+    job.status    = status;
+    job.rows_out  = 0;
+    job.text      = $sformatf("groupby %s error at 0x%0h: %s", write ? "write" : "read", addr,
+                              info.text);
+    omq_ref_out_regions(tb_mem, job.desc_addr, dontcare);
+    omq_ref_record(tb_mem, job.desc_addr, 0, job.slot, u_host.ring_cmpl[0], status, 0, 1'b1,
+                   exp_data, exp_mask);
+    jobs.push_back(job);
+    u_host.ring_tail[0]++;
+    u_host.write_tail(0);
+    grp_drain(test_name, 1_000_000);
+    void'(check_jobs(job.text));
+
+    expect_clear();
+    jobs.delete();
+    err_clear();
+    omq_gen_groupby(tb_mem, used, knobs, next_desc(0), info);
+    post_job(0, info, 1'b0);
+    grp_run($sformatf("groupby after %s error %0d", write ? "write" : "read", n));
+  end
+endtask
+
+// Keys on the group home slots of the given keys, none equal to them
+function automatic void grp_mates(ref longint unsigned keys[$], ref longint unsigned mates[$]);
+  longint unsigned spare [int unsigned];
+  bit              taken [longint unsigned];
+  foreach (keys[i]) taken[keys[i]] = 1'b1;
+  mates.delete();
+  foreach (keys[i]) begin
+    int unsigned home;
+    home = omq_ref_group_home({64'd0, keys[i]});
+    while (!spare.exists(home)) begin
+      longint unsigned value;
+      int unsigned     at;
+      value = omq_gen_rand64();
+      at    = omq_ref_group_home({64'd0, value});
+      if (!taken.exists(value) && !spare.exists(at)) spare[at] = value;
+    end
+    taken[spare[home]] = 1'b1;
+    mates.push_back(spare[home]);
+    spare.delete(home);
+  end
+endfunction
+
+// Reset in mid-aggregation, then keys of the same homes and the old keys
+task automatic test_groupby_reset();
+  omq_gen_grp_spec_t spec;
+  omq_gen_info_t     info;
+  job_t              job;
+  bit                ok;
+  bit                found;
+  longint unsigned   pool  [$];
+  longint unsigned   mates [$];
+  bit                taken [longint unsigned];
+  longint unsigned   keys  [];
+  max_cycles = 40_000_000;
+  bring_up(4);
+  for (int n = 0; n < 4; n++) begin
+    int ring;
+    ring = n % 4;
+    expect_clear();
+    mem_clear_data();
+    jobs.delete();
+    memory_stress(n % 2 ? 10 : 0);
+    taken.delete();
+    distinct_keys(1000, pool, taken);
+    keys = new[20000];
+    foreach (keys[i]) keys[i] = pool[$urandom%1000];
+    omq_gen_grp_plain_spec(0, 1, OMQ_TYPE_INT64, 1, spec);
+    grp_aggs(spec);
+    grp_build_keys(ring, spec, keys, info);
+    expect_job(ring, info.text, job);
+    u_host.write_tail(ring);
+    grp_wait_mode(OMQ_MODE_AGGREGATE, found);
+    u_host.wait_cycles($urandom_range(20, 6000));
+    if (!agg_phase) tb_error($sformatf("groupby reset %0d: AGGREGATE not running at the reset", n));
+
+    rst_n <= 1'b0;
+    u_host.wait_cycles(5);
+    if (!u_mem.idle()) tb_error("memory model still busy in reset");
+    rst_n <= 1'b1;
+    u_qch.to_run(ok);
+
+    expect_clear();
+    mem_clear_data();
+    jobs.delete();
+    for (int r = 0; r < 4; r++) u_host.ring_setup(r, ring_base_addr(r), 4, ring_cmpl_addr(r));
+    u_host.write32(OMQ_REG_INT_ENABLE, 32'hff);
+    u_host.write32(OMQ_REG_CTRL, 32'h1);
+    grp_mates(pool, mates);
+    keys = new[6000];
+    foreach (keys[i]) keys[i] = i % 2 ? pool[$urandom%1000] : mates[$urandom%1000];
+    omq_gen_grp_plain_spec(0, 1, OMQ_TYPE_INT64, 1, spec);
+    omq_gen_grp_add_agg(spec, OMQ_AGG_MAX, 8, OMQ_TYPE_INT64, 1'b1, 30, 1);
+    omq_gen_grp_add_agg(spec, OMQ_AGG_COUNT, 1, 0, 0, 0, 0);
+    grp_post_keys((n + 1) % 4, spec, keys, info);
+    grp_run($sformatf("groupby after reset %0d", n));
+  end
+endtask
+
+// Rows a cycle into omq_agg over 65,536 rows of an INT64 key and one SUM
+task automatic test_groupby_rate(input string name, input int unsigned groups);
+  omq_gen_grp_spec_t spec;
+  omq_gen_info_t     info;
+  job_t              job;
+  real               rate;
+  max_cycles = 8_000_000;
+  bring_up(4);
+  memory_stress(0);
+  u_mem.rd_latency = 200;
+  expect_clear();
+  omq_gen_grp_plain_spec(65536, 1, OMQ_TYPE_INT64, groups, spec);
+  omq_gen_grp_add_agg(spec, OMQ_AGG_SUM, 8, OMQ_TYPE_INT64, 1'b0, 0, 1);
+  omq_gen_grp_job(tb_mem, used, knobs, next_desc(0), spec, info);
+  if (info.selected != groups)
+    tb_error($sformatf("rate %s: %0d groups generated", name, info.selected));
+  expect_job(0, info.text, job);
+  u_host.write_tail(0);
+  grp_drain(test_name, 1_000_000);
+  void'(check_jobs({"groupby rate ", name}));
+
+  if (agg_rows != spec.rows)
+    tb_error($sformatf("rate %s: %0d rows into omq_agg in AGGREGATE, expected %0d", name, agg_rows,
+                       spec.rows));
+  rate = agg_rows / real'(agg_last - agg_first + 1);
+  $display("GROUPBY_RATE %s %0.3f", name, rate);
+  $display("groupby rate %s: %0d rows from cycle %0d to %0d, %0d groups", name, agg_rows,
+           agg_first, agg_last, job.rows_out);
+  if (rate < 0.99) tb_error($sformatf("rate %s: %0.3f rows a cycle, below 0.99", name, rate));
 endtask

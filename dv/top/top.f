@@ -33,12 +33,16 @@ dv/checkers/omq_flt_chk.sv
 dv/checkers/omq_flt_bind.sv
 dv/checkers/omq_wr_chk.sv
 dv/checkers/omq_wr_bind.sv
+dv/checkers/omq_wr_cmp_chk.sv
+dv/checkers/omq_wr_cmp_bind.sv
 dv/checkers/omq_hsh_chk.sv
 dv/checkers/omq_hsh_bind.sv
 dv/checkers/omq_tbl_chk.sv
 dv/checkers/omq_tbl_bind.sv
 dv/checkers/omq_join_chk.sv
 dv/checkers/omq_join_bind.sv
+dv/checkers/omq_agg_chk.sv
+dv/checkers/omq_agg_bind.sv
 
 // Bus-functional models and bench
 dv/top/omq_tb_pkg.sv

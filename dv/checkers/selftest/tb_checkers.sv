@@ -221,6 +221,60 @@ module tb_checkers;
   );
 
   // ==========================================================================
+  // Group update checker
+  // ==========================================================================
+
+  `include "omq_tbl.vh"
+
+  logic          ag_cfg_valid = 1'b0;
+  logic [   6:0] ag_cfg_index = '0;
+  logic [ 255:0] ag_cfg_data = '0;
+  logic          ag_start = 1'b0;
+  logic [   3:0] ag_mode = '0;
+  logic          ag_flush = 1'b0;
+  logic          ag_done = 1'b0;
+  logic          ag_key_valid = 1'b0;
+  logic [   1:0] ag_key_lanes = '0;
+  logic [ 255:0] ag_key_data = '0;
+  logic [   7:0] ag_key_null = '0;
+  logic [ 383:0] ag_key_agg = '0;
+  logic [   5:0] ag_key_agg_null = '0;
+  logic          ag_key_ready = 1'b0;
+  logic [   3:0] ag_req_valid = '0;
+  logic [   3:0] ag_req_write = '0;
+  logic [   3:0] ag_req_pair = '0;
+  logic [  55:0] ag_req_entry = '0;
+  logic [2047:0] ag_req_wdata = '0;
+  logic [   3:0] ag_req_ready = '0;
+
+  omq_agg_chk #(
+    .SELFTEST(1'b1)
+  ) u_agg_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .cmd_cfg_valid_i   (ag_cfg_valid),
+    .cmd_cfg_index_i   (ag_cfg_index),
+    .cmd_cfg_data_i    (ag_cfg_data),
+    .cmd_phase_start_i (ag_start),
+    .cmd_phase_mode_i  (ag_mode),
+    .cmd_phase_flush_i (ag_flush),
+    .agg_done_o        (ag_done),
+    .hsh_key_valid_i   (ag_key_valid),
+    .hsh_key_lanes_i   (ag_key_lanes),
+    .hsh_key_data_i    (ag_key_data),
+    .hsh_key_null_i    (ag_key_null),
+    .hsh_key_agg_i     (ag_key_agg),
+    .hsh_key_agg_null_i(ag_key_agg_null),
+    .agg_key_ready_o   (ag_key_ready),
+    .agg_req_valid_o   (ag_req_valid),
+    .agg_req_write_o   (ag_req_write),
+    .agg_req_pair_o    (ag_req_pair),
+    .agg_req_entry_o   (ag_req_entry),
+    .agg_req_wdata_o   (ag_req_wdata),
+    .tbl_req_ready_i   (ag_req_ready)
+  );
+
+  // ==========================================================================
   // Common steps
   // ==========================================================================
 
@@ -244,6 +298,9 @@ module tb_checkers;
     mx_awburst                                                           = 2'b01;
     mx_bready                                                            = 1'b1;
     mx_rready                                                            = 1'b1;
+    {ag_cfg_valid, ag_start, ag_flush, ag_done}                          = '0;
+    {ag_key_valid, ag_key_ready}                                         = '0;
+    {ag_req_valid, ag_req_write, ag_req_pair, ag_req_ready}              = '0;
     step(3);
     rst_n = 1'b1;
     step(3);
@@ -787,6 +844,202 @@ module tb_checkers;
   endtask
 
   // ==========================================================================
+  // Group update scenario
+  // ==========================================================================
+
+  localparam logic [127:0] AG_KEY_A = 128'hA1;
+  localparam logic [127:0] AG_KEY_B = 128'hB2;
+  localparam logic [13:0] AG_SLOT_A = 14'h0013;
+  localparam logic [13:0] AG_SLOT_B = 14'h0208;
+
+  // Section 30 and the start of AGGREGATE (mode 6)
+  task automatic ag_begin(input int naggs, input logic [2:0] func0, input logic [2:0] func1,
+                          input logic [2:0] func2);
+    ag_cfg_valid       = 1'b1;
+    ag_cfg_index       = 7'd30;
+    ag_cfg_data        = '0;
+    ag_cfg_data[15:8]  = 8'(naggs);
+    ag_cfg_data[34:32] = func0;
+    ag_cfg_data[42:40] = func1;
+    ag_cfg_data[50:48] = func2;
+    step();
+    ag_cfg_valid = 1'b0;
+    ag_mode      = 4'd6;
+    step(4);
+    ag_start = 1'b1;
+    step();
+    ag_start = 1'b0;
+    step(2);
+  endtask
+
+  // One row a lane, the same aggregate value on all three aggregates
+  task automatic ag_rows(input int lanes, input logic [127:0] key0, input longint value0,
+                         input logic [127:0] key1 = '0, input longint value1 = 0);
+    ag_key_valid    = 1'b1;
+    ag_key_ready    = 1'b1;
+    ag_key_lanes    = lanes == 2 ? 2'b11 : 2'b01;
+    ag_key_data     = {key1, key0};
+    ag_key_null     = '0;
+    ag_key_agg      = {{3{value1}}, {3{value0}}};
+    ag_key_agg_null = '0;
+    step();
+    {ag_key_valid, ag_key_ready, ag_key_lanes} = '0;
+  endtask
+
+  // Slot of a COUNT(*), SUM, MAX job
+  function automatic logic [511:0] ag_slot(input logic [127:0] key, input longint count,
+                                           input longint sum, input longint max);
+    logic [511:0] slot;
+    logic [ 95:0] wide;
+    slot                        = '0;
+    slot[OMQ_GRP_REC]           = 1'b1;
+    slot[OMQ_GRP_KEY_LO+:128]   = key;
+    slot[OMQ_GRP_SEEN_LO+:3]    = 3'b111;
+    wide                        = 96'(count);
+    slot[OMQ_GRP_AGG0_LO+:64]   = wide[63:0];
+    slot[OMQ_GRP_GUARD0_LO+:32] = wide[95:64];
+    wide                        = {{32{sum[63]}}, sum};
+    slot[OMQ_GRP_AGG1_LO+:64]   = wide[63:0];
+    slot[OMQ_GRP_GUARD1_LO+:32] = wide[95:64];
+    wide                        = {{32{max[63]}}, max};
+    slot[OMQ_GRP_AGG2_LO+:64]   = wide[63:0];
+    slot[OMQ_GRP_GUARD2_LO+:32] = wide[95:64];
+    return slot;
+  endfunction
+
+  // Slot of a MAX-only job
+  function automatic logic [511:0] ag_max_slot(input logic [127:0] key, input longint max);
+    logic [511:0] slot;
+    logic [ 95:0] wide;
+    slot                        = '0;
+    slot[OMQ_GRP_REC]           = 1'b1;
+    slot[OMQ_GRP_KEY_LO+:128]   = key;
+    slot[OMQ_GRP_SEEN_LO]       = 1'b1;
+    wide                        = {{32{max[63]}}, max};
+    slot[OMQ_GRP_AGG0_LO+:64]   = wide[63:0];
+    slot[OMQ_GRP_GUARD0_LO+:32] = wide[95:64];
+    return slot;
+  endfunction
+
+  task automatic ag_write(input int port, input logic [13:0] entry, input logic [511:0] slot);
+    ag_req_valid[port]          = 1'b1;
+    ag_req_write[port]          = 1'b1;
+    ag_req_pair[port]           = 1'b1;
+    ag_req_ready[port]          = 1'b1;
+    ag_req_entry[port*14+:14]   = entry;
+    ag_req_wdata[port*512+:512] = slot;
+    step();
+    {ag_req_valid, ag_req_write, ag_req_pair, ag_req_ready} = '0;
+    ag_req_entry                                            = '0;
+    ag_req_wdata                                            = '0;
+  endtask
+
+  task automatic ag_finish();
+    step(2);
+    ag_done = 1'b1;
+    step();
+    ag_done = 1'b0;
+    step(2);
+  endtask
+
+  task automatic run_agg();
+    reset_all();
+
+    // Two groups, both lanes, idle cycles, a write held for a cycle and a
+    // directory write of the home group on another port
+    ag_begin(3, 3'd0, 3'd2, 3'd4);
+    ag_rows(2, AG_KEY_A, 5, AG_KEY_B, 10);
+    step(3);
+    ag_rows(1, AG_KEY_A, 7);
+    ag_write(2, AG_SLOT_A, ag_slot(AG_KEY_A, 2, 12, 7));
+    ag_req_valid[2]         = 1'b1;
+    ag_req_write[2]         = 1'b1;
+    ag_req_pair[2]          = 1'b1;
+    ag_req_entry[28+:14]    = AG_SLOT_B;
+    ag_req_wdata[1024+:512] = ag_slot(AG_KEY_B, 7, 7, 7);
+    step();
+    ag_write(2, AG_SLOT_B, ag_slot(AG_KEY_B, 1, 10, 10));
+    ag_rows(2, AG_KEY_A, -3, AG_KEY_B, 20);
+    ag_write(3, AG_SLOT_A, ag_slot(AG_KEY_A, 2, 12, 7));
+    ag_write(2, AG_SLOT_A, ag_slot(AG_KEY_A, 3, 9, 7));
+    ag_write(2, AG_SLOT_B, ag_slot(AG_KEY_B, 2, 30, 20));
+    ag_finish();
+
+    // MAX alone: a state that fits several prefixes, then a flush and a job
+    // on the same keys
+    ag_begin(1, 3'd4, 3'd0, 3'd0);
+    ag_rows(2, AG_KEY_A, 5, AG_KEY_A, 3);
+    ag_rows(1, AG_KEY_A, 5);
+    ag_write(1, AG_SLOT_A, ag_max_slot(AG_KEY_A, 5));
+    ag_flush = 1'b1;
+    step();
+    ag_flush = 1'b0;
+    step(3);
+    ag_begin(1, 3'd4, 3'd0, 3'd0);
+    ag_rows(2, AG_KEY_A, 5, AG_KEY_A, 3);
+    ag_write(2, AG_SLOT_B, ag_max_slot(AG_KEY_A, 5));
+    ag_rows(2, AG_KEY_A, 5, AG_KEY_A, 9);
+    ag_write(2, AG_SLOT_B, ag_max_slot(AG_KEY_A, 5));
+    ag_write(2, AG_SLOT_B, ag_max_slot(AG_KEY_A, 9));
+    ag_finish();
+    expect_quiet("group update", u_agg_chk.fail_count);
+
+    // A lost row
+    reset_all();
+    u_agg_chk.caught.delete();
+    ag_begin(3, 3'd0, 3'd2, 3'd4);
+    ag_rows(2, AG_KEY_A, 5, AG_KEY_A, 7);
+    ag_rows(1, AG_KEY_A, 11);
+    ag_write(2, AG_SLOT_A, ag_slot(AG_KEY_A, 2, 12, 7));
+    ag_finish();
+    expect_caught("row_lost", u_agg_chk.caught);
+
+    // Rows 0 and 2 applied before row 1
+    reset_all();
+    u_agg_chk.caught.delete();
+    ag_begin(3, 3'd0, 3'd2, 3'd4);
+    ag_rows(2, AG_KEY_A, 5, AG_KEY_A, 7);
+    ag_rows(1, AG_KEY_A, 11);
+    ag_write(2, AG_SLOT_A, ag_slot(AG_KEY_A, 2, 16, 11));
+    ag_write(2, AG_SLOT_A, ag_slot(AG_KEY_A, 3, 23, 11));
+    ag_finish();
+    expect_caught("not_prefix", u_agg_chk.caught);
+
+    // A later write of fewer rows
+    reset_all();
+    u_agg_chk.caught.delete();
+    ag_begin(3, 3'd0, 3'd2, 3'd4);
+    ag_rows(2, AG_KEY_A, 5, AG_KEY_A, 7);
+    ag_write(2, AG_SLOT_A, ag_slot(AG_KEY_A, 2, 12, 7));
+    ag_write(2, AG_SLOT_A, ag_slot(AG_KEY_A, 1, 5, 5));
+    ag_write(2, AG_SLOT_A, ag_slot(AG_KEY_A, 2, 12, 7));
+    ag_finish();
+    expect_caught("prefix_back", u_agg_chk.caught);
+
+    // One key in two slots
+    reset_all();
+    u_agg_chk.caught.delete();
+    ag_begin(3, 3'd0, 3'd2, 3'd4);
+    ag_rows(1, AG_KEY_A, 5);
+    ag_write(2, AG_SLOT_A, ag_slot(AG_KEY_A, 1, 5, 5));
+    ag_rows(1, AG_KEY_A, 7);
+    ag_write(2, AG_SLOT_B, ag_slot(AG_KEY_A, 2, 12, 7));
+    ag_finish();
+    expect_caught("two_slots", u_agg_chk.caught);
+
+    // A group never written, and a slot written for a key with no row
+    reset_all();
+    u_agg_chk.caught.delete();
+    ag_begin(3, 3'd0, 3'd2, 3'd4);
+    ag_rows(1, AG_KEY_A, 5);
+    ag_write(2, AG_SLOT_B, ag_slot(AG_KEY_B, 1, 5, 5));
+    ag_finish();
+    expect_caught("never_written", u_agg_chk.caught);
+    expect_caught("no_rows", u_agg_chk.caught);
+  endtask
+
+
+  // ==========================================================================
   // Test selection
   // ==========================================================================
 
@@ -798,6 +1051,7 @@ module tb_checkers;
       "fifo":   run_fifo();
       "axil":   run_axil();
       "axi4":   run_axi4();
+      "agg":    run_agg();
       default: begin
         $display("ERROR: unknown +check=%s", check);
         errors++;

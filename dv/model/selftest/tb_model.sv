@@ -472,6 +472,14 @@ module tb_model;
     return $system(command);
   endfunction
 
+  function automatic int run_checker_with(input string script, input string path,
+                                          input string log);
+    string command = $sformatf("python3 -B %s %s", script, path);
+    if (log != "") command = {command, " > ", log, " 2>&1"};
+    $fflush();
+    return $system(command);
+  endfunction
+
   task automatic test_numpy();
     int unsigned jobs = 300;
     int unsigned dumped = 0;
@@ -903,6 +911,561 @@ module tb_model;
   endtask
 
   // ==========================================================================
+  // GROUPBY
+  // ==========================================================================
+
+  localparam int unsigned CAPS_GROUPBY = OMQ_CAPS_BUILD | (1 << OMQ_CAPS_GROUPBY);
+
+  // Record from its fields, as the specification lays it out
+  function automatic omq_group_rec_t grp_rec(input bit [127:0] key, input bit [7:0] key_nulls,
+                                             input bit [7:0] agg_nulls, input bit [7:0] overflow,
+                                             input longint unsigned agg0,
+                                             input longint unsigned agg1,
+                                             input longint unsigned agg2);
+    omq_group_rec_t rec = '0;
+    rec[127:0]   = key;
+    rec[135:128] = key_nulls;
+    rec[143:136] = agg_nulls;
+    rec[151:144] = overflow;
+    rec[319:256] = agg0;
+    rec[383:320] = agg1;
+    rec[447:384] = agg2;
+    return rec;
+  endfunction
+
+  // Job over explicit values, c x rows + r, on a layout from spec
+  function automatic void grp_job(ref run_t run, input omq_gen_grp_spec_t spec,
+                                  input longint unsigned values[], input bit valid[]);
+    longint unsigned v[];
+    bit              ok[];
+    fresh(run);
+    v  = values;
+    ok = valid;
+    spec.rows = v.size() / spec.ncols;
+    omq_gen_grp_build(run.mem, run.used, knobs, DESC, spec, v, ok, run.info);
+  endfunction
+
+  // One leaf as the whole predicate
+  function automatic void grp_leaf(ref run_t run, input int unsigned col, input byte unsigned oper,
+                                   input longint unsigned const_a);
+    int unsigned sec = OMQ_SEC_LEAF0 * OMQ_SECTION_BYTES;
+    omq_mem_wr(run.mem, run.info.job_addr + OMQ_HDR_NLEAVES, 1, 1);
+    omq_mem_wr(run.mem, run.info.job_addr + OMQ_HDR_NNODES, 1, 0);
+    omq_mem_wr(run.mem, run.info.job_addr + OMQ_HDR_ROOT, 1, 0);
+    omq_mem_wr(run.mem, run.info.job_addr + sec + OMQ_LEAF_COLUMN, 1, col);
+    omq_mem_wr(run.mem, run.info.job_addr + sec + OMQ_LEAF_OPER, 1, oper);
+    omq_mem_wr(run.mem, run.info.job_addr + sec + OMQ_LEAF_CONST_A, 8, const_a);
+  endfunction
+
+  // The model's records: each expected one present once, nothing else
+  function automatic void expect_groups(ref run_t run, input omq_group_rec_t recs[],
+                                        input string text);
+    omq_group_rec_t got[$];
+    bit             used_rec[];
+    check(run.status == OMQ_ST_OK, $sformatf("%s: status %02h", text, run.status));
+    check(run.rows_out == recs.size(), $sformatf("%s: rows_out %0d, expected %0d", text,
+                                                 run.rows_out, recs.size()));
+    for (int i = 0; i < run.rows_out; i++) begin
+      omq_group_rec_t rec;
+      for (int b = 0; b < 64; b++) rec[8*b+:8] = exp_read(run, run.info.out_addr + 64 * i + b, 1);
+      got.push_back(rec);
+    end
+    used_rec = new[got.size()];
+    foreach (recs[i]) begin
+      int hits = 0;
+      foreach (got[j]) if (got[j] == recs[i] && !used_rec[j]) begin
+        used_rec[j] = 1'b1;
+        hits++;
+        break;
+      end
+      check(hits == 1, $sformatf("%s: record %0d missing: %h", text, i, recs[i]));
+    end
+    check(!exp_has(run, run.info.out_addr + 64 * recs.size()), {text, ": output too long"});
+    expect_record(run, OMQ_ST_OK, run.info.rows, recs.size(), text);
+    check(exp_bytes(run) == 64 * recs.size() + 32,
+          $sformatf("%s: %0d bytes expected", text, exp_bytes(run)));
+  endfunction
+
+  task automatic test_groupby_cases();
+    omq_gen_grp_spec_t spec;
+    run_t              run;
+    omq_group_rec_t    exp[];
+    longint unsigned   max64 = 64'h7FFF_FFFF_FFFF_FFFF;
+    longint unsigned   min64 = 64'h8000_0000_0000_0000;
+
+    // INT32 key with nulls: COUNT(*), SUM and MAX of a nullable INT64
+    omq_gen_grp_plain_spec(0, 1, OMQ_TYPE_INT32, 1, spec);
+    spec.nullable[0] = 1'b1;
+    omq_gen_grp_add_agg(spec, OMQ_AGG_COUNT_STAR, 0, 0, 0, 0, 0);
+    omq_gen_grp_add_agg(spec, OMQ_AGG_SUM, 8, OMQ_TYPE_INT64, 1'b1, 0, 0);
+    omq_gen_grp_add_agg(spec, OMQ_AGG_MAX, 1, 0, 0, 0, 0);
+    grp_job(run, spec, '{5, 32'hFFFF_FFFD, 9, 5, 32'hFFFF_FFFD, 0, 10, -64'sd4, 7, 3, 2, 100},
+            '{1, 1, 0, 1, 1, 0, 1, 1, 1, 0, 1, 1});
+    run_job(run, CAPS_GROUPBY);
+    exp = '{grp_rec(128'h5, 0, 0, 0, 2, 10, 10),
+            grp_rec(128'hFFFF_FFFD, 0, 0, 0, 2, -64'sd2, 2),
+            grp_rec(128'h0, 8'h01, 0, 0, 2, 107, 100)};
+    expect_groups(run, exp, "int32 key with nulls");
+    run_job(run, OMQ_CAPS_BUILD);
+    check(run.status == OMQ_ST_UNSUPPORTED, "groupby without CAPS bit 2");
+
+    // Predicate on the aggregate column: SUM > 0 leaves rows 0, 2, 4, 5
+    grp_leaf(run, 1, OMQ_CMP_GT, 0);
+    run_job(run, CAPS_GROUPBY);
+    exp = '{grp_rec(128'h5, 0, 0, 0, 1, 10, 10),
+            grp_rec(128'hFFFF_FFFD, 0, 0, 0, 1, 2, 2),
+            grp_rec(128'h0, 8'h01, 0, 0, 2, 107, 100)};
+    expect_groups(run, exp, "predicate");
+    grp_leaf(run, 1, OMQ_CMP_GT, 1000);
+    run_job(run, CAPS_GROUPBY);
+    exp = '{};
+    expect_groups(run, exp, "predicate selects nothing");
+
+    // INT16, nullable INT8 and DATE keys: a null column and a zero differ
+    omq_gen_grp_plain_spec(0, 3, OMQ_TYPE_INT16, 1, spec);
+    spec.type_code[1] = OMQ_TYPE_INT8;
+    spec.type_code[2] = OMQ_TYPE_DATE;
+    spec.nullable[1]  = 1'b1;
+    omq_gen_grp_add_agg(spec, OMQ_AGG_COUNT_STAR, 0, 0, 0, 0, 0);
+    grp_job(run, spec, '{16'h1234, 16'h1234, 16'h1234, 16'h1234, 16'h1234,
+                         8'hAB, 8'h55, 8'h00, 8'h00, 8'hAB,
+                         32'h0102_0304, 32'h0102_0304, 32'h0102_0304, 32'h0102_0304, 32'h0102_0305},
+            '{1, 1, 1, 1, 1, 1, 0, 1, 0, 1, 1, 1, 1, 1, 1});
+    run_job(run, CAPS_GROUPBY);
+    exp = '{grp_rec(128'h01_0203_04AB_1234, 0, 0, 0, 1, 0, 0),
+            grp_rec(128'h01_0203_0400_1234, 8'h02, 0, 0, 2, 0, 0),
+            grp_rec(128'h01_0203_0400_1234, 0, 0, 0, 1, 0, 0),
+            grp_rec(128'h01_0203_05AB_1234, 0, 0, 0, 1, 0, 0)};
+    expect_groups(run, exp, "three key columns");
+
+    // Every null pattern of two nullable INT64 keys, no aggregates
+    omq_gen_grp_plain_spec(0, 2, OMQ_TYPE_INT64, 1, spec);
+    spec.nullable[0] = 1'b1;
+    spec.nullable[1] = 1'b1;
+    grp_job(run, spec, '{7, 7, 1, 2, 7, 3, 3, 3, 4, 3}, '{1, 1, 0, 0, 1, 1, 0, 1, 0, 1});
+    run_job(run, CAPS_GROUPBY);
+    exp = '{grp_rec({64'd3, 64'd7}, 0, 0, 0, 0, 0, 0),
+            grp_rec({64'd0, 64'd7}, 8'h02, 0, 0, 0, 0, 0),
+            grp_rec({64'd3, 64'd0}, 8'h01, 0, 0, 0, 0, 0),
+            grp_rec({64'd0, 64'd0}, 8'h03, 0, 0, 0, 0, 0)};
+    expect_groups(run, exp, "null patterns");
+
+    // SUM past the int64 range, SUM that returns into it, MIN of -2^63
+    omq_gen_grp_plain_spec(0, 1, OMQ_TYPE_INT64, 1, spec);
+    omq_gen_grp_add_agg(spec, OMQ_AGG_SUM, 8, OMQ_TYPE_INT64, 1'b0, 0, 0);
+    omq_gen_grp_add_agg(spec, OMQ_AGG_SUM, 8, OMQ_TYPE_DECIMAL64, 1'b0, 0, 0);
+    omq_gen_grp_add_agg(spec, OMQ_AGG_MIN, 8, OMQ_TYPE_INT64, 1'b1, 0, 0);
+    grp_job(run, spec, '{7, 7, 7, max64, max64, 2, max64, 1, -64'sd1, min64, 5, 9},
+            '{1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 0});
+    run_job(run, CAPS_GROUPBY);
+    exp = '{grp_rec(128'h7, 0, 0, 8'h01, 0, max64, min64)};
+    expect_groups(run, exp, "sum overflow");
+
+    // Two -2^63 values: the exact sum -2^64 keeps low bits zero
+    grp_job(run, spec, '{7, 7, min64, min64, min64, 1, min64, min64},
+            '{1, 1, 1, 1, 1, 1, 1, 1});
+    run_job(run, CAPS_GROUPBY);
+    exp = '{grp_rec(128'h7, 0, 0, 8'h01, 0, min64 + 1, min64)};
+    expect_groups(run, exp, "sum of -2^63");
+
+    // No value seen: SUM and MAX null, COUNT(column) zero
+    omq_gen_grp_plain_spec(0, 1, OMQ_TYPE_INT8, 1, spec);
+    omq_gen_grp_add_agg(spec, OMQ_AGG_SUM, 8, OMQ_TYPE_DECIMAL64, 1'b1, 0, 0);
+    omq_gen_grp_add_agg(spec, OMQ_AGG_COUNT, 1, 0, 0, 0, 0);
+    omq_gen_grp_add_agg(spec, OMQ_AGG_MAX, 8, OMQ_TYPE_INT64, 1'b1, 0, 0);
+    grp_job(run, spec, '{8'hFF, 8'hFF, 8'h01, 11, 12, 13, 21, 22, -64'sd5},
+            '{1, 1, 1, 0, 0, 1, 0, 0, 1});
+    run_job(run, CAPS_GROUPBY);
+    exp = '{grp_rec(128'hFF, 0, 8'h05, 0, 0, 0, 0),
+            grp_rec(128'h01, 0, 0, 0, 13, 1, -64'sd5)};
+    expect_groups(run, exp, "aggregates without values");
+
+    // NAGGS 1 with junk in the other aggregate bytes
+    omq_mem_wr(run.mem, run.info.job_addr + OMQ_SEC_OPER * 32 + OMQ_OPER_NAGGS, 1, 1);
+    omq_mem_wr(run.mem, run.info.job_addr + OMQ_SEC_OPER * 32 + OMQ_OPER_AGG0 + 1, 1, 8'hFF);
+    omq_mem_wr(run.mem, run.info.job_addr + OMQ_SEC_OPER * 32 + OMQ_OPER_AGG0 + 2, 1, 8'h77);
+    run_job(run, CAPS_GROUPBY);
+    exp = '{grp_rec(128'hFF, 0, 8'h01, 0, 0, 0, 0), grp_rec(128'h01, 0, 0, 0, 13, 0, 0)};
+    expect_groups(run, exp, "one aggregate");
+
+    // DOUBLE keys group by their bits: -0 and +0 apart, each NaN apart
+    omq_gen_grp_plain_spec(0, 1, OMQ_TYPE_DOUBLE, 1, spec);
+    omq_gen_grp_add_agg(spec, OMQ_AGG_COUNT_STAR, 0, 0, 0, 0, 0);
+    omq_gen_grp_add_agg(spec, OMQ_AGG_COUNT, 0, 0, 0, 0, 0);
+    grp_job(run, spec, '{64'h0, min64, 64'h7FF8_0000_0000_0000, 64'h7FF8_0000_0000_0001, 64'h0,
+                         64'h7FF8_0000_0000_0000},
+            '{1, 1, 1, 1, 1, 1});
+    run_job(run, CAPS_GROUPBY);
+    exp = '{grp_rec(128'h0, 0, 0, 0, 2, 2, 0), grp_rec({64'd0, min64}, 0, 0, 0, 1, 1, 0),
+            grp_rec(128'h7FF8_0000_0000_0000, 0, 0, 0, 2, 2, 0),
+            grp_rec(128'h7FF8_0000_0000_0001, 0, 0, 0, 1, 1, 0)};
+    expect_groups(run, exp, "double keys");
+
+    // No rows
+    omq_gen_grp_plain_spec(0, 1, OMQ_TYPE_INT32, 1, spec);
+    omq_gen_grp_add_agg(spec, OMQ_AGG_COUNT_STAR, 0, 0, 0, 0, 0);
+    grp_job(run, spec, '{}, '{});
+    run_job(run, CAPS_GROUPBY);
+    exp = '{};
+    expect_groups(run, exp, "no rows");
+
+    // CAPACITY one below and at the group count
+    omq_gen_grp_plain_spec(0, 1, OMQ_TYPE_INT16, 1, spec);
+    grp_job(run, spec, '{1, 2, 3, 1, 2}, '{1, 1, 1, 1, 1});
+    omq_mem_wr(run.mem, run.info.job_addr + OMQ_HDR_CAPACITY, 4, 2);
+    run_job(run, CAPS_GROUPBY);
+    check(run.status == OMQ_ST_CAPACITY && run.rows_out == 0,
+          $sformatf("groupby capacity 2: %02h", run.status));
+    expect_record(run, OMQ_ST_CAPACITY, 0, 0, "groupby capacity");
+    check(exp_bytes(run) == 32, "groupby capacity writes only the record");
+    check(run.dontcare.size() == 2 && run.dontcare[0].base == run.info.out_addr &&
+          run.dontcare[0].bytes == 128, "groupby capacity region");
+    omq_mem_wr(run.mem, run.info.job_addr + OMQ_HDR_CAPACITY, 4, 3);
+    run_job(run, CAPS_GROUPBY);
+    check(run.status == OMQ_ST_OK && run.rows_out == 3, "groupby capacity 3");
+
+    // 8,192 groups fit, 8,193 do not
+    for (int extra = 0; extra < 2; extra++) begin
+      longint unsigned v[];
+      bit              ok[];
+      omq_gen_grp_plain_spec(0, 1, OMQ_TYPE_INT64, 1, spec);
+      v  = new[OMQ_MAX_GROUPS + extra + 5];
+      ok = new[v.size()];
+      foreach (v[i]) begin
+        v[i]  = i < OMQ_MAX_GROUPS + extra ? 64'd1000 * i : 64'd7000;
+        ok[i] = 1'b1;
+      end
+      grp_job(run, spec, v, ok);
+      run_job(run, CAPS_GROUPBY);
+      if (extra == 0) check(run.status == OMQ_ST_OK && run.rows_out == OMQ_MAX_GROUPS,
+                            $sformatf("8,192 groups: %02h %0d", run.status, run.rows_out));
+      else begin
+        check(run.status == OMQ_ST_PART_OVERFLOW && run.rows_out == 0,
+              $sformatf("8,193 groups: %02h", run.status));
+        expect_record(run, OMQ_ST_PART_OVERFLOW, 0, 0, "8,193 groups");
+        check(exp_bytes(run) == 32, "8,193 groups write only the record");
+      end
+    end
+
+    // Output in another order sorts back to the model's
+    begin
+      omq_mem_t        shuffled;
+      longint unsigned words[];
+      omq_gen_grp_plain_spec(40, 2, OMQ_TYPE_INT32, 9, spec);
+      omq_gen_grp_add_agg(spec, OMQ_AGG_SUM, 8, OMQ_TYPE_INT64, 1'b1, 30, 1);
+      fresh(run);
+      omq_gen_grp_job(run.mem, run.used, knobs, DESC, spec, run.info);
+      run_job(run, CAPS_GROUPBY);
+      check(run.rows_out == 9, $sformatf("shuffle job has %0d groups", run.rows_out));
+      shuffled = run.mem;
+      apply(shuffled, run.exp_data, run.exp_mask);
+      omq_mem_read_values(shuffled, run.info.out_addr, 8 * run.rows_out, 8, words);
+      for (int i = 0; i < run.rows_out / 2; i++)
+        for (int w = 0; w < 8; w++) begin
+          longint unsigned keep = words[8*i+w];
+          words[8*i+w]                      = words[8*(run.rows_out-1-i)+w];
+          words[8*(run.rows_out-1-i)+w] = keep;
+        end
+      omq_mem_write_values(shuffled, run.info.out_addr, 8 * run.rows_out, 8, words);
+      omq_ref_canon(shuffled, DESC, run.rows_out);
+      for (int i = 0; i < 64 * run.rows_out; i++)
+        check(omq_mem_rd8(shuffled, run.info.out_addr + i) ==
+              exp_read(run, run.info.out_addr + i, 1), $sformatf("groupby canonical byte %0d", i));
+    end
+  endtask
+
+  task automatic test_groupby_keys();
+    omq_gen_grp_spec_t spec;
+    omq_key_t          key;
+    bit                homes[int unsigned];
+    bit                pairs[int unsigned];
+
+    // Home slot drops hash bit 2: hash(1) = ...7C15, bits 13:0 = 0x3C15
+    check(omq_ref_group_home(128'd1) == 13'h1E09, "group home of 1");
+    check(omq_ref_group_pair(128'd1) == 1, "bank pair of 1");
+    check(omq_ref_group_home(128'd0) == 0, "group home of 0");
+
+    // Crafted pools on one home and on one bank pair
+    for (int mode = 1; mode <= 2; mode++) begin
+      longint unsigned values[];
+      bit              valid[];
+      omq_gen_grp_plain_spec(200, 2, OMQ_TYPE_INT32, 20, spec);
+      spec.collide = mode;
+      spec.home    = 13'h0ABC;
+      omq_gen_grp_values(spec, values, valid);
+      homes.delete();
+      pairs.delete();
+      for (int r = 0; r < spec.rows; r++) begin
+        longint unsigned raw[4] = '{values[r], values[spec.rows+r], 0, 0};
+        key = omq_gen_grp_tuple_key(spec, raw);
+        homes[omq_ref_group_home(key)] = 1'b1;
+        pairs[omq_ref_group_pair(key)] = 1'b1;
+        if (mode == 1) check(omq_ref_group_home(key) == 13'h0ABC, "key on the chosen home");
+        else check(omq_ref_group_pair(key) == 13'h0ABC % 4, "key on the chosen bank pair");
+      end
+      check(pairs.size() == 1, $sformatf("collide %0d: %0d bank pairs", mode, pairs.size()));
+      if (mode == 1) check(homes.size() == 1, $sformatf("collide 1: %0d homes", homes.size()));
+      else check(homes.size() > 5, $sformatf("collide 2: keys on only %0d homes", homes.size()));
+    end
+  endtask
+
+  task automatic test_groupby_malformed();
+    run_t run;
+    for (int rep = 0; rep < 10; rep++)
+      for (int v = 0; v < OMQ_GEN_GRP_BAD; v++) begin
+        fresh(run);
+        omq_gen_grp_bad(run.mem, run.used, knobs, DESC, v, run.info);
+        run_job(run, CAPS_GROUPBY);
+        check(run.status == run.info.intended,
+              $sformatf("groupby bad %0d: status %02h, expected %02h", v, run.status,
+                        run.info.intended));
+        check(exp_bytes(run) == 32, $sformatf("groupby bad %0d: only the record", v));
+        expect_record(run, run.status, 0, 0, $sformatf("groupby bad %0d", v));
+        run_job(run, OMQ_CAPS_BUILD);
+        check(run.status == OMQ_ST_UNSUPPORTED,
+              $sformatf("groupby bad %0d without GROUPBY: status %02h", v, run.status));
+      end
+  endtask
+
+  task automatic test_groupby();
+    test_groupby_cases();
+    test_groupby_keys();
+    test_groupby_malformed();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Second grouping: linear search over a list, sums in two 64-bit words
+  // --------------------------------------------------------------------------
+
+  typedef struct {
+    longint unsigned value [4];
+    bit              valid [4];
+    longint unsigned count [3];
+    longint unsigned low   [3];
+    longint signed   high  [3];
+    longint signed   best  [3];
+    bit              seen  [3];
+  } plain_group_t;
+
+  function automatic string plain_record(input omq_gen_grp_spec_t spec,
+                                         input plain_group_t group);
+    byte unsigned bytes[64];
+    int unsigned  pos = 0;
+    string        text = "";
+    foreach (bytes[i]) bytes[i] = 0;
+    for (int c = 0; c < spec.keys; c++) begin
+      int unsigned width = omq_ref_width(spec.type_code[c]);
+      for (int b = 0; b < width; b++)
+        bytes[pos+b] = group.valid[c] ? 8'(group.value[c] >> (8 * b)) : 8'd0;
+      if (!group.valid[c]) bytes[16] |= 8'(1 << c);
+      pos += width;
+    end
+    for (int a = 0; a < spec.naggs; a++) begin
+      longint unsigned field = 0;
+      case (spec.agg_func[a])
+        OMQ_AGG_COUNT_STAR, OMQ_AGG_COUNT: field = group.count[a];
+        OMQ_AGG_SUM: begin
+          field = group.low[a];
+          if (group.seen[a] && group.high[a] != (group.low[a][63] ? -1 : 0))
+            bytes[18] |= 8'(1 << a);
+        end
+        default: field = group.best[a];
+      endcase
+      if (spec.agg_func[a] > OMQ_AGG_COUNT && !group.seen[a]) begin
+        field = 0;
+        bytes[17] |= 8'(1 << a);
+      end
+      for (int b = 0; b < 8; b++) bytes[32+8*a+b] = 8'(field >> (8 * b));
+    end
+    foreach (bytes[i]) text = {text, $sformatf("%02h", bytes[i])};
+    return text;
+  endfunction
+
+  function automatic void plain_groupby(input omq_gen_grp_spec_t spec, ref bit selected[],
+                                        ref longint unsigned values[], ref bit valid[],
+                                        ref int unsigned records[string]);
+    plain_group_t groups[$];
+    records.delete();
+    for (int unsigned r = 0; r < spec.rows; r++) begin
+      plain_group_t row;
+      int           found = -1;
+      if (!selected[r]) continue;
+      for (int c = 0; c < 4; c++) begin
+        int unsigned     width = c < spec.keys ? omq_ref_width(spec.type_code[c]) : 8;
+        longint unsigned mask  = width == 8 ? '1 : (64'd1 << (8 * width)) - 1;
+        row.valid[c] = c < spec.keys ? valid[c*spec.rows+r] : 1'b1;
+        row.value[c] = c < spec.keys && row.valid[c] ? values[c*spec.rows+r] & mask : 0;
+      end
+      foreach (groups[g]) begin
+        bit same = 1'b1;
+        for (int c = 0; c < spec.keys; c++)
+          if (groups[g].valid[c] != row.valid[c] || groups[g].value[c] != row.value[c]) same = 0;
+        if (same) begin
+          found = g;
+          break;
+        end
+      end
+      if (found < 0) begin
+        for (int a = 0; a < 3; a++) begin
+          row.count[a] = 0;
+          row.low[a]   = 0;
+          row.high[a]  = 0;
+          row.best[a]  = 0;
+          row.seen[a]  = 0;
+        end
+        groups.push_back(row);
+        found = groups.size() - 1;
+      end
+      for (int a = 0; a < spec.naggs; a++) begin
+        int unsigned col   = spec.agg_col[a];
+        bit          has   = valid[col*spec.rows+r];
+        longint      value = longint'(values[col*spec.rows+r]);
+        if (spec.agg_func[a] == OMQ_AGG_COUNT_STAR || (spec.agg_func[a] == OMQ_AGG_COUNT && has))
+          groups[found].count[a]++;
+        if (spec.agg_func[a] <= OMQ_AGG_COUNT || !has) continue;
+        begin
+          longint unsigned low = groups[found].low[a] + value;
+          groups[found].high[a] += (value < 0 ? -1 : 0) + (low < groups[found].low[a] ? 1 : 0);
+          groups[found].low[a] = low;
+        end
+        if (!groups[found].seen[a] ||
+            (spec.agg_func[a] == OMQ_AGG_MIN && value < groups[found].best[a]) ||
+            (spec.agg_func[a] == OMQ_AGG_MAX && value > groups[found].best[a]))
+          groups[found].best[a] = value;
+        groups[found].seen[a] = 1'b1;
+      end
+    end
+    foreach (groups[g]) records[plain_record(spec, groups[g])]++;
+  endfunction
+
+  // Random jobs against the second grouping
+  task automatic test_groupby_random();
+    int unsigned jobs = 300;
+    int unsigned by_status[int];
+    void'($value$plusargs("JOBS=%d", jobs));
+    knobs.max_rows = 1200;
+    for (int unsigned n = 0; n < jobs; n++) begin
+      omq_gen_grp_spec_t spec;
+      run_t              run;
+      longint unsigned   values[];
+      bit                valid[];
+      bit                selected[];
+      longint unsigned   offsets[];
+      byte unsigned      strings[];
+      omq_desc_t         desc;
+      omq_job_t          job;
+      int unsigned       plain[string];
+      int unsigned       model[string];
+      string             text;
+      fresh(run);
+      omq_gen_grp_random_spec(knobs, spec);
+      spec.home = $urandom % 8192;
+      omq_gen_grp_values(spec, values, valid);
+      omq_gen_grp_build(run.mem, run.used, knobs, DESC, spec, values, valid, run.info);
+      run_job(run, CAPS_GROUPBY);
+      text = $sformatf("groupby %0d: %s", n, run.info.text);
+      by_status[run.status]++;
+      check(run.status == run.info.intended, $sformatf("%s: status %02h", text, run.status));
+
+      omq_ref_load(run.mem, DESC, desc, job);
+      omq_ref_eval(job, spec.rows, values, valid, offsets, strings, selected);
+      plain_groupby(spec, selected, values, valid, plain);
+      check(plain.size() == run.info.selected,
+            $sformatf("%s: %0d plain groups", text, plain.size()));
+      if (run.status != OMQ_ST_OK) continue;
+      for (int i = 0; i < run.rows_out; i++) begin
+        string rec = "";
+        for (int b = 0; b < 64; b++)
+          rec = {rec, $sformatf("%02h", exp_read(run, run.info.out_addr + 64 * i + b, 1))};
+        model[rec]++;
+      end
+      begin
+        int unsigned differ = model.size() != plain.size();
+        foreach (plain[rec])
+          if (!model.exists(rec) || model[rec] != plain[rec]) begin
+            if (differ == 0) $display("  plain only: %s", rec);
+            differ++;
+          end
+        check(differ == 0, $sformatf("%s: records differ from the plain grouping", text));
+      end
+      check(exp_bytes(run) == 64 * run.rows_out + 32, {text, ": byte count"});
+    end
+    foreach (by_status[s]) $display("groupby random: status %02h in %0d jobs", s, by_status[s]);
+  endtask
+
+  // Random jobs through the NumPy checker, then corrupted copies that must
+  // fail it
+  task automatic test_groupby_numpy();
+    int unsigned   jobs = 200;
+    int unsigned   dumped = 0;
+    int unsigned   found = 0;
+    run_t          run;
+    omq_mem_t      mem_out;
+    omq_mem_t      keep_in;
+    omq_mem_t      keep_out;
+    omq_gen_info_t keep_info;
+    string         script = "dv/numpy/check_groupby.py";
+    void'($value$plusargs("JOBS=%d", jobs));
+    void'($value$plusargs("GROUPBY_CHECKER=%s", script));
+    void'($system({"rm -rf ", dump_dir, " && mkdir -p ", dump_dir}));
+    knobs.max_rows = 2000;
+    for (int unsigned n = 0; n < jobs; n++) begin
+      fresh(run);
+      omq_gen_groupby(run.mem, run.used, knobs, DESC, run.info);
+      run_job(run, CAPS_GROUPBY);
+      check(run.status == run.info.intended, $sformatf("job %0d: status %02h, intended %02h: %s",
+                                                       n, run.status, run.info.intended,
+                                                       run.info.text));
+      mem_out = run.mem;
+      apply(mem_out, run.exp_data, run.exp_mask);
+      if (omq_dump_job($sformatf("%s/good/case%04d", dump_dir, n), run.mem, mem_out, DESC, 2, 3,
+                       CMPL, CAPS_GROUPBY))
+        dumped++;
+      if (found == 0 && run.status == OMQ_ST_OK && run.rows_out > 2 && run.info.keys > 1 &&
+          run.info.capacity > run.rows_out && run.info.rows > run.rows_out) begin
+        found     = 1;
+        keep_in   = run.mem;
+        keep_out  = mem_out;
+        keep_info = run.info;
+      end
+    end
+    $display("groupby numpy: %0d jobs, %0d dumped", jobs, dumped);
+    check(dumped == jobs, "every random GROUPBY job dumped");
+    check(run_checker_with(script, {dump_dir, "/good"}, "") == 0,
+          "NumPy GROUPBY checker on the model's output");
+
+    // Corruptions: key byte, key null bit, aggregate, a zero field, a
+    // duplicated record, a byte past the output, ROWS_OUT
+    check(found == 1, "a multi-key job with groups for corruption");
+    if (found == 1) begin
+      longint unsigned base  = keep_info.out_addr;
+      longint unsigned count = omq_mem_rd(keep_out, CMPL + 96 + 24, 8);
+      for (int k = 0; k < 7; k++) begin
+        omq_mem_t bad;
+        string    path = $sformatf("%s/bad%0d", dump_dir, k);
+        bad = keep_out;
+        case (k)
+          0: omq_mem_wr8(bad, base + 64, omq_mem_rd8(bad, base + 64) ^ 8'h01);
+          1: omq_mem_wr8(bad, base + 16, omq_mem_rd8(bad, base + 16) ^ 8'h02);
+          2: omq_mem_wr8(bad, base + 64 + 40, omq_mem_rd8(bad, base + 64 + 40) ^ 8'h04);
+          3: omq_mem_wr8(bad, base + 64 + 60, 8'h01);
+          4: for (int b = 0; b < 64; b++) omq_mem_wr8(bad, base + 64 + b, omq_mem_rd8(bad, base + b));
+          5: omq_mem_wr8(bad, base + 64 * count, omq_mem_rd8(bad, base + 64 * count) ^ 8'h10);
+          default: omq_mem_wr8(bad, CMPL + 96 + 24, omq_mem_rd8(bad, CMPL + 96 + 24) + 1);
+        endcase
+        void'(omq_dump_job(path, keep_in, bad, DESC, 2, 3, CMPL, CAPS_GROUPBY));
+        check(run_checker_with(script, path, {path, ".log"}) == 1,
+              $sformatf("groupby corruption %0d detected", k));
+      end
+      void'(omq_dump_job({dump_dir, "/missing"}, keep_in, keep_out, DESC, 2, 3, CMPL,
+                         CAPS_GROUPBY));
+      void'($system({"rm ", dump_dir, "/missing/out_grp.bin"}));
+      check(run_checker_with(script, {dump_dir, "/missing"}, {dump_dir, "/missing.log"}) == 2,
+            "missing GROUPBY file detected");
+    end
+  endtask
+
+  // ==========================================================================
   // Test selection
   // ==========================================================================
 
@@ -921,6 +1484,9 @@ module tb_model;
       "perf":      test_perf();
       "join":        test_join();
       "join_random": test_join_random();
+      "groupby":        test_groupby();
+      "groupby_random": test_groupby_random();
+      "groupby_numpy":  test_groupby_numpy();
       default:     check(0, {"unknown test ", test_name});
     endcase
     $display("%0d checks, %0d failed", checks, errors);
