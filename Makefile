@@ -62,10 +62,102 @@ test:
 # ----------------------------------------------------------------------------
 
 # Units whose share of the mutant table runs in CI
-MUTANT_UNITS ?= cmd rd flt wr tbl join hsh
+MUTANT_UNITS ?= cmd rd flt wr tbl join hsh agg
 
 mutants:
 	CCACHE_DIR=$(CCACHE_DIR) dv/mutants/run.sh $(MUTANT_UNITS)
+
+# Equivalence proof of a mutant row that is waived as equivalent
+.PHONY: formal-m12
+
+formal-m12:
+	FORMAL_DIR=$(BUILD)/formal dv/formal/eqy_mutant.sh m12
+
+# ----------------------------------------------------------------------------
+# Synthesis
+# ----------------------------------------------------------------------------
+
+# Runs outside CI, with the OpenROAD flow scripts in FLOW_HOME. The block is
+# synthesized as its units and the glue, SYNTH_JOBS runs at a time, and
+# SYNTH_TOP selects one unit instead.
+SYNTH_TOP      ?= omq_top
+SYNTH_JOBS     ?= 4
+SYNTH_DIR      ?= $(if $(filter omq_top,$(SYNTH_TOP)),$(BUILD)/synth,$(BUILD)/synth_$(SYNTH_TOP))
+SYNTH_RESULTS   = $(abspath $(SYNTH_DIR))/results/asap7/$(SYNTH_TOP)/base
+SYNTH_SECTIONS  = "1 Summary" "2 Units" "3 Kept blocks" "4 Worst paths"
+SYNTH_FLOW      = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+                    DESIGN_CONFIG=$(abspath syn/config.mk) \
+                    WORK_HOME=$(abspath $(SYNTH_DIR)) \
+                    SYNTH_TOP=$(SYNTH_TOP) \
+                    $(if $(SYNTH_MEMORY_MAX_BITS),SYNTH_MEMORY_MAX_BITS=$(SYNTH_MEMORY_MAX_BITS))
+
+# Units are the instances in omq_top of modules with their own folder in rtl.
+# The longest runs are started first.
+SYNTH_UNITS    := $(filter $(notdir $(wildcard rtl/*)), \
+                    $(shell sed -n 's/^ *omq_\([a-z0-9_]*\) \{1,\}u_[a-z0-9_]* .*/\1/p' rtl/top/omq_top.v))
+SYNTH_FIRST    ?= agg join hsh
+SYNTH_PARTS    ?= $(filter $(SYNTH_UNITS),$(SYNTH_FIRST)) $(filter-out $(SYNTH_FIRST),$(SYNTH_UNITS)) glue
+SYNTH_COMBINED  = "1 Summary" "2 Units" "3 Worst paths"
+
+.PHONY: synth synth-block synth-one
+
+# A negative setup slack fails the target, after the report is written
+synth: $(if $(filter omq_top,$(SYNTH_TOP)),synth-block,synth-one)
+	@awk '/^  Worst setup slack / { slack = $$4 } /^  Failing endpoints / { failing = $$3 } \
+	  END { if (slack == "") { print "synth: no worst setup slack in the report"; exit 1 } \
+	        printf "synth: worst setup slack %s ps, %s failing endpoints%s\n", slack, failing, \
+	          slack < 0 ? ", setup not met" : ""; \
+	        exit (slack < 0) }' $(SYNTH_DIR)/synth.rpt
+
+# Every unit and the glue run alone, each in its own folder and from one copy
+# of rtl. A failed run fails the block after the other runs have finished.
+synth-block:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME not set"; exit 1; }
+	@command -v sta >/dev/null || { echo "synth: sta not found"; exit 1; }
+	@test -n "$(SYNTH_UNITS)" || { echo "synth: no units found in rtl/top/omq_top.v"; exit 1; }
+	@command -v python3 >/dev/null || { echo "synth: python3 not found"; exit 1; }
+	rm -rf $(SYNTH_DIR)/rtl $(SYNTH_DIR)/rtl.txt $(SYNTH_DIR)/synth.rpt
+	mkdir -p $(SYNTH_DIR)
+	cp -rp rtl $(SYNTH_DIR)/rtl
+	printf '%s UTC, %s with %s changed files\n' "$$(date -u '+%F %H:%M')" \
+	  "$$(git rev-parse --short HEAD)" "$$(git status --porcelain rtl | wc -l)" > $(SYNTH_DIR)/rtl.txt
+	$(MAKE) --no-print-directory -k -j $(SYNTH_JOBS) SYNTH_RTL=$(abspath $(SYNTH_DIR))/rtl \
+	  $(addprefix synth-part-,$(SYNTH_PARTS))
+	python3 syn/combine.py $(SYNTH_DIR) $(filter $(SYNTH_PARTS),$(SYNTH_UNITS) glue)
+	@for section in $(SYNTH_COMBINED); do \
+	  grep -qx "$$section" $(SYNTH_DIR)/synth.rpt || { echo "synth: no $$section section"; exit 1; }; \
+	done
+	@cat $(SYNTH_DIR)/synth.rpt
+
+# The flow does not resynthesize when only syn/config.mk has changed, so
+# every part starts from an empty folder
+synth-part-%:
+	@rm -rf $(SYNTH_DIR)/$*
+	@mkdir -p $(SYNTH_DIR)/$*
+	@echo "synth: $* started at $$(date -u +%T)"
+	@$(MAKE) --no-print-directory synth-one SYNTH_DIR=$(SYNTH_DIR)/$* \
+	  $(if $(filter glue,$*),SYNTH_TOP=omq_top SYNTH_BLACKBOXES="$(addprefix omq_,$(SYNTH_UNITS))",SYNTH_TOP=omq_$*) \
+	  > $(SYNTH_DIR)/$*/synth.log 2>&1 || \
+	  { tail -20 $(SYNTH_DIR)/$*/synth.log; echo "synth: $* failed, see $(SYNTH_DIR)/$*/synth.log"; exit 1; }
+	@echo "synth: $* finished at $$(date -u +%T)"
+
+# abc stalls when TERM is unset or dumb, so TERM is forced for the flow
+synth-one:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME not set"; exit 1; }
+	@command -v sta >/dev/null || { echo "synth: sta not found"; exit 1; }
+	TMPDIR=/tmp TERM=xterm $(SYNTH_FLOW) $(SYNTH_RESULTS)/1_2_yosys.v
+	rm -f $(SYNTH_DIR)/synth.rpt $(SYNTH_DIR)/paths.rpt
+	SYNTH_LIBS="$$($(SYNTH_FLOW) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
+	SYNTH_NETLIST=$(SYNTH_RESULTS)/1_2_yosys.v \
+	SYNTH_SDC=syn/constraints.sdc \
+	SYNTH_DESIGN=$(SYNTH_TOP) \
+	SYNTH_REPORT=$(SYNTH_DIR)/synth.rpt \
+	SYNTH_PATHS=$(SYNTH_DIR)/paths.rpt \
+	  sta -no_init -no_splash -exit syn/sta.tcl
+	@for section in $(SYNTH_SECTIONS); do \
+	  grep -qx "$$section" $(SYNTH_DIR)/synth.rpt || { echo "synth: no $$section section"; exit 1; }; \
+	done
+	@cat $(SYNTH_DIR)/synth.rpt
 
 # ----------------------------------------------------------------------------
 # Formatting and cleanup

@@ -1,0 +1,82 @@
+# ============================================================================
+# config.mk : ORFS synthesis settings for Omey-QPE
+# ============================================================================
+
+# A flat run of omq_top spends well over 100 minutes in the pre-mapping abc
+# pass alone. The block is therefore synthesized as its units, each at full
+# size and in its own run, plus the glue of omq_top with every unit read as a
+# black box (SYNTH_BLACKBOXES). Each run is timed alone, so a path that
+# crosses a unit boundary is checked against the port budget of
+# constraints.sdc on both sides.
+SYNTH_ROOT := $(abspath $(dir $(DESIGN_CONFIG))..)
+SYNTH_TOP  ?= omq_top
+
+export DESIGN_NAME     = $(SYNTH_TOP)
+export DESIGN_NICKNAME = $(SYNTH_TOP)
+export PLATFORM        = asap7
+
+# ----------------------------------------------------------------------------
+# Sources and constraints
+# ----------------------------------------------------------------------------
+
+# Every unit is elaborated from the full file list, and slang keeps only the
+# modules under DESIGN_NAME. The macro models in rtl/macros are never read.
+# A block run points SYNTH_RTL at a copy of rtl taken when it starts, so that
+# units started later read the same sources.
+SYNTH_RTL ?= $(SYNTH_ROOT)/rtl
+
+export VERILOG_FILES        = $(addprefix $(SYNTH_RTL)/, \
+                                $(shell sed -n 's/^rtl\/\(.*\.v\)$$/\1/p' $(SYNTH_RTL)/omq_top.f))
+export VERILOG_INCLUDE_DIRS = $(SYNTH_RTL)/include
+export SYNTH_HDL_FRONTEND   = slang
+export SDC_FILE             = $(SYNTH_ROOT)/syn/constraints.sdc
+
+# ----------------------------------------------------------------------------
+# Macros
+# ----------------------------------------------------------------------------
+
+# Cells of ADDITIONAL_LIBS are black boxes in the slang frontend
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
+                         $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(LIB_DIR)/fakeram7_256x256.lib \
+                         $(LIB_DIR)/fakeregfile_128x64.lib
+export GDS_ALLOW_EMPTY = fake.*
+
+# ----------------------------------------------------------------------------
+# Corners
+# ----------------------------------------------------------------------------
+
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ----------------------------------------------------------------------------
+# Synthesis
+# ----------------------------------------------------------------------------
+
+# The platform adder map fixes extracted full adders as FAx1 and HAxp5 cells,
+# which abc cannot restructure. Left empty, carries take the flow's
+# Kogge-Stone map and abc maps the result for speed.
+export ADDER_MAP_FILE =
+
+# Large submodules are kept so that the cell count can be attributed inside
+# a unit. slang names each module after its instance
+# (omq_rd_req$omq_rd.u_eng.u_req).
+export SYNTH_HIERARCHICAL      = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 10000
+
+# The glue run is flat, because keep_hierarchy has no cost for the units it
+# reads as black boxes and stops
+ifeq ($(SYNTH_TOP),omq_top)
+export SYNTH_HIERARCHICAL = 0
+endif
+
+# Constants still cross the kept boundaries, so that a multiplier by a
+# constant port is reduced as it would be in a flat netlist
+export SYNTH_OPT_HIER = 1
+
+# The limit is raised from 4,096 to the 6,489 bits of u_side_fifo (9 x 721)
+# in omq_hsh, so that it and u_buf.buf_data_q (16 x 327) stay flops, because
+# both are too shallow and wide to fill a macro.
+export SYNTH_MEMORY_MAX_BITS = 6489
