@@ -836,23 +836,40 @@ update of a group is in flight, updates of one group reach the table in
 eviction order, and a new group is never created twice. A blocked
 eviction waits at the head of the stream.
 
-A context reads its home slot with a lock. When the home holds the group, the
-partial aggregates are merged into the slot and the slot is written back
-with an unlock. When the home holds no group, the group is written there.
-Otherwise the context walks the home's displaced groups with reads that
-take no lock: DIR0 and DIR1 when their fingerprint matches, and the NEXT
-chain from the DIR1 group when MORE is set. A group found at slot t is
-updated after the home lock is released by an unlock request, with a new
-locking read of t and a write with an unlock. The context never waits for
-a lock while it holds one, so contexts cannot deadlock, and because only
-one context handles a key, nothing can create the key between the walk and
-the update. When the walk does not find the group, the context takes a slot
-from the allocator, writes the group there and, once that write is granted,
-writes the home with the new directory and an unlock. The order of these two
-writes ensures that a walk that reads the new directory also finds the
-group. A slot is created only while fewer than 8,192 groups exist, and
-otherwise the job ends with PART_OVERFLOW (Interface Specification, section
-7).
+A context reads its home slot with a lock, and the outcome of that read
+decides the steps below.
+
+============== ===========================================================
+Home holds     Steps
+============== ===========================================================
+The group      Merge and write the home with an unlock
+No group       Write the group there with an unlock
+Another group  When DIR0 or DIR1 can lead to the key, release the home at
+               once with an unlock request and walk the displaced groups.
+               Otherwise insert the group (below) under the home lock.
+============== ===========================================================
+
+The walk reads take no lock. DIR0 and DIR1 are read when their fingerprint
+matches, and the NEXT chain is followed from the DIR1 group when MORE is
+set. A group found at slot t is read again with a lock, merged and written
+back with an unlock. When the walk ends without the group, the context
+reads the home again with a lock, because its directory may have changed
+during the walk, and inserts the group behind that second read. It takes a
+slot from the allocator and writes the group there. Once that write is
+granted, it writes the home with the new directory and an unlock. A new
+group fills DIR0, then DIR1, and after that it is inserted at the head,
+with its NEXT taking the old DIR1 and MORE set in the home.
+
+The walk needs no lock, because the fields it reads (KEY, NULL and NEXT)
+never change once written, and a new group is written before the home that
+links it, so every link leads to a written group. A walk can miss a group
+that another context inserts at the same home meanwhile, but that group has
+another key, because only one context handles a key. For the same reason,
+and because a key is created only under its home lock, no key is created
+twice. A context never waits for a lock while it holds one, so contexts
+cannot deadlock. A slot is created only while fewer than 8,192 groups
+exist, and otherwise the job ends with PART_OVERFLOW (Interface
+Specification, section 7).
 
 The merge adds SUM and COUNT as 96-bit values and takes MIN and MAX, in a
 pipeline of 32-bit steps. Seen bits are ORed. The ports of omq_tbl are used
@@ -862,13 +879,28 @@ as follows, and because a lower port wins its bank, reads win over writes.
 Port Requests
 ==== ========================================================
 0    Locking pair reads
-1    Locking pair reads, walk reads, GROUP_OUT reads
+1    Walk reads, else a second locking read. GROUP_OUT reads
 2    Pair writes of a group (merge or creation), with unlock
-3    Pair writes of a home directory, unlock requests
+3    Home directory writes and unlock requests, else a group
+     write
 ==== ========================================================
 
-A context holds at most one lock from a read and one slot from the
-allocator, so the 16 contexts need at most 32 places of the lock table.
+A context asks for a lock only while no other context holds that slot,
+and no request of it waits in port register 2 or 3, so a locking read never
+waits for a lock that omq_agg itself holds. This owner check is registered.
+A context asks for a lock from its second cycle in the request state, and
+the locks that the read ports and the allocator take in a cycle enter the
+check directly, so the registered check is never stale. A context is free
+once its final write is loaded into a port register, and the slot stays
+locked until that write is granted. An unlock request in port register 3
+holds the home in the same way while its context walks. A context holds at
+most one lock from a read and one slot from the allocator. With the two
+requests that may wait in the port registers, the unit can ask for 34
+places, and omq_tbl then holds a locking read until a place is released.
+The waiting requests need no place, so they always release one.
+
+GROUP_OUT ends by count. omq_agg counts the groups it creates in AGGREGATE
+and takes that many offers from the walk port.
 
 8.4.4 Group output
 ------------------

@@ -50,7 +50,9 @@ the finding in this repository, or states that the part is not built yet.
      - high
      - Flush on the phase interface with an acknowledgement from every unit
        before the next configuration.
-     - top abort, top rw_errors, top reset, rd flush_random_1, rd flush_random_2
+     - top abort, top rw_errors, top reset, rd flush_random_1, rd flush_random_2,
+       top groupby_abort and groupby_reset (abort in AGGREGATE and
+       GROUP_OUT, reset in mid-aggregation), agg flush_agg and flush_out
    * - 5
      - An abort between the completion record's AW and B writes a second
        record, and a failed completion write loops through the abort path.
@@ -66,8 +68,9 @@ the finding in this repository, or states that the part is not built yet.
        group-by, carried in partition records.
      - JOIN: top join_directed (null keys on both sides with a zero key
        present), top join_inner, join_left, join_semi, join_anti (random
-       null keys), join nulls_empty. GROUPBY and spilled joins are not
-       built yet.
+       null keys), join nulls_empty. GROUPBY: top groupby_nulls and
+       groupby_keys (null keys in one to four key columns), agg nulls.
+       Spilled joins are not built yet.
    * - 7
      - Rows in flight on one home slot (both lanes, or consecutive cycles)
        lose rows, links or directory pointers.
@@ -76,7 +79,10 @@ the finding in this repository, or states that the part is not built yet.
      - JOIN: join home_b2b (one home from both lanes in consecutive
        cycles), join home_crowd and home_crowd_b (many displaced keys on one
        home), join dup_chain, join parked_move, top join_directed (every
-       build key on one home). GROUPBY is not built yet.
+       build key on one home). GROUPBY: agg bursts (rows of new groups
+       back to back in both lanes), agg chains, chains_b and one_home (many
+       groups on one home), top groupby_burst and groupby_collide, with the
+       update-order checker bound in both benches.
    * - 8
      - The power unit accepts a Q-channel request in the cycle a tail write is
        accepted, and a disabled ring with descriptors counts as work.
@@ -96,8 +102,13 @@ the finding in this repository, or states that the part is not built yet.
      - Group-by on single-port banks collides reads with older writes and
        reaches about 0.68 rows a cycle.
      - medium
-     - Write-back buffer in flops that is also the forwarding store.
-     - Not built yet (GROUPBY).
+     - A 16-entry group cache in flops in front of the table collects the
+       rows of recent groups, so a repeated group issues no read, and an
+       update engine with 16 contexts applies the evictions, with reads
+       winning the banks (Microarchitecture, section 8.4).
+     - top groupby_rate_one, groupby_rate_1k and groupby_rate_8k (one,
+       1,000 and 8,000 groups), agg rate. The 1,000-group and 8,000-group
+       rates are below one row a cycle (known-issues list).
 
 2. Second review
 ================
@@ -144,8 +155,9 @@ A second reading of the plan and the requirements gave the cases below.
      - high
      - Three aggregates of 96 bits per slot (Interface Specification, section
        6.5, and Microarchitecture, section 8.4).
-     - Not built yet (omq_agg). One group of 65,536 extreme values is in the
-       test plan.
+     - top groupby_min_sum, agg sum_ovf (one group of 65,536 rows of
+       -2^63 under three SUMs, overflow flag set), top
+       groupby_dec_overflow.
    * - 15
      - Reset drove QACCEPTn high while the Q-channel was stopped.
      - high

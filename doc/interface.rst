@@ -575,7 +575,9 @@ Offset Bytes Field
 
 Rows with a null key column form groups by their null bits: all rows whose
 key columns are null in the same positions, and equal elsewhere, form one
-group. Only the rows that the predicate selects are grouped, and a job that
+group. Key values compare bit for bit, so a DOUBLE key of -0 and one of +0
+form two groups, as do NaNs with different bits. Only the rows that the
+predicate selects are grouped, and a job that
 selects no row writes no record. COUNT(*) counts rows and COUNT(column)
 non-null values, and neither is ever null. SUM, MIN and MAX take INT64 or
 DECIMAL64 columns, compare and add them as signed 64-bit integers and ignore

@@ -36,6 +36,13 @@ join      omq_tbl and omq_join driven directly: back-to-back rows on one
           duplicates, chains, a full table, flush in each phase, reset in
           mid-probe, epoch wrap, probe rate, and the match-stream checker
           against planted violations
+agg       omq_tbl and omq_agg driven directly with hash values chosen
+          per key: one group, 8,192 and 8,193 groups, same-group bursts in
+          both lanes, groups taken in turn, 40 groups on one home with
+          shared fingerprints, one bank pair, nulls, three SUMs of
+          -2^63, flush in each phase, reset in mid-aggregation, other
+          modes, random jobs across the epoch wrap, and the rate, with the
+          update-order checker bound
 top       omq_top with the AXI4 memory, host and Q-channel models
 ========= =============================================================
 
@@ -100,6 +107,27 @@ join_probe_rate  8,192 distinct int64 build keys and 65,536 probe rows
                  and at most 1.25 table reads a row
 join_probe_half  The same with half of the probe keys absent, failing below
                  1.6 rows a cycle and reporting the reads a row
+groupby_one      One group, and in groupby_distinct, groupby_full,
+                 groupby_keys, groupby_nulls, groupby_dec_overflow and
+                 groupby_min_sum: all-distinct groups, exactly 8,192
+                 groups, one to four key columns of mixed widths with
+                 nulls, nulls in the aggregate columns, decimal64 overflow
+                 in both directions, and one group of 65,536 rows of -2^63
+                 under three SUMs, each against the model and NumPy
+groupby_burst    Back-to-back rows of one group in both lanes, and in
+                 groupby_alternate and groupby_collide: groups in turn, and
+                 groups on one bank pair and on one home, under random
+                 memory stalls
+groupby_random   Random group-by jobs with predicates, against the model and
+                 NumPy
+groupby_overflow 8,193 groups (PART_OVERFLOW), and in groupby_capacity and
+                 groupby_malformed: CAPACITY and malformed jobs
+groupby_abort    Abort in AGGREGATE and in GROUP_OUT, and in groupby_rderr,
+                 groupby_wrerr and groupby_reset: read SLVERR and DECERR,
+                 write SLVERR and reset in mid-aggregation, each followed by
+                 a job that must match the model
+groupby_rate_*   Rows a cycle into omq_agg for one, 1,000 and 8,000 groups
+                 (65,536 rows), failing below 0.99
 ================ ==========================================================
 
 4. Planned cases
@@ -114,11 +142,6 @@ Case                                        Unit
 Strided int64 keys and a two-column key     omq_part
 with a constant low column spread over
 the 64 partitions
-One group of 65,536 rows of -2^63 under     omq_agg
-three SUMs: overflow flag set
-Group-by with null keys in one and two key  omq_agg
-columns, and one-group, 1,000-group and
-8,000-group throughput
 Sort by two nullable keys with random data  omq_srt
 under the nulls: nulls tie and the next
 key decides

@@ -16,7 +16,11 @@ module-based SystemVerilog.
  (64 tags, 8 KiB reorder buffer)  (16 leaves,  |              (81 streams,  ^
                                   3-valued     v               combining)   | records
                                   tree)      omq_hsh --keys--> omq_join ----+
-                                             (2 hash pipes)    (32 probe contexts)
+                                             (2 hash pipes) |  (32 probe    |
+                                                            |   contexts)   |
+                                                            +> omq_agg -----+
+                                                               (group cache,
+                                                                16 contexts)
                                                                   ^ v
                                                                omq_tbl (8 banks, 512 KiB)
  Q-channel <--> omq_qch
@@ -36,8 +40,10 @@ The table below lists what this release contains.
 | Write DMA: packing registers, 128-byte write combining, 32 bursts outstanding | built |
 | JOIN: inner, left outer, semi and anti joins of up to 16,384 build rows, one to four key columns, null keys, duplicate chains | built |
 | Hash table: eight banks of 2,048 x 256, four request ports, in-flight locks, epoch with sweep, allocator and parked walk | built |
+| GROUPBY: up to 8,192 groups, one to four key columns with null bits, COUNT(*), COUNT, SUM (96 bits, exact overflow flag), MIN and MAX on INT64 and DECIMAL64, 16-entry group cache and read-modify-write engine | built |
+| GROUPBY with more than 8,192 groups (partitioned) | not built (PART_OVERFLOW status) |
 | Partitioned JOIN (more than 16,384 build rows, or forced) | not built (UNSUPPORTED status) |
-| LIKE and ILIKE, GROUPBY, SORT, radix partitioning | not built (UNSUPPORTED status) |
+| LIKE and ILIKE, SORT, radix partitioning | not built (UNSUPPORTED status) |
 | Q-channel power control | not built (every request is denied) |
 
 The open items are listed in the known-issues document
@@ -65,9 +71,11 @@ make lint test elab mutants
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator -Wall and slang on the shipped build (rtl/omq_top.f) |
-| `make test` | Header check, checker self-tests, leaf-module, reference-model, omq_rd, omq_hsh, omq_tbl and omq_join unit tests and top-level tests with assertions on |
+| `make test` | Header check, checker self-tests, leaf-module, reference-model, omq_rd, omq_hsh, omq_tbl, omq_join and omq_agg unit tests and top-level tests with assertions on |
 | `make elab` | Yosys reads the whole design and fails on a latch, multiple drivers, an undriven net or a combinational loop |
 | `make mutants` | Deliberate test bugs: one-line RTL faults from dv/mutants/mutants.tsv, each applied to a copy and run against its test |
+| `make synth` | Outside CI: synthesis in the OpenROAD flow scripts for ASAP7 and OpenSTA at the slow corner before placement (syn/) |
+| `make formal-m12` | Outside CI: eqy proof that mutant m12 is equivalent to the design |
 
 ## Measured results
 
@@ -91,8 +99,13 @@ selectivity, against the requirement of 90 percent of the read port.
 | SRAM reads per probe row on the same run (bank read enables during PROBE) | 1.25 | 1.229 | top join_probe_rate |
 | The same build with half of the probe keys absent | 1.6 rows a cycle | 2.000 rows a cycle, 1.108 reads a row | top join_probe_half |
 | omq_tbl and omq_join alone, all probe keys present, two rows offered a cycle | 1.6 rows a cycle, 1.25 reads | 1.999 rows a cycle, 1.217 reads | join probe_rate |
+| Group-by, 65,536 rows of one group, INT64 key and SUM | 1 row a cycle | 1.000 | top groupby_rate_one |
+| The same with 1,000 groups | 1 row a cycle | 0.980 (known issue) | top groupby_rate_1k |
+| The same with 8,000 groups | 1 row a cycle | 0.710 (known issue) | top groupby_rate_8k |
+| omq_tbl and omq_agg alone, one, 1,000 and 8,000 groups, two rows offered a cycle | 1 row a cycle | 1.000, 0.993, 0.745 | agg rate |
 
 Probe rows a cycle are counted over the key-stream transfers into omq_join
-from the first to the last row of PROBE. Synthesis and layout are not yet
+from the first to the last row of PROBE, and group-by rows a cycle over the
+transfers into omq_agg from the first to the last row of AGGREGATE. Synthesis and layout are not yet
 part of the flow (see the known-issues list), so no clock or area figure is
 claimed.
