@@ -67,11 +67,13 @@ target, with its reason.
        any phase reads it, so its reset value is never seen. The fault is
        equivalent by this reasoning but not proved.
    * - Timing at 2.5 ns
-     - make synth, run unit by unit before placement at the slow corner,
-       left omq_agg 247 ps short (the pick of a context for a locking read,
+     - Unit runs of make synth (SYNTH_TOP) before placement at the slow
+       corner, on copies read while this release was being written, left
+       omq_agg 247 ps short (the pick of a context for a locking read,
        feeding the port registers) and omq_tbl 229 ps short (the count of
-       free lock places, feeding tbl_req_ready). Every other unit meets the
-       clock. No run of the whole block in one piece exists yet.
+       free lock places, feeding tbl_req_ready). The other units met the
+       clock. The final versions of omq_agg and omq_tbl have not been
+       synthesized, and no run of the whole block in one piece exists.
    * - make coverage, make formal, make pnr
      - Not yet set up. make formal-m12 proves one mutant equivalent and
        runs outside CI. CI runs make lint, make test, make elab and make
