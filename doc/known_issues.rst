@@ -67,13 +67,13 @@ target, with its reason.
        any phase reads it, so its reset value is never seen. The fault is
        equivalent by this reasoning but not proved.
    * - Timing at 2.5 ns
-     - Unit runs of make synth (SYNTH_TOP) before placement at the slow
-       corner, on copies read while this release was being written, left
-       omq_agg 247 ps short (the pick of a context for a locking read,
-       feeding the port registers) and omq_tbl 229 ps short (the count of
-       free lock places, feeding tbl_req_ready). The other units met the
-       clock. The final versions of omq_agg and omq_tbl have not been
-       synthesized, and no run of the whole block in one piece exists.
+     - make synth leaves omq_tbl 229 ps short before placement at the slow
+       corner, on the path from the lock table's entry compare through the
+       count of free places to tbl_req_ready. omq_agg changed after the
+       last run and its released version has not been synthesized (two
+       development copies gave -247 ps and +1,022 ps). The block is
+       synthesized unit by unit, because one run of it takes over 100
+       minutes, and no layout exists.
    * - make coverage, make formal, make pnr
      - Not yet set up. make formal-m12 proves one mutant equivalent and
        runs outside CI. CI runs make lint, make test, make elab and make

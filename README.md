@@ -106,6 +106,24 @@ selectivity, against the requirement of 90 percent of the read port.
 
 Probe rows a cycle are counted over the key-stream transfers into omq_join
 from the first to the last row of PROBE, and group-by rows a cycle over the
-transfers into omq_agg from the first to the last row of AGGREGATE. Synthesis and layout are not yet
-part of the flow (see the known-issues list), so no clock or area figure is
-claimed.
+transfers into omq_agg from the first to the last row of AGGREGATE.
+
+## Synthesis
+
+`make synth` synthesizes each unit alone at full size in the OpenROAD flow
+scripts for ASAP7, with the top-level glue and its units as black boxes, and
+times each netlist with OpenSTA at the slow corner before placement, with
+500 ps taken by the ports. The table below gives the figures of one such
+run. omq_agg changed after that run, so its row is missing, and no layout
+exists yet.
+
+| Unit | Cells | Flops | Macros | Worst slack at 2.5 ns |
+|---|---|---|---|---|
+| omq_cmd | 14,777 | 2,703 | 1 | +1,373 ps |
+| omq_rd | 217,738 | 32,901 | 8 | +1,033 ps |
+| omq_flt | 173,511 | 12,045 | 10 | +1,093 ps |
+| omq_hsh | 188,560 | 19,924 | 0 | +1,069 ps |
+| omq_tbl | 94,133 | 8,968 | 68 | -229 ps (known issue) |
+| omq_join | 229,860 | 29,262 | 0 | +1,032 ps |
+| omq_wr | 178,820 | 23,954 | 12 | +536 ps |
+| Top-level glue | 2,496 | 7 | 0 | +1,890 ps |
