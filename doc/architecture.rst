@@ -935,6 +935,7 @@ Memory             Organization            Macros
 ================== ======================= ============================
 Read ROB           256 x 256, 1R1W         8 x fakeregfile_128x64
 Write combining    360 x 256, 1R1W         12 x fakeregfile_128x64
+Filter batches     32 x 621, 1R1W          10 x fakeregfile_128x64
 Job-block staging  32 x 256, single port   fakeram7_256x256
 Hash table         8 banks of 2,048 x 256  64 x fakeram7_256x256
 Occupancy, parked  2 x 16,384 bits, 1R1W   4 x fakeregfile_128x64
