@@ -169,23 +169,7 @@ package omq_dump_pkg;
     $fclose(fd);
 
     // Inputs
-    for (int c = 0; c < job.ncols; c++) begin
-      byte unsigned t     = omq_ref_type(job, c);
-      longint unsigned n  = t == OMQ_TYPE_STRING ? rows + 1 : rows;
-      omq_dump_file($sformatf("%s/col%0d.bin", dir, c), mem_in, job.values[c],
-                    n * omq_ref_width(t));
-      if (omq_ref_nullable(job, c))
-        omq_dump_file($sformatf("%s/col%0d_nulls.bin", dir, c), mem_in, job.nulls[c],
-                      (rows + 7) / 8);
-      if (t == OMQ_TYPE_STRING) begin
-        longint unsigned offsets[];
-        longint unsigned high = 0;
-        omq_mem_read_values(mem_in, job.values[c], rows + 1, 4, offsets);
-        foreach (offsets[r]) if (offsets[r] > high) high = offsets[r];
-        omq_dump_file($sformatf("%s/col%0d_strings.bin", dir, c), mem_in, job.out_values[c],
-                      high);
-      end
-    end
+    omq_dump_columns(dir, mem_in, job, rows);
 
     // Outputs with the same regions before the job
     omq_dump_file({dir, "/out_sel.bin"}, mem_out, job.out_addr, 4 * records);
