@@ -133,6 +133,8 @@ PROBE       omq_rd, omq_flt, omq_hsh, omq_join,   ROWS_B
             omq_wr
 AGGREGATE   omq_rd, omq_flt, omq_hsh, omq_agg     ROWS_A
 GROUP_OUT   omq_agg, omq_wr                       none
+RUN_GEN     omq_rd, omq_flt, omq_srt, omq_wr      ROWS_A
+MERGE       omq_rd, omq_srt, omq_wr               none (runs)
 =========== ===================================== =========================
 
 omq_wr takes part in every phase in the sense that it pulses done after the
@@ -154,6 +156,7 @@ SCAN        c, for c below NCOLS                    ROWS_A
 BUILD_A     c, for c below KEYS                     ROWS_A
 PROBE       4 + c, for c below KEYS                 ROWS_B
 AGGREGATE   c, for c below NCOLS                    ROWS_A
+RUN_GEN     c, for c below NCOLS                    ROWS_A
 =========== ======================================= =========
 
 omq_flt evaluates its tree in every reading phase. A JOIN has no leaves, so
@@ -162,8 +165,8 @@ every row of a batch is selected.
 3.4 Sink fan-out
 ----------------
 
-The selected batch stream (5.2) goes to omq_wr and omq_hsh, and the key
-stream (8.2) to omq_join and omq_agg (and later omq_part). Exactly one
+The selected batch stream (5.2) goes to omq_wr, omq_hsh and omq_srt, and
+the key stream (8.2) to omq_join and omq_agg (and later omq_part). Exactly one
 receiver takes part in a phase. The others hold ready low and ignore valid,
 and the top level ORs the readies.
 
@@ -236,6 +239,17 @@ context. A bitmap context holds no reserve and requests a block only while
 its next block belongs to the lowest row, because one 128-byte block covers
 1,024 rows and would otherwise hold its tag for a long time. The pool size is
 computed every cycle as the free tags less the unused reserves.
+
+In a merge pass contexts 0 to 15 read runs (8.5.5) and hold no reserve. A
+run context may take a tag ahead of the pool while its leaf in omq_srt has
+room for every record of that tag, because such a tag drains without a pop.
+Beyond that, a run competes for the pool only once the merge tree has popped
+it since its last pool tag or since its entry, and the pool then goes to the
+run with the fewest records requested and not yet popped. While the tree
+drains only runs that have nothing left to request, the lowest run still
+reading takes the pool, which avoids a stall at every run change when keys
+are equal. These decisions are registered. One tag always stays out of the
+pool, so a merge cannot deadlock.
 
 A flush stops AR issue in the cycle it arrives. An AR already valid on the bus
 stays until it is accepted, and requests queued behind it are dropped and
@@ -415,7 +429,10 @@ only with whole beats or a final partial beat. The combining buffer holds one
 128-byte slot per stream and a slot is issued as a full aligned burst when it
 fills. The primary output and the projected values (streams 64 to 72) have a
 second slot, so one slot fills while the other waits for its burst to be
-issued. Slots of one stream are issued in the order they filled. The drain at the end of a phase issues the partial slots with WSTRB.
+issued. Slots of one stream are issued in the order they filled. Stream 0
+also carries the scratch records of a sort (8.5.6) and has a second slot of
+its own, the last slot of the buffer, which it fills one beat a cycle. The
+drain at the end of a phase issues the partial slots with WSTRB.
 The completion record is written directly as a one-beat burst.
 
 6.2 Compaction
@@ -436,8 +453,8 @@ response is pending) as qactive.
 8. Operators
 ============
 
-This release contains omq_hsh, omq_tbl, omq_join and omq_agg. omq_srt and
-omq_part are specified here so that the interfaces fit them.
+This release contains omq_hsh, omq_tbl, omq_join, omq_agg and omq_srt.
+omq_part is specified here so that the interfaces fit it.
 
 8.1 Phases
 ----------
@@ -916,13 +933,254 @@ equal.
 8.5 Sort
 --------
 
-omq_srt builds a 32-byte record per row: the normalized key (up to 192 bits
-of values), one null bit per key column and the row id. Each value is put in
-order-preserving form and inverted for descending order. The value of a null
-column is then forced to zero, so that two nulls tie and the next key column
-or the row id decides. The null bit sits above its value. With nulls first it is
-clear for a null and set otherwise, and with nulls last the reverse. Records
-compare as one unsigned number.
+A SORT job reads its columns once in the RUN_GEN phase. omq_srt turns every
+selected row into a 32-byte record, sorts blocks of 16 records in a bitonic
+network, and merges the blocks in the sort buffer into runs of up to 2,048
+records. A job of at most one run writes its row ids from there. Otherwise
+the runs go to the scratch area, and MERGE phases merge groups of up to 16
+runs read back through omq_rd until one run remains. The final pass writes
+the row ids. Every stage moves one record a cycle.
+
+8.5.1 Record
+------------
+
+The record below is compared as one unsigned number, so equal keys fall back
+to the row id and the sort is stable.
+
+============ =============================================================
+Bits         Content
+============ =============================================================
+255          End marker inside omq_srt, zero in every stored record
+254          Separator inside omq_srt, set only with bit 255
+253:228      Zero
+227:32       Key fields, key 0 from bit 227 down, then zero
+31:0         Row id
+============ =============================================================
+
+Key field k holds a null bit followed by 8 x w bits of value, where w is the
+width of the key's column in bytes, and key k + 1 starts right below it. The
+value is put in order-preserving form. Signed integers, dates and decimals
+have their sign bit inverted. A double NaN is first replaced by
+0x7FF8000000000000 and -0 by +0, then a double with the sign bit set is
+inverted whole and any other double has its sign bit inverted. A descending
+key inverts the value. The value of a null column is then forced to zero, so
+that two nulls tie and the next key or the row id decides. With nulls first
+the null bit is clear for a null and set otherwise, and with nulls last the
+reverse. A column that is not NULLABLE is never null.
+
+A record with bit 255 set is an end marker. It compares above every record,
+pads a short block, and ends a stream into a merge tree. An end marker with
+bit 254 set is a separator, which closes one group or run of a leaf stream in
+run generation.
+
+8.5.2 Phases and scratch
+------------------------
+
+RUN_GEN reads phase columns c for c below NCOLS over ROWS_A rows, as
+AGGREGATE does, and omq_flt evaluates the predicate. With ROWS_A at zero
+omq_srt pulses done in the cycle after the start. A MERGE phase reads no
+columns. omq_srt drives srt_more with its done pulse, high when another
+MERGE phase is needed, and omq_cmd starts MERGE phases until it is low.
+
+The scratch area holds two halves of H bytes, where H is 32 x ROWS_A rounded
+up to a multiple of 128. RUN_GEN writes its runs to the lower half, pass 1
+reads the lower half and writes the upper half, pass 2 reads the upper half,
+and so on. Runs are stored back to back, every run of a pass but the last
+holding exactly L records. L is 2,048 after RUN_GEN and grows 16 times per
+pass. With TOPN = N above zero, every run is cut to L = N rounded up to a
+multiple of four if that is shorter, so every run starts on a 128-byte
+boundary. The last pass writes exactly min(N, rows) row ids. The rounding
+only writes records that are never output.
+
+8.5.3 Run generation
+--------------------
+
+omq_srt_rec takes the selected batch stream (5.2). It holds the key fields
+of the eight rows of a batch in a bank until the last beat, then moves the
+selected rows, up to two a cycle and in row order, into a FIFO of 16 records
+that feeds the record stream one a cycle. Light and heavy batches then mix
+without a gap, and a batch with no selected row takes no bank. The record stream ends with one transfer with rec_last
+set, which may carry no record.
+
+=================== ===== =================================================
+Signal              Width Description
+=================== ===== =================================================
+rec_valid           1
+rec_ready           1
+rec_data            256   Record
+rec_one             1     The transfer holds a record
+rec_last            1     Last transfer of the phase
+=================== ===== =================================================
+
+omq_srt_bnet sorts blocks of 16 records. It is a folded bitonic network with
+two register arrays of 16 records. One array fills while the other runs the
+10 compare-exchange stages of the network, one stage of eight comparators a
+cycle, and hands its sorted block on. A block is short only at the end of
+the input and is padded with end markers.
+
+=================== ===== =================================================
+Signal              Width Description
+=================== ===== =================================================
+blk_valid           1
+blk_ready           1
+blk_data            4096  Records 0 to 15 in ascending order, record i in
+                          bits 256 x i + 255 : 256 x i
+blk_count           5     Records in the block, 0 to 16
+blk_last            1     Last block of the phase
+=================== ===== =================================================
+
+The sort buffer holds 4,096 records in eight single-port banks of 512 x 256.
+Record slot s lies in bank s mod 8 at row s / 8, and page p is slots 16 x p
+to 16 x p + 15, so a page is two rows across all eight banks. Pages are
+handed out from a free list, which starts every phase empty with a counter
+of pages never used. A block takes one page, written in two cycles of eight
+banks each.
+
+omq_srt_run then merges in two steps, each through its own merge tree. A
+16-way tree merges each group of 16 blocks into a sub-run of up to 256
+records, written into pages chained by a next-page table. An 8-way tree
+merges the eight sub-runs of a run into the run and hands it to the output.
+Neither tree is cleared between groups or runs. Each leaf shows a separator
+after its records of a group or run, and the root passes exactly one
+separator between consecutive groups or runs. Blocks fill four group slots
+in turn, so the blocks of up to three groups may wait while the 16-way tree
+merges one. Every page is freed once its last record has been read.
+
+The 16-way tree reads the buffer through two ports and the 8-way tree
+through one, and a read returns in the next cycle. The 8-way tree picks its
+read a cycle before it goes to the buffer, so its leaf FIFOs hold five
+records instead of four. Each bank serves one request a cycle, in this
+order: the 8-way read, the 16-way read of port 0, the block write, the
+sub-run row write and the 16-way read of port 1. A block write that has
+waited two cycles goes ahead of port 0, because omq_srt_bnet needs its array
+back five cycles after offering a block. Row writes go ahead of port 0 while
+both row buffers wait. The 16-way tree picks a leaf in another bank than the
+8-way read when it has one.
+
+Sub-run records collect in two row buffers of eight records. A sub-run is
+closed by its separator, and its table is ready for the 8-way tree once the
+rows written before the close are in the buffer. A block is taken from
+omq_srt_bnet once all its records are written. The 8-way tree reads run
+r + 1 as soon as its table is ready, and run r + 1 may take every page of
+run r as the 8-way tree frees it. At the end of the input the last run is
+merged from the sub-runs it has. When run 0 is the only run, its records go
+to the output as row ids and srt_more stays low.
+
+8.5.4 Merge tree
+----------------
+
+omq_srt_tree merges WAYS sorted leaf streams. Each node holds one record
+register. A node loads when its register is empty or its parent takes it,
+and both its children hold a record. It takes the smaller one, the left
+child on a tie, and pops that child unless the record is an end marker. Two
+end markers give an end marker, which no parent ever pops, unless both are
+separators. The node then takes one separator and pops both children. The
+root holding an end marker ends the merge, and a clear empties every
+register before the next merge. A leaf that has no more records shows an
+end marker, and a leaf of run generation shows a separator at the end of
+each group or run.
+
+=================== ===== =================================================
+Signal              Width Description
+=================== ===== =================================================
+tree_leaf_valid     WAYS  Leaf l shows a record
+tree_leaf_data      256 x Record of leaf l
+                    WAYS
+tree_leaf_pop       WAYS  Pulse: leaf l's record was taken
+tree_out_valid      1
+tree_out_ready      1
+tree_out_data       256   Smallest record, an end marker at the end
+tree_clear          1     Empty every node
+=================== ===== =================================================
+
+omq_srt_leaf is the FIFO in front of a leaf of run generation, four records
+deep (five in the 8-way tree). Its source sends a record only when it holds
+a credit for a free entry, so the leaf needs no ready. Once the source has
+marked its last record, an empty leaf shows an end marker.
+
+The 16 leaves of a merge pass are deeper, OMQ_SRT_RD_DEPTH (16) records
+each. Their bodies share one 1R1W RAM of 256 x 256, and a stage of four
+records per leaf sits in front of the tree. A record reaches the tree three
+cycles after it arrives.
+
+8.5.5 Merge passes
+------------------
+
+omq_srt_mrg runs a MERGE pass. It groups the runs of the last pass 16 at a
+time, and for each group sends omq_rd one entry per run on the context port
+below. omq_rd reads the runs through contexts 0 to 15 and returns their
+records on the record stream, in order per context. Addresses advance by
+L x 32 bytes per run, and the last run of a pass is shorter.
+
+=================== ===== =================================================
+Signal              Width Description
+=================== ===== =================================================
+srt_ctx_valid       1
+srt_ctx_ready       1
+srt_ctx_idx         4     Context, 0 to 15, in order from 0 in a group
+srt_ctx_addr        48    Run address, 128-byte aligned
+srt_ctx_bytes       38    Run length in bytes, a multiple of 32, not zero
+srt_ctx_last        1     Last context of the group
+srt_ctx_end         1     No context: the pass has no more groups
+rd_rec_valid        1     No ready, see below
+rd_rec_ctx          4     Context of the record
+rd_rec_data         256   Record
+rd_rec_last         1     Last record of that context
+srt_rec_pop         16    Pulse: one leaf entry of context c was freed
+=================== ===== =================================================
+
+omq_rd sends a record of context c only while it holds a credit for c. Each
+context gets OMQ_SRT_RD_DEPTH (16) credits with its entry, one for every
+record its leaf holds, and one more with every pulse of srt_rec_pop. omq_rd
+takes the entries of the next group once every record of the current group
+has been sent. Tags are shared among the run contexts as 4.2 gives. After
+srt_ctx_end and the last record omq_rd pulses done.
+
+The 16-way tree of run generation is the merge tree of the passes. In a pass
+with more than 16 runs, each group becomes one run of the next pass, cut to
+L. In the final pass the records leave as row ids.
+
+8.5.6 Output
+------------
+
+omq_srt_out sends row ids on the sink record port (8.3.4), eight in a
+transfer, and counts them against N. Records for the scratch area go to
+omq_wr on the scratch record port below. omq_wr writes record k of a phase
+at scr_rec_base + 32 x k through the combining slot of stream 0, and does not
+count it as output.
+
+=================== ===== =================================================
+Signal              Width Description
+=================== ===== =================================================
+scr_rec_valid       1
+scr_rec_ready       1
+scr_rec_data        256   Record, byte 0 in bits 7:0
+scr_rec_base        48    Address of the phase's first record, held for the
+                          whole phase
+=================== ===== =================================================
+
+8.5.7 Units
+-----------
+
+omq_srt contains the modules below.
+
+============== ==========================================================
+Module         Function
+============== ==========================================================
+omq_srt_cfg    Keys, column types, TOPN, ROWS_A and scratch from the
+               configuration bus
+omq_srt_rec    Record build from the selected batch stream
+omq_srt_bnet   Folded bitonic network over blocks of 16
+omq_srt_tree   Merge tree, 16-way and 8-way
+omq_srt_leaf   Leaf FIFO with credits
+omq_srt_buf    Sort buffer banks and their arbiter
+omq_srt_page   Page free list and next-page table
+omq_srt_grp    Block intake, group slots and 16-way tree leaves
+omq_srt_sub    Sub-run reads and the 8-way tree
+omq_srt_run    Sub-run writer, run tables and run output
+omq_srt_mrg    Pass plan and run contexts of the merge passes
+omq_srt_out    Top-N count, row ids and scratch records
+============== ==========================================================
 
 9. Memories
 ===========
@@ -934,15 +1192,14 @@ omq_ram_1r1w, which map arrays over 4,096 bits to ASAP7 macros.
 Memory             Organization            Macros
 ================== ======================= ============================
 Read ROB           256 x 256, 1R1W         8 x fakeregfile_128x64
-Write combining    360 x 256, 1R1W         12 x fakeregfile_128x64
+Write combining    364 x 256, 1R1W         12 x fakeregfile_128x64
 Filter batches     32 x 621, 1R1W          10 x fakeregfile_128x64
 Job-block staging  32 x 256, single port   fakeram7_256x256
 Hash table         8 banks of 2,048 x 256  64 x fakeram7_256x256
 Occupancy, parked  2 x 16,384 bits, 1R1W   4 x fakeregfile_128x64
 Sort buffer        8 banks of 512 x 256    16 x fakeram7_256x256
+Merge leaves       256 x 256, 1R1W         8 x fakeregfile_128x64
 ================== ======================= ============================
-
-The sort buffer belongs to a later release.
 
 10. Budgets
 ===========
@@ -959,5 +1216,7 @@ Batch path           One beat a cycle, narrow columns packed        make test
 Probe rate           At least 1.6 rows a cycle, 8,192-row build at  make test
                      50 percent load, uniform keys
 Reads per probe      At most 1.25 on the same run                   make test
+Run generation       One record a cycle into the sort buffer        make test
+Final merge pass     One record a cycle with a 200-cycle memory     make test
 Clock                2.5 ns at the ASAP7 slow corner                make synth
 ==================== ============================================== ==========

@@ -597,15 +597,24 @@ compare column by column. A null sorts before every value when nulls first is
 set, and after every value otherwise, and two nulls are equal whatever the
 value stored under them. Equal keys keep row order. With TOPN = N > 0, only
 the first N row ids are written. Sort keys are numeric columns whose widths
-add up to at most 24 bytes. Doubles sort in the order of 6.4.
+add up to at most 24 bytes. Doubles sort in the order of 6.4, so -0 and +0
+tie, and every NaN ties with every other NaN and sorts after +infinity in
+ascending order. A descending key reverses the order of its values but not
+the place of its nulls. The predicate selects the rows to sort, and ROWS_OUT
+of the completion record is the number of row ids written.
 
 6.7 Partition records
 ---------------------
 
 Spilled JOIN and GROUPBY jobs write partition records into the scratch area.
 Their layout is internal and software does not read them. A JOIN needs a
-scratch area of at least 32 x (ROWS_A + ROWS_B) + 16384 bytes, a GROUPBY
-64 x ROWS_A + 8192 bytes, and a SORT 64 x ROWS_A bytes.
+scratch area of at least 32 x (ROWS_A + ROWS_B) + 16384 bytes and a GROUPBY
+64 x ROWS_A + 8192 bytes.
+
+A SORT with ROWS_A above 2,048 writes sorted runs of 32-byte records into
+the scratch area, in two halves of 32 x ROWS_A bytes each rounded up to a
+multiple of 128. It needs a scratch area of at least twice that half, and a
+SORT of at most 2,048 rows needs none. Software does not read the runs.
 
 6.8 Completion record
 ---------------------

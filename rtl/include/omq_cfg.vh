@@ -140,3 +140,39 @@ localparam integer OMQ_AGG_ACC_W     = 96;
 localparam integer OMQ_AGG_GUARD_W   = 32;
 localparam integer OMQ_AGG_CACHE     = 16;
 localparam integer OMQ_AGG_CTX       = 16;
+
+// Sort records
+localparam integer OMQ_SRT_REC_W     = 256;
+localparam integer OMQ_SRT_END_BIT   = 255;
+localparam integer OMQ_SRT_KEY_HI    = 227;
+localparam integer OMQ_SRT_KEY_W     = 196;
+localparam integer OMQ_SRT_ROW_LO    = 0;
+
+// Sort blocks, buffer and runs
+localparam integer OMQ_SRT_BLOCK     = 16;
+localparam integer OMQ_SRT_BLOCK_W   = 4096;
+localparam integer OMQ_SRT_BCOUNT_W  = 5;
+localparam integer OMQ_SRT_STAGES    = 10;
+localparam integer OMQ_SRT_BANKS     = 8;
+localparam integer OMQ_SRT_BANK_W    = 3;
+localparam integer OMQ_SRT_BANK_ROWS = 512;
+localparam integer OMQ_SRT_ROWADDR_W = 9;
+localparam integer OMQ_SRT_SLOTS     = 4096;
+localparam integer OMQ_SRT_SLOT_W    = 12;
+localparam integer OMQ_SRT_PAGES     = 256;
+localparam integer OMQ_SRT_PAGE_W    = 8;
+localparam integer OMQ_SRT_GROUP     = 16;
+localparam integer OMQ_SRT_SUBRUNS   = 8;
+localparam integer OMQ_SRT_RUN       = 2048;
+localparam integer OMQ_SRT_RUN_LOG2  = 11;
+localparam integer OMQ_SRT_STAGED    = 2;
+
+// Sort merge
+localparam integer OMQ_SRT_WAYS      = 16;
+localparam integer OMQ_SRT_WAY_W     = 4;
+localparam integer OMQ_SRT_CREDITS   = 4;
+localparam integer OMQ_SRT_RD_DEPTH  = 16;
+localparam integer OMQ_SRT_RUNS_W    = 22;
+localparam integer OMQ_SRT_RECS_W    = 33;
+localparam integer OMQ_SRT_BYTES_W   = 38;
+localparam integer OMQ_SRT_IDS       = 8;
