@@ -53,5 +53,34 @@ bind omq_rd_eng omq_rd_chk u_omq_rd_chk (
     .rd_count           (rd_count),
     .rd_ctl_rob_en      (rd_ctl_rob_en),
     .rd_drop            (rd_drop),
-    .rd_active          (u_req.rd_active)
+    .rd_active          (u_req.rd_active),
+    .rec_run_load_i     (rec_run_load_i),
+    .rec_run_blocks_i   (rec_run_blocks_i),
+    .rd_clear           (rd_clear),
+    .ph_merge_q         (ph_merge_q),
+    .rec_pop_i          (rec_pop_i),
+    .rd_grant_pool_q    (u_req.rd_grant_pool_q),
+    .rd_spare_q         (u_req.rd_spare_q)
+);
+
+bind omq_rd_rec omq_rd_rec_chk u_omq_rd_rec_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .cmd_phase_start_i(cmd_phase_start_i),
+    .cmd_phase_flush_i(cmd_phase_flush_i),
+    .eng_ph_merge_i   (eng_ph_merge_i),
+    .srt_ctx_valid_i  (srt_ctx_valid_i),
+    .srt_ctx_ready_o  (srt_ctx_ready_o),
+    .srt_ctx_idx_i    (srt_ctx_idx_i),
+    .srt_ctx_addr_i   (srt_ctx_addr_i),
+    .srt_ctx_bytes_i  (srt_ctx_bytes_i),
+    .srt_ctx_end_i    (srt_ctx_end_i),
+    .eng_ctx_avail_i  (eng_ctx_avail_i),
+    .rec_rob_rd_en_o  (rec_rob_rd_en_o),
+    .rec_ctx_pop_o    (rec_ctx_pop_o),
+    .rec_done_o       (rec_done_o),
+    .rd_rec_valid_o   (rd_rec_valid_o),
+    .rd_rec_ctx_o     (rd_rec_ctx_o),
+    .rd_rec_last_o    (rd_rec_last_o),
+    .srt_rec_pop_i    (srt_rec_pop_i)
 );

@@ -61,7 +61,14 @@ module omq_rd_chk (
     input logic [125:0] rd_count,
     input logic         rd_ctl_rob_en,
     input logic [ 63:0] rd_drop,
-    input logic [ 17:0] rd_active
+    input logic [ 17:0] rd_active,
+    input logic [ 15:0] rec_run_load_i,
+    input logic [ 30:0] rec_run_blocks_i,
+    input logic         rd_clear,
+    input logic         ph_merge_q,
+    input logic [ 15:0] rec_pop_i,
+    input logic         rd_grant_pool_q,
+    input logic [ 15:0] rd_spare_q
 );
 
   localparam int WALKERS = 18;
@@ -179,6 +186,37 @@ module omq_rd_chk (
   a_pop_held :
   assert property (@(posedge clk) disable iff (!rst_n) (tag_popped & ~tag_held_q) == '0);
 
+  // --------------------------------------------------------------------------
+  // Pool tags of a merge pass
+  // --------------------------------------------------------------------------
+
+  logic [15:0] run_popped_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_popped_q <= '0;
+    end else begin
+      for (int run = 0; run < 16; run++) begin
+        if (rd_clear || rd_start || rec_run_load_i[run]) run_popped_q[run] <= 1'b0;
+        else if (ph_merge_q && rec_pop_i[run]) run_popped_q[run] <= 1'b1;
+        else if (rd_alloc && rd_alloc_walker[run] && rd_grant_pool_q) run_popped_q[run] <= 1'b0;
+      end
+    end
+  end
+
+  a_spare_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rd_spare_q));
+
+  a_spare_merge :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_spare_q != '0 |-> ph_merge_q);
+
+  // A run takes a pool tag only once popped since its last one, or as the
+  // spare run
+  a_pool_popped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rd_alloc && rd_grant_pool_q && ph_merge_q && !$past(rd_clear || rd_start) |->
+      (rd_alloc_walker[15:0] & ~$past(run_popped_q | rd_spare_q)) == '0);
+
   a_pop_avail_walker :
   assert property (@(posedge clk) disable iff (!rst_n) (rd_pop & ~rd_avail) == '0);
 
@@ -204,8 +242,8 @@ module omq_rd_chk (
   // Context lengths
   // --------------------------------------------------------------------------
 
-  logic [28:0] walk_issued_q    [16];
-  logic [28:0] walk_limit_q     [16];
+  logic [30:0] walk_issued_q    [16];
+  logic [30:0] walk_limit_q     [16];
   logic [25:0] str_issued_q;
   logic [24:0] str_first_q;
   logic        str_first_seen_q;
@@ -227,13 +265,18 @@ module omq_rd_chk (
       str_first_seen_q <= 1'b0;
       for (int walker = 0; walker < 16; walker++) begin
         walk_issued_q[walker] <= '0;
-        walk_limit_q[walker]  <= !rd_act[walker] ? 29'd0 :
-                                 (walker < 8) ? rd_val_blocks_q[walker*29+:29] :
-                                                rd_nul_blocks_q[(walker-8)*29+:29];
+        walk_limit_q[walker]  <= !rd_act[walker] ? 31'd0 :
+                                 (walker < 8) ? {2'd0, rd_val_blocks_q[walker*29+:29]} :
+                                                {2'd0, rd_nul_blocks_q[(walker-8)*29+:29]};
       end
     end else begin
       for (int walker = 0; walker < 16; walker++) begin
-        if (rd_alloc && rd_alloc_walker[walker]) walk_issued_q[walker] <= walk_issued_q[walker] + 1;
+        if (rec_run_load_i[walker]) begin
+          walk_issued_q[walker] <= '0;
+          walk_limit_q[walker]  <= rec_run_blocks_i;
+        end else if (rd_alloc && rd_alloc_walker[walker]) begin
+          walk_issued_q[walker] <= walk_issued_q[walker] + 1;
+        end
       end
       if (rd_alloc && rd_alloc_walker[STR_WALKER]) str_issued_q <= str_issued_q + 1;
       if (unp_str_valid_i && !str_first_seen_q) begin
@@ -341,5 +384,126 @@ module omq_rd_chk (
 
   a_no_start_in_flush :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_phase_start_i |-> !rd_flush_q);
+
+endmodule
+
+// ============================================================================
+// Record stream of a merge pass
+// ============================================================================
+
+module omq_rd_rec_chk (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         cmd_phase_start_i,
+    input logic         cmd_phase_flush_i,
+    input logic         eng_ph_merge_i,
+    input logic         srt_ctx_valid_i,
+    input logic         srt_ctx_ready_o,
+    input logic [  3:0] srt_ctx_idx_i,
+    input logic [ 47:0] srt_ctx_addr_i,
+    input logic [ 37:0] srt_ctx_bytes_i,
+    input logic         srt_ctx_end_i,
+    input logic [ 15:0] eng_ctx_avail_i,
+    input logic         rec_rob_rd_en_o,
+    input logic [ 15:0] rec_ctx_pop_o,
+    input logic         rec_done_o,
+    input logic         rd_rec_valid_o,
+    input logic [  3:0] rd_rec_ctx_o,
+    input logic         rd_rec_last_o,
+    input logic [ 15:0] srt_rec_pop_i
+);
+
+  `include "omq_cfg.vh"
+
+  localparam int WAYS = 16;
+  localparam int CREDITS = OMQ_SRT_RD_DEPTH;
+
+  logic       take;
+  logic       merge_q;
+  logic       end_seen_q;
+  int         credit_q   [WAYS];
+  logic [WAYS-1:0] open_q;
+  longint     left_q     [WAYS];
+
+  assign take = srt_ctx_valid_i && srt_ctx_ready_o;
+
+  // Credits and records left per context, from the port alone
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      merge_q    <= 1'b0;
+      end_seen_q <= 1'b0;
+      open_q     <= '0;
+      for (int c = 0; c < WAYS; c++) begin
+        credit_q[c] <= 0;
+        left_q[c]   <= 0;
+      end
+    end else if (cmd_phase_flush_i) begin
+      merge_q    <= 1'b0;
+      end_seen_q <= 1'b0;
+      open_q     <= '0;
+      for (int c = 0; c < WAYS; c++) credit_q[c] <= 0;
+    end else begin
+      if (cmd_phase_start_i) begin
+        merge_q    <= eng_ph_merge_i;
+        end_seen_q <= 1'b0;
+      end
+      if (rec_done_o) merge_q <= 1'b0;
+      if (take && srt_ctx_end_i) end_seen_q <= 1'b1;
+      for (int c = 0; c < WAYS; c++) begin
+        int credit;
+        credit = credit_q[c] + int'(srt_rec_pop_i[c]);
+        if (rd_rec_valid_o && rd_rec_ctx_o == c) begin
+          credit = credit - 1;
+          left_q[c] <= left_q[c] - 1;
+          if (rd_rec_last_o) open_q[c] <= 1'b0;
+        end
+        if (take && !srt_ctx_end_i && srt_ctx_idx_i == c) begin
+          credit = CREDITS;
+          open_q[c] <= 1'b1;
+          left_q[c] <= longint'(srt_ctx_bytes_i) / 32;
+        end
+        credit_q[c] <= credit;
+      end
+    end
+  end
+
+  a_rec_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rd_rec_valid_o |-> credit_q[rd_rec_ctx_o] > 0);
+
+  a_rec_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rd_rec_valid_o |-> open_q[rd_rec_ctx_o] && merge_q);
+
+  a_rec_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rd_rec_valid_o |-> rd_rec_last_o == (left_q[rd_rec_ctx_o] == 1));
+
+  // Entries of a group wait for every record of the group before
+  a_ctx_group :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take && !srt_ctx_end_i |-> !open_q[srt_ctx_idx_i] && merge_q && !end_seen_q);
+
+  a_ctx_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take && !srt_ctx_end_i |-> (srt_ctx_addr_i[6:0] == 7'd0) && (srt_ctx_bytes_i[4:0] == 5'd0) &&
+                               (srt_ctx_bytes_i != '0));
+
+  a_ctx_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) srt_ctx_ready_o |-> merge_q);
+
+  a_end_last :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_done_o |-> end_seen_q && (open_q == '0));
+
+  a_rec_pop_avail :
+  assert property (@(posedge clk) disable iff (!rst_n) (rec_ctx_pop_o & ~eng_ctx_avail_i) == '0);
+
+  a_rec_pop_read :
+  assert property (@(posedge clk) disable iff (!rst_n) (rec_ctx_pop_o != '0) |-> rec_rob_rd_en_o &&
+                                                                                 $onehot(rec_ctx_pop_o));
+
+  a_rec_flush :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_phase_flush_i |-> !rec_rob_rd_en_o && (rec_ctx_pop_o == '0) && !rd_rec_valid_o);
 
 endmodule

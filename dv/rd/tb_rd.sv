@@ -16,6 +16,8 @@ module tb_rd;
   localparam int MAX_PRINTS = 40;
   localparam int FLUSH_AR_CYCLES = 4;
   localparam real BW_TARGET = 90.0;
+  localparam real REC_RATE_TARGET = 0.99;
+  localparam int RUN_RECORDS = 2048;
 
   // Clock and reset. Reset starts high and falls at time zero so that the
   // asynchronous reset sees an edge before the first clock.
@@ -82,6 +84,19 @@ module tb_rd;
   wire  [ 15:0] rd_str_end;
   wire  [ 15:0] rd_str_null;
 
+  logic         ctx_valid;
+  wire          ctx_ready;
+  logic [  3:0] ctx_idx;
+  logic [ 47:0] ctx_addr;
+  logic [ 37:0] ctx_bytes;
+  logic         ctx_last;
+  logic         ctx_end;
+  wire          rd_rec_valid;
+  wire  [  3:0] rd_rec_ctx;
+  wire  [255:0] rd_rec_data;
+  wire          rd_rec_last;
+  logic [ 15:0] rec_pop;
+
   omq_rd u_dut (
     .clk                (clk),
     .rst_n              (rst_n),
@@ -133,7 +148,19 @@ module tb_rd;
     .rd_str_data_o      (rd_str_data),
     .rd_str_byte_o      (rd_str_byte),
     .rd_str_end_o       (rd_str_end),
-    .rd_str_null_o      (rd_str_null)
+    .rd_str_null_o      (rd_str_null),
+    .srt_ctx_valid_i    (ctx_valid),
+    .srt_ctx_ready_o    (ctx_ready),
+    .srt_ctx_idx_i      (ctx_idx),
+    .srt_ctx_addr_i     (ctx_addr),
+    .srt_ctx_bytes_i    (ctx_bytes),
+    .srt_ctx_last_i     (ctx_last),
+    .srt_ctx_end_i      (ctx_end),
+    .rd_rec_valid_o     (rd_rec_valid),
+    .rd_rec_ctx_o       (rd_rec_ctx),
+    .rd_rec_data_o      (rd_rec_data),
+    .rd_rec_last_o      (rd_rec_last),
+    .srt_rec_pop_i      (rec_pop)
   );
 
   // Memory, write side idle
@@ -331,13 +358,13 @@ module tb_rd;
     longint unsigned hi;
   } range_t;
 
-  bat_beat_t              exp_bat             [$];
-  str_slot_t              exp_str             [$];
-  ctl_beat_t              exp_ctl             [$];
-  ctx_region_t            regions             [$];
-  range_t                 ctl_ranges          [$];
-  int                     plan_beat           [8];
-  int                     plan_slot           [8];
+  bat_beat_t              exp_bat                   [$];
+  str_slot_t              exp_str                   [$];
+  ctl_beat_t              exp_ctl                   [$];
+  ctx_region_t            regions                   [$];
+  range_t                 ctl_ranges                [$];
+  int                     plan_beat                 [8];
+  int                     plan_slot                 [8];
   int                     plan_beats;
 
   // Phase and AXI bookkeeping
@@ -354,6 +381,8 @@ module tb_rd;
   longint unsigned        flush_cycle;
   int                     ar_after_flush;
   int                     outstanding;
+  longint                 rate_reads;
+  longint                 rate_leaf;
   int                     max_outstanding;
   bit              [63:0] ids_used;
   int                     errors;
@@ -368,6 +397,67 @@ module tb_rd;
   longint unsigned        bat_first;
   longint unsigned        bat_last;
   longint unsigned        str_slots;
+
+  // Phase mode of the reading jobs
+  bit              [ 3:0] scan_mode = OMQ_MODE_SCAN;
+
+  // Merge pass state
+  typedef struct {
+    bit [255:0] data;
+    bit         last;
+  } rec_exp_t;
+
+  localparam int POP_ANY = 0;
+  localparam int POP_SHUFFLE = 1;
+  localparam int POP_RUNS = 2;
+  localparam int SRT_CREDITS = OMQ_SRT_RD_DEPTH;
+  localparam int POOL_SLACK = 16;
+  localparam int POOL_AR_LAG = 8;
+  localparam int SPARE_CHECK = 20;
+  localparam int ROOM_SLACK = 3;
+
+  longint unsigned        mrg_addr             [ $];
+  longint unsigned        mrg_bytes            [ $];
+  int                     mrg_groups           [ $];
+  rec_exp_t               exp_rec              [16] [$];
+  longint unsigned        leaf_time            [16] [$];
+  int                     rec_credit           [16];
+  int                     pop_order            [ $];
+  int                     pop_mode;
+  int                     pop_delay;
+  int                     pop_pct = 100;
+  logic            [15:0] pop_next;
+  bit                     mrg_early;
+  longint unsigned        rec_count;
+  longint unsigned        rec_expected;
+  longint unsigned        rec_prev_group;
+  longint unsigned        rec_popped;
+  longint unsigned        rec_pop_base;
+  bit                     mrg_expect_err;
+  bit                     mrg_stop;
+  bit                     mrg_flushed;
+  int                     mrg_flush_after;
+  longint unsigned        rec_first;
+  longint unsigned        rec_first_base;
+  longint unsigned        rec_first_base_total;
+  longint unsigned        rec_last_cycle;
+  int                     ctx_taken;
+  int                     group_ctx            [16];
+  int                     region_ctx           [ $];
+  longint unsigned        run_ars              [16];
+  longint unsigned        run_freed            [16];
+  longint unsigned        run_pops             [16];
+  longint unsigned        run_blocks           [16];
+  longint unsigned        run_in_block         [16];
+  longint                 run_last_pop         [16];
+  longint                 run_last_ar          [16];
+  longint                 run_pool_floor       [16];
+  longint                 ar_history           [ $];
+  int                     pool_grants;
+  int                     pool_faults;
+  int                     pool_repeats;
+  int                     spare_grants;
+  longint                 pool_worst;
 
   // ==========================================================================
   // Helpers
@@ -835,6 +925,174 @@ module tb_rd;
            ));
   endfunction
 
+  // Records, in order per context and only against a credit
+  function automatic void check_rec();
+    rec_exp_t exp;
+    int       c;
+    c = rd_rec_ctx;
+    if (rec_count == rec_first_base) rec_first = cycle;
+    rec_count++;
+    rec_last_cycle = cycle;
+    if (!compare_on) return;
+    if (!in_phase || scan_mode != OMQ_MODE_MERGE) begin
+      fail($sformatf("record of context %0d outside a merge pass", c));
+      return;
+    end
+    if (rec_credit[c] <= 0) fail($sformatf("record of context %0d without a credit", c));
+    rec_credit[c]--;
+    if (exp_rec[c].size() == 0) begin
+      fail($sformatf("record of context %0d with no record expected", c));
+      return;
+    end
+    exp = exp_rec[c].pop_front();
+    if (rd_rec_data != exp.data)
+      fail($sformatf(
+           "context %0d record (%0d left): expected %064h seen %064h",
+           c,
+           exp_rec[c].size(),
+           exp.data,
+           rd_rec_data
+           ));
+    if (rd_rec_last != exp.last)
+      fail($sformatf(
+           "context %0d record (%0d left): last expected %0d seen %0d",
+           c,
+           exp_rec[c].size(),
+           exp.last,
+           rd_rec_last
+           ));
+    leaf_time[c].push_back(cycle);
+    if (leaf_time[c].size() > SRT_CREDITS)
+      fail($sformatf("context %0d leaf holds %0d records", c, leaf_time[c].size()));
+
+    // A tag is drained with the fourth record of its block or the run's last
+    run_in_block[c]++;
+    if (run_in_block[c] == 4 || exp.last) begin
+      run_in_block[c] = 0;
+      run_freed[c]++;
+    end
+  endfunction
+
+  // Context entries set the credits and wait for every record of the group
+  // before
+  function automatic void ctx_accepted();
+    ctx_taken++;
+    if (!in_phase || scan_mode != OMQ_MODE_MERGE) fail("context entry outside a merge pass");
+    if (ctx_end) return;
+    if (rec_count - rec_first_base_total < rec_prev_group)
+      fail($sformatf(
+           "context %0d entry taken with %0d records of the group before unsent",
+           ctx_idx,
+           rec_prev_group - (rec_count - rec_first_base_total)
+           ));
+    if (leaf_time[ctx_idx].size() != 0)
+      fail($sformatf("context %0d entry while its leaf holds records", ctx_idx));
+    rec_credit[ctx_idx]     = SRT_CREDITS;
+    run_ars[ctx_idx]        = 0;
+    run_freed[ctx_idx]      = 0;
+    run_pops[ctx_idx]       = 0;
+    run_in_block[ctx_idx]   = 0;
+    run_last_pop[ctx_idx]   = -1;
+    run_last_ar[ctx_idx]    = -1;
+    run_pool_floor[ctx_idx] = 0;
+    run_blocks[ctx_idx]     = (ctx_bytes + 127) / 128;
+  endfunction
+
+  // A run takes a pool tag only if it was popped since its own last pool
+  // tag, and then only with the fewest records requested and not yet popped
+  // among such runs, within a slack for the pipeline of the grant. A tag
+  // counts as a pool tag unless the run's leaf has room for every record the
+  // run holds in the buffer and for one more block, within ROOM_SLACK credits
+  // for the records sent since the grant. The grant is not visible here, so
+  // its cycle is bounded below by the AR issued POOL_AR_LAG ARs before, less
+  // POOL_AR_LAG cycles for the pop and grant registers.
+  //
+  // A spare grant goes to the lowest run with blocks left while no such run
+  // has been popped for HOT_SPAN cycles. It is accepted when every lower run
+  // is fully requested and no other run with blocks left was popped between
+  // SPARE_CHECK cycles before the AR and the bound of the grant cycle.
+  function automatic bit spare_ok(input int c, input longint floor);
+    for (int k = 0; k < 16; k++) begin
+      if (run_ars[k] >= run_blocks[k]) continue;
+      if (k < c) return 1'b0;
+      if (k != c && run_last_pop[k] >= longint'(cycle) - SPARE_CHECK &&
+          run_last_pop[k] <= floor - 3)
+        return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic void run_ar(input int c);
+    longint held;
+    longint fewest;
+    longint mine;
+    longint floor;
+    floor = ar_history.size() < POOL_AR_LAG ? -1 : ar_history[0] - POOL_AR_LAG;
+    held  = run_ars[c] - run_freed[c];
+    if (held >= 4 || rec_credit[c] + ROOM_SLACK < 4 * held + 4) begin
+      pool_grants++;
+      if (run_pool_floor[c] >= 0 && run_last_pop[c] <= run_pool_floor[c]) begin
+        if (spare_ok(c, floor)) begin
+          spare_grants++;
+        end else begin
+          pool_repeats++;
+          if (pool_repeats <= 5)
+            $display("pool tag to context %0d with no pop since its last pool tag", c);
+        end
+      end else begin
+        fewest = -1;
+        for (int k = 0; k < 16; k++) begin
+          longint count;
+          if (run_ars[k] >= run_blocks[k] || k == c) continue;
+          if (run_last_pop[k] <= run_last_ar[k] || run_last_pop[k] >= floor - POOL_AR_LAG) continue;
+          count = 4 * run_ars[k] - run_pops[k];
+          if (fewest < 0 || count < fewest) fewest = count;
+        end
+        mine = 4 * run_ars[c] - run_pops[c];
+        if (fewest >= 0 && mine - fewest > pool_worst) pool_worst = mine - fewest;
+        if (fewest >= 0 && mine > fewest + POOL_SLACK && !spare_ok(c, floor)) begin
+          pool_faults++;
+          if (pool_faults <= 5)
+            $display("pool tag to context %0d with %0d records open, fewest %0d", c, mine, fewest);
+        end
+      end
+      run_pool_floor[c] = floor < 0 ? 0 : floor;
+    end
+    run_ars[c]++;
+    run_last_ar[c] = cycle;
+    ar_history.push_back(cycle);
+    if (ar_history.size() > POOL_AR_LAG) void'(ar_history.pop_front());
+  endfunction
+
+  // Leaf pops in arrival order per context, pop_delay cycles after the record
+  // arrived and in the merge order of the consumer model
+  function automatic void leaf_pops();
+    pop_next = '0;
+    if (!in_phase || flushing) begin
+      for (int c = 0; c < 16; c++) leaf_time[c].delete();
+      pop_order.delete();
+      return;
+    end
+    if (!chance(pop_pct)) return;
+    if (pop_mode == POP_ANY) begin
+      for (int c = 0; c < 16; c++)
+      if (leaf_time[c].size() != 0 && leaf_time[c][0] + pop_delay <= cycle) pop_next[c] = 1'b1;
+    end else if (pop_order.size() != 0) begin
+      int c;
+      c = pop_order[0];
+      if (leaf_time[c].size() != 0 && leaf_time[c][0] + pop_delay <= cycle) begin
+        pop_next[c] = 1'b1;
+        void'(pop_order.pop_front());
+      end
+    end
+    for (int c = 0; c < 16; c++) begin
+      if (pop_next[c]) begin
+        void'(leaf_time[c].pop_front());
+        rec_popped++;
+      end
+    end
+  endfunction
+
   // Read addresses against the job's ranges
   function automatic void check_ar();
     longint unsigned block;
@@ -867,6 +1125,7 @@ module tb_rd;
                regions[i].next - regions[i].first
                ));
         regions[i].next = block + 1;
+        if (scan_mode == OMQ_MODE_MERGE && i < region_ctx.size()) run_ar(region_ctx[i]);
         break;
       end
       if (!found) fail($sformatf("AR 0x%0h outside every buffer of the job", m_axi_araddr));
@@ -936,6 +1195,11 @@ module tb_rd;
         progress++;
       end
       if (outstanding > max_outstanding) max_outstanding = outstanding;
+      // Reads in flight and leaf records over the measured window
+      if (rec_count > rec_first_base && rec_count - rec_first_base < rec_expected) begin
+        rate_reads += outstanding;
+        for (int c = 0; c < 16; c++) rate_leaf += leaf_time[c].size();
+      end
 
       // Streams
       if (rd_bat_valid && bat_ready) begin
@@ -957,12 +1221,35 @@ module tb_rd;
       if (!in_phase && !flushing && (rd_bat_valid || rd_str_valid))
         fail("batch or string valid outside a phase");
 
+      // Records, entries and leaf pops
+      if (rd_rec_valid) begin
+        check_rec();
+        progress++;
+      end
+      for (int c = 0; c < 16; c++) begin
+        if (rec_pop[c]) begin
+          rec_credit[c]++;
+          run_pops[c]++;
+          run_last_pop[c] = cycle;
+        end
+      end
+      if (ctx_valid && ctx_ready) begin
+        ctx_accepted();
+        progress++;
+      end
+      if (!in_phase && !flushing && rd_rec_valid) fail("record valid outside a phase");
+      if (!(in_phase && scan_mode == OMQ_MODE_MERGE) && ctx_ready)
+        fail("context port ready outside a merge pass");
+      leaf_pops();
+      rec_pop <= pop_next;
+
       // Phase interface
       if (rd_done) begin
         if (!in_phase) fail("rd_done without a running phase");
         else if (flushing) fail("rd_done after the flush");
         else if (err_count != 0) fail("rd_done after rd_err");
-        else if (compare_on && (exp_bat.size() != 0 || exp_str.size() != 0))
+        else if (compare_on && (exp_bat.size() != 0 || exp_str.size() != 0 ||
+                                rec_count - rec_first_base_total != rec_expected))
           fail($sformatf(
                "rd_done with %0d batch beats and %0d string slots still expected",
                exp_bat.size(),
@@ -1031,6 +1318,13 @@ module tb_rd;
     ctl_req_valid <= 1'b0;
     ctl_req_addr  <= '0;
     ctl_req_bytes <= '0;
+    ctx_valid     <= 1'b0;
+    ctx_idx       <= '0;
+    ctx_addr      <= '0;
+    ctx_bytes     <= '0;
+    ctx_last      <= 1'b0;
+    ctx_end       <= 1'b0;
+    rec_pop       <= '0;
     #0.1 rst_n <= 1'b0;
     step(5);
     rst_n <= 1'b1;
@@ -1060,7 +1354,7 @@ module tb_rd;
   // The mode is steady for four cycles before the start and stays until the
   // next one, as omq_cmd drives it
   task automatic pulse_start(input bit [3:0] mode);
-    phase_mode  <= mode;
+    phase_mode <= mode;
     step(4);
     phase_start <= 1'b1;
     step(1);
@@ -1265,9 +1559,10 @@ module tb_rd;
     slots_base = str_slots;
     bat_base   = bat_beats;
     compare_on = 1'b1;
+    rec_phase_reset();
     send_config();
     step($urandom_range(1, 3));
-    pulse_start(OMQ_MODE_SCAN);
+    pulse_start(scan_mode);
     wait_phase({name, " scan"}, 0);
     step(2);
     if (done_count == 1) begin
@@ -1311,7 +1606,223 @@ module tb_rd;
     if (ar_after_flush != 0) $display("%s: %0d reads issued after the flush", name, ar_after_flush);
     exp_bat.delete();
     exp_str.delete();
-    compare_on = 1'b1;
+    for (int c = 0; c < 16; c++) exp_rec[c].delete();
+    rec_expected = rec_count - rec_first_base_total;
+    compare_on   = 1'b1;
+  endtask
+
+  // ==========================================================================
+  // Merge passes
+  // ==========================================================================
+
+  function automatic void rec_phase_reset();
+    rec_first_base_total = rec_count;
+    rec_first_base       = rec_count;
+    rec_expected         = 0;
+    rec_prev_group       = 0;
+    pool_grants          = 0;
+    pool_faults          = 0;
+    pool_repeats         = 0;
+    spare_grants         = 0;
+    pool_worst           = 0;
+    region_ctx.delete();
+    ar_history.delete();
+    for (int c = 0; c < 16; c++) begin
+      exp_rec[c].delete();
+      run_ars[c]        = 0;
+      run_freed[c]      = 0;
+      run_pops[c]       = 0;
+      run_blocks[c]     = 0;
+      run_last_pop[c]   = -1;
+      run_last_ar[c]    = -1;
+      run_pool_floor[c] = -1;
+    end
+  endfunction
+
+  // Runs of min_recs to max_recs records in groups of up to group runs. A
+  // run starts on a 128-byte boundary and may end inside a block, whose other
+  // records are filled but never sent.
+  function automatic void gen_merge(input int runs, input int group, input int min_recs,
+                                    input int max_recs);
+    tb_mem.delete();
+    alloc_reset();
+    mrg_addr.delete();
+    mrg_bytes.delete();
+    mrg_groups.delete();
+    regions.delete();
+    for (int r = 0; r < runs; r++) begin
+      longint unsigned bytes;
+      bytes = 32 * longint'($urandom_range(min_recs, max_recs));
+      mrg_bytes.push_back(bytes);
+      mrg_addr.push_back(alloc(bytes));
+      fill_blocks(mrg_addr[r], bytes);
+      add_region($sformatf("run %0d", r), mrg_addr[r], bytes, 1'b1);
+    end
+    for (int left = runs; left > 0; left -= group)
+    mrg_groups.push_back(left < group ? left : group);
+  endfunction
+
+  // Consumer order of one group. Random keys interleave the runs at random,
+  // and equal keys drain one run after the other.
+  function automatic void build_pop_order(input int first_run, input int count);
+    int order[$];
+    for (int k = 0; k < count; k++)
+    for (longint unsigned i = 0; i < mrg_bytes[first_run+k] / 32; i++) order.push_back(k);
+    if (pop_mode == POP_SHUFFLE) order.shuffle();
+    foreach (order[i]) pop_order.push_back(order[i]);
+  endfunction
+
+  task automatic wait_group_popped(input string name);
+    longint unsigned seen;
+    longint unsigned since;
+    seen  = progress;
+    since = cycle;
+    while (rec_popped < rec_expected + rec_pop_base && err_count == 0 && !mrg_stop) begin
+      step(1);
+      if (progress != seen) begin
+        seen  = progress;
+        since = cycle;
+      end else if (cycle - since > IDLE_LIMIT) begin
+        fail($sformatf(
+             "%s: no progress for %0d cycles with %0d records unsent and %0d reads outstanding",
+             name,
+             IDLE_LIMIT,
+             rec_expected - (rec_count - rec_first_base_total),
+             outstanding
+             ));
+        return;
+      end
+    end
+  endtask
+
+  task automatic send_entry(input int idx, input longint unsigned addr,
+                            input longint unsigned bytes, input bit last, input bit is_end);
+    int              taken;
+    longint unsigned seen;
+    longint unsigned since;
+    taken = ctx_taken;
+    seen  = progress;
+    #0.01;
+    ctx_valid <= 1'b1;
+    ctx_idx   <= 4'(idx);
+    ctx_addr  <= 48'(addr);
+    ctx_bytes <= 38'(bytes);
+    ctx_last  <= last;
+    ctx_end   <= is_end;
+    since = cycle;
+    do begin
+      step(1);
+      if (progress != seen) begin
+        seen  = progress;
+        since = cycle;
+      end
+    end while (ctx_taken == taken && err_count == 0 && !mrg_stop && cycle - since < IDLE_LIMIT);
+    if (ctx_taken == taken && err_count == 0 && !mrg_stop)
+      fail($sformatf("context entry %0d not taken, no progress for %0d cycles", idx, IDLE_LIMIT));
+    ctx_valid <= 1'b0;
+    ctx_idx   <= 4'($urandom);
+    ctx_addr  <= 48'(rand256());
+    ctx_bytes <= 38'(rand256());
+    ctx_last  <= 1'($urandom);
+    ctx_end   <= 1'b0;
+  endtask
+
+  // Groups in order, each sent once the consumer has popped the group
+  // before, unless mrg_early offers it at once
+  task automatic do_merge(input string name, input bit measure);
+    int              errors_at_start;
+    int              first_run;
+    longint unsigned recs;
+    errors_at_start = errors;
+    recs            = 0;
+    foreach (mrg_bytes[r]) recs += mrg_bytes[r] / 32;
+    rec_phase_reset();
+    for (int r = 0; r < mrg_addr.size(); r++) region_ctx.push_back(-1);
+    rec_pop_base = rec_popped;
+    compare_on   = 1'b1;
+    send_config();
+    step($urandom_range(1, 3));
+    pulse_start(OMQ_MODE_MERGE);
+    mrg_stop    = 1'b0;
+    mrg_flushed = 1'b0;
+    if (mrg_flush_after > 0) begin
+      fork
+        begin
+          for (int k = 0; k < mrg_flush_after && done_count == 0; k++) step(1);
+          mrg_stop = 1'b1;
+          do_flush({name, " mid-merge"});
+          $display("%s: flushed %0d cycles into the pass, %0d of %0d records sent", name,
+                   mrg_flush_after, rec_count - rec_first_base_total, recs);
+          mrg_flushed = 1'b1;
+        end
+      join_none
+    end
+    step($urandom_range(0, 5));
+    first_run = 0;
+    foreach (mrg_groups[g]) begin
+      if (!mrg_early) wait_group_popped(name);
+      if (err_count != 0 || mrg_stop) break;
+      rec_prev_group = rec_expected;
+      for (int k = 0; k < mrg_groups[g]; k++) begin
+        longint unsigned count;
+        count = mrg_bytes[first_run+k] / 32;
+        for (longint unsigned i = 0; i < count; i++)
+        exp_rec[k].push_back('{tb_mem[(mrg_addr[first_run+k]>>5)+i], i == count - 1});
+        rec_expected += count;
+        region_ctx[first_run+k] = k;
+      end
+      build_pop_order(first_run, mrg_groups[g]);
+      if (measure && g == 0) rec_first_base = rec_count;
+      for (int k = 0; k < mrg_groups[g] && err_count == 0 && !mrg_stop; k++) begin
+        send_entry(k, mrg_addr[first_run+k], mrg_bytes[first_run+k], k == mrg_groups[g] - 1, 1'b0);
+        if (chance(20)) step($urandom_range(1, 6));
+      end
+      first_run += mrg_groups[g];
+    end
+    if (err_count == 0 && !mrg_stop) send_entry(0, 0, 0, 1'b0, 1'b1);
+    if (mrg_flush_after > 0) begin
+      wait (mrg_flushed);
+      mrg_flush_after = 0;
+      step(2);
+      return;
+    end
+    wait_phase({name, " merge"}, 0);
+    step(2);
+    if (done_count == 1) begin
+      foreach (regions[i])
+      if (regions[i].next != regions[i].last)
+        fail($sformatf(
+             "%s: %s read %0d of %0d blocks",
+             name,
+             regions[i].name,
+             regions[i].next - regions[i].first,
+             regions[i].last - regions[i].first
+             ));
+      if (rec_count - rec_first_base_total != recs)
+        fail($sformatf("%s: %0d of %0d records sent", name, rec_count - rec_first_base_total, recs
+             ));
+    end
+    if (err_count != 0 && !mrg_expect_err)
+      fail($sformatf("%s: rd_err code %02h on a clean pass", name, err_code_seen));
+    if (pool_faults != 0)
+      fail($sformatf(
+           "%s: %0d of %0d pool tags went to a run far above the fewest",
+           name,
+           pool_faults,
+           pool_grants
+           ));
+    if (pool_repeats != 0)
+      fail($sformatf(
+           "%s: %0d of %0d pool tags went to a run not popped since its last",
+           name,
+           pool_repeats,
+           pool_grants
+           ));
+    $display(
+        "%s: %0d runs in %0d groups, %0d records, %0d pool tags (%0d spare) at most %0d above the fewest, %0s",
+        name, mrg_addr.size(), mrg_groups.size(), recs, pool_grants, spare_grants, pool_worst,
+        errors == errors_at_start ? "ok" : "MISMATCH");
+    if (done_count == 0 && !mrg_expect_err) do_flush({name, " recovery"});
   endtask
 
   // Every job step runs in one process, so that each step is elaborated
@@ -1320,6 +1831,7 @@ module tb_rd;
   localparam int RUN_PREPARE = 2;
   localparam int RUN_START = 3;
   localparam int RUN_FLUSH = 4;
+  localparam int RUN_MERGE = 5;
 
   int    run_kind;
   string run_name;
@@ -1339,11 +1851,13 @@ module tb_rd;
         end
         RUN_START: begin
           compare_on = 1'b1;
+          rec_phase_reset();
           send_config();
           step(2);
-          pulse_start(OMQ_MODE_SCAN);
+          pulse_start(scan_mode);
         end
         RUN_FLUSH: do_flush(run_name);
+        RUN_MERGE: do_merge(run_name, run_measure);
         default:   fail("unknown job step");
       endcase
       run_go = 1'b0;
@@ -1370,6 +1884,10 @@ module tb_rd;
 
   task automatic start_scan();
     run_step(RUN_START, "", 1'b0, 1'b0);
+  endtask
+
+  task automatic run_merge(input string name, input bit measure = 1'b0);
+    run_step(RUN_MERGE, name, 1'b0, measure);
   endtask
 
   task automatic flush_and_check(input string name);

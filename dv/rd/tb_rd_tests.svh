@@ -382,35 +382,269 @@ task automatic test_random();
   fetch_block = 1'b0;
 endtask
 
+// ============================================================================
+// Run generation and merge passes
+// ============================================================================
+
+// RUN_GEN reads the columns and rows of a scan
+task automatic test_rungen();
+  scan_mode = OMQ_MODE_RUN_GEN;
+  for (int i = 0; i < 12; i++) begin
+    set_job($urandom_range(1, 8), i < 3 ? row_list[i] : $urandom_range(1, 2500));
+    random_types(job_ncols, 40);
+    if (i % 4 == 3) begin
+      job_type[0]  = OMQ_TYPE_STRING;
+      job_like_col = 0;
+    end
+    set_knobs(2);
+    run_scan("rungen");
+  end
+  scan_mode = OMQ_MODE_SCAN;
+  set_job(3, 700);
+  random_types(3, 40);
+  set_knobs(2);
+  run_scan("rungen_then_scan");
+endtask
+
+task automatic merge_knobs(input int mode, input int delay);
+  pop_mode        = mode;
+  pop_delay       = delay;
+  pop_pct         = 100;
+  mrg_early       = 1'b0;
+  mrg_expect_err  = 1'b0;
+  mrg_flush_after = 0;
+  scan_mode       = OMQ_MODE_MERGE;
+  set_job(1, 0);
+endtask
+
+task automatic merge_end();
+  scan_mode = OMQ_MODE_SCAN;
+endtask
+
+// One group of 1, 15 or 16 runs, short and long
+task automatic test_merge_runs(input int runs);
+  for (int i = 0; i < 6; i++) begin
+    merge_knobs(i % 3, $urandom_range(0, 6));
+    set_knobs(i == 0 ? 1 : 2);
+    if (i < 2) gen_merge(runs, 16, 1, 12);
+    else if (i < 4) gen_merge(runs, 16, 1, 400);
+    else gen_merge(runs, 16, 600, 3000);
+    run_merge($sformatf("merge_x%0d", runs));
+  end
+  merge_end();
+endtask
+
+// Every run ends inside a block, and runs of one to three records
+task automatic test_merge_mid();
+  for (int i = 0; i < 6; i++) begin
+    merge_knobs(i % 3, $urandom_range(0, 3));
+    set_knobs(2);
+    gen_merge($urandom_range(1, 16), 16, 1, 3);
+    if (i >= 2) begin
+      mrg_bytes.delete();
+      regions.delete();
+      foreach (mrg_addr[r]) begin
+        longint unsigned bytes;
+        bytes = 32 * (4 * longint'($urandom_range(0, 60)) + $urandom_range(1, 3));
+        mrg_bytes.push_back(bytes);
+      end
+      tb_mem.delete();
+      alloc_reset();
+      foreach (mrg_addr[r]) begin
+        mrg_addr[r] = alloc(mrg_bytes[r]);
+        fill_blocks(mrg_addr[r], mrg_bytes[r]);
+        add_region($sformatf("run %0d", r), mrg_addr[r], mrg_bytes[r], 1'b1);
+      end
+    end
+    run_merge("merge_mid");
+  end
+  merge_end();
+endtask
+
+// A slow consumer that holds its leaves full
+task automatic test_merge_credits();
+  for (int i = 0; i < 6; i++) begin
+    merge_knobs(i % 3, $urandom_range(0, 30));
+    pop_pct = i < 3 ? 10 : 40;
+    set_knobs(2);
+    gen_merge($urandom_range(2, 16), 16, 1, 200);
+    run_merge("merge_credits");
+  end
+  merge_end();
+endtask
+
+// Several groups in one pass, sent after the leaves drain or offered early
+task automatic test_merge_groups();
+  int runs [5] = '{17, 32, 40, 33, 70};
+  int group[5] = '{16, 16, 16, 5, 16};
+  for (int i = 0; i < 5; i++) begin
+    merge_knobs(i % 2 == 0 ? POP_SHUFFLE : POP_ANY, $urandom_range(0, 4));
+    set_knobs(2);
+    if (i == 3) begin
+      mrg_early = 1'b1;
+      pop_delay = 0;
+      pop_mode  = POP_ANY;
+    end
+    gen_merge(runs[i], group[i], 1, i == 4 ? 40 : 300);
+    run_merge("merge_groups");
+  end
+
+  // A pass with no group, then a scan
+  merge_knobs(POP_ANY, 0);
+  mrg_addr.delete();
+  mrg_bytes.delete();
+  mrg_groups.delete();
+  regions.delete();
+  run_merge("merge_empty");
+  merge_end();
+  set_job(2, 300);
+  set_knobs(2);
+  run_scan("merge_then_scan");
+endtask
+
+// Equal keys drain one run after the other, and the pool keeps to the run
+// with the fewest open records
+task automatic test_merge_pool();
+  for (int i = 0; i < 3; i++) begin
+    merge_knobs(POP_RUNS, $urandom_range(0, 4));
+    set_knobs(i == 0 ? 0 : 2);
+    gen_merge(16, 16, 300, 900);
+    run_merge("merge_pool_equal");
+  end
+  merge_end();
+endtask
+
+// Read errors inside a run, then a clean pass and a scan
+task automatic test_merge_error(input bit [1:0] resp);
+  bit [7:0] code;
+  code = resp == OMQ_RESP_SLVERR ? OMQ_ST_READ_SLVERR : OMQ_ST_READ_DECERR;
+  for (int i = 0; i < 6; i++) begin
+    string           name;
+    int              pick;
+    longint unsigned block;
+    name = $sformatf("merge_err_%0d", i);
+    merge_knobs(i % 3, $urandom_range(0, 4));
+    set_knobs(2);
+    gen_merge($urandom_range(1, 40), 16, 20, 300);
+    pick = $urandom_range(regions.size() - 1);
+    block = (regions[pick].first + $urandom_range(regions[pick].last - regions[pick].first - 1)) <<
+        7;
+    err_clear();
+    err_add(block, 128, resp, 1'b0);
+    mrg_expect_err = 1'b1;
+    run_merge(name);
+    if (err_count == 0)
+      fail($sformatf("%s: no rd_err with block 0x%0h of %s failing", name, block, regions[pick].name
+           ));
+    else if (err_code_seen != code)
+      fail($sformatf("%s: rd_err code %02h, expected %02h", name, err_code_seen, code));
+    step($urandom_range(0, 20));
+    flush_and_check(name);
+    err_clear();
+
+    // Clean pass and scan afterwards
+    merge_knobs(POP_ANY, 1);
+    gen_merge($urandom_range(1, 20), 16, 1, 100);
+    run_merge({name, "_clean"});
+    merge_end();
+    set_job($urandom_range(1, 8), $urandom_range(1, 1200));
+    random_types(job_ncols, 40);
+    run_scan({name, "_scan"});
+  end
+endtask
+
+// Flush at a random point of a pass, then a scan and a pass
+task automatic test_merge_flush();
+  for (int i = 0; i < 8; i++) begin
+    string name;
+    name = $sformatf("merge_flush_%0d", i);
+    merge_knobs(i % 3, $urandom_range(0, 4));
+    set_knobs(2);
+    gen_merge($urandom_range(1, 40), 16, 10, 400);
+    mrg_flush_after = i == 0 ? 1 : (i == 1 ? 4 : $urandom_range(5, 3000));
+    run_merge(name);
+    merge_end();
+    set_job($urandom_range(1, 8), $urandom_range(1, 1500));
+    random_types(job_ncols, 40);
+    if (chance(30)) begin
+      job_type[0]  = OMQ_TYPE_STRING;
+      job_like_col = 0;
+    end
+    run_scan({name, "_scan"});
+    merge_knobs(POP_SHUFFLE, 2);
+    gen_merge($urandom_range(1, 20), 16, 1, 100);
+    run_merge({name, "_merge"});
+  end
+  merge_end();
+endtask
+
+// Record rate of a 16-run pass with a 200-cycle memory
+task automatic test_merge_rate(input string name, input int mode, input int delay);
+  real rate;
+  real cycles;
+  merge_knobs(mode, delay);
+  set_knobs(0);
+  gen_merge(16, 16, RUN_RECORDS, RUN_RECORDS);
+  ids_used   = '0;
+  rate_reads = 0;
+  rate_leaf  = 0;
+  run_merge(name, 1'b1);
+  cycles = real'(rec_last_cycle - rec_first + 1);
+  rate   = real'(rec_count - rec_first_base) / cycles;
+  $display("RD_RECORD_RATE %s %0.3f records a cycle, pop delay %0d, %0d tags used", name, rate,
+           delay, $countones(ids_used));
+  $display("RD_RECORD_RATE %s %0.1f reads in flight, %0.1f records in the leaves", name,
+           real'(rate_reads) / cycles, real'(rate_leaf) / cycles);
+  if (rate < REC_RATE_TARGET)
+    fail($sformatf("%s: %0.3f records a cycle, below %0.2f", name, rate, REC_RATE_TARGET));
+  merge_end();
+endtask
+
 task automatic run_test(input string test);
   case (test)
-    "ctl_basic":     test_ctl(1'b0);
-    "ctl_resp":      test_ctl(1'b1);
-    "ctx_int8":      test_ctx(OMQ_TYPE_INT8);
-    "ctx_int16":     test_ctx(OMQ_TYPE_INT16);
-    "ctx_int32":     test_ctx(OMQ_TYPE_INT32);
-    "ctx_int64":     test_ctx(OMQ_TYPE_INT64);
-    "ctx_date":      test_ctx(OMQ_TYPE_DATE);
-    "ctx_decimal64": test_ctx(OMQ_TYPE_DECIMAL64);
-    "ctx_double":    test_ctx(OMQ_TYPE_DOUBLE);
-    "ctx_string":    test_ctx(OMQ_TYPE_STRING);
-    "pack_int8x8":   test_pack(OMQ_TYPE_INT8, 8);
-    "pack_int16x4":  test_pack(OMQ_TYPE_INT16, 4);
-    "mixed_widths":  test_mixed();
-    "null_x8":       test_null_x8();
-    "str_like":      test_str_directed();
-    "str_mixed":     test_str_mixed();
-    "rob_order":     test_rob();
-    "reserve_x8":    test_reserve();
-    "err_slverr":    test_error(OMQ_RESP_SLVERR);
-    "err_decerr":    test_error(OMQ_RESP_DECERR);
-    "flush_random":  test_flush();
-    "bw_int64":      test_bw("int64", OMQ_TYPE_INT64, 1, 1'b0, 32768, 1'b1);
-    "bw_int8x8":     test_bw("int8x8", OMQ_TYPE_INT8, 8, 1'b0, 32768, 1'b0);
-    "bw_int64_null": test_bw("int64_null", OMQ_TYPE_INT64, 1, 1'b1, 32768, 1'b1);
-    "bw_int32x8":    test_bw("int32x8", OMQ_TYPE_INT32, 8, 1'b0, 8192, 1'b1);
-    "bw_null_x8":    test_bw("int32x8_null", OMQ_TYPE_INT32, 8, 1'b1, 8192, 1'b1);
-    "random":        test_random();
-    default:         fail($sformatf("unknown test +TEST=%s", test));
+    "ctl_basic":       test_ctl(1'b0);
+    "ctl_resp":        test_ctl(1'b1);
+    "ctx_int8":        test_ctx(OMQ_TYPE_INT8);
+    "ctx_int16":       test_ctx(OMQ_TYPE_INT16);
+    "ctx_int32":       test_ctx(OMQ_TYPE_INT32);
+    "ctx_int64":       test_ctx(OMQ_TYPE_INT64);
+    "ctx_date":        test_ctx(OMQ_TYPE_DATE);
+    "ctx_decimal64":   test_ctx(OMQ_TYPE_DECIMAL64);
+    "ctx_double":      test_ctx(OMQ_TYPE_DOUBLE);
+    "ctx_string":      test_ctx(OMQ_TYPE_STRING);
+    "pack_int8x8":     test_pack(OMQ_TYPE_INT8, 8);
+    "pack_int16x4":    test_pack(OMQ_TYPE_INT16, 4);
+    "mixed_widths":    test_mixed();
+    "null_x8":         test_null_x8();
+    "str_like":        test_str_directed();
+    "str_mixed":       test_str_mixed();
+    "rob_order":       test_rob();
+    "reserve_x8":      test_reserve();
+    "err_slverr":      test_error(OMQ_RESP_SLVERR);
+    "err_decerr":      test_error(OMQ_RESP_DECERR);
+    "flush_random":    test_flush();
+    "bw_int64":        test_bw("int64", OMQ_TYPE_INT64, 1, 1'b0, 32768, 1'b1);
+    "bw_int8x8":       test_bw("int8x8", OMQ_TYPE_INT8, 8, 1'b0, 32768, 1'b0);
+    "bw_int64_null":   test_bw("int64_null", OMQ_TYPE_INT64, 1, 1'b1, 32768, 1'b1);
+    "bw_int32x8":      test_bw("int32x8", OMQ_TYPE_INT32, 8, 1'b0, 8192, 1'b1);
+    "bw_null_x8":      test_bw("int32x8_null", OMQ_TYPE_INT32, 8, 1'b1, 8192, 1'b1);
+    "random":          test_random();
+    "rungen":          test_rungen();
+    "merge_x1":        test_merge_runs(1);
+    "merge_x15":       test_merge_runs(15);
+    "merge_x16":       test_merge_runs(16);
+    "merge_mid":       test_merge_mid();
+    "merge_credits":   test_merge_credits();
+    "merge_groups":    test_merge_groups();
+    "merge_pool":      test_merge_pool();
+    "merge_slverr":    test_merge_error(OMQ_RESP_SLVERR);
+    "merge_decerr":    test_merge_error(OMQ_RESP_DECERR);
+    "merge_flush":     test_merge_flush();
+    "merge_rate":       test_merge_rate("shuffle_at_once", POP_SHUFFLE, 0);
+    "merge_rate_any":   test_merge_rate("any_at_once", POP_ANY, 0);
+    "merge_rate_mix":   test_merge_rate("shuffle_delay_4", POP_SHUFFLE, 4);
+    "merge_rate_runs":  test_merge_rate("runs_delay_4", POP_RUNS, 4);
+    "merge_rate_equal": test_merge_rate("runs_at_once", POP_RUNS, 0);
+    default:           fail($sformatf("unknown test +TEST=%s", test));
   endcase
 endtask

@@ -53,7 +53,19 @@ module omq_rd (
   rd_str_data_o,
   rd_str_byte_o,
   rd_str_end_o,
-  rd_str_null_o
+  rd_str_null_o,
+  srt_ctx_valid_i,
+  srt_ctx_ready_o,
+  srt_ctx_idx_i,
+  srt_ctx_addr_i,
+  srt_ctx_bytes_i,
+  srt_ctx_last_i,
+  srt_ctx_end_i,
+  rd_rec_valid_o,
+  rd_rec_ctx_o,
+  rd_rec_data_o,
+  rd_rec_last_o,
+  srt_rec_pop_i
 );
 
   `include "omq_cfg.vh"
@@ -129,6 +141,24 @@ module omq_rd (
   output wire [OMQ_STR_BYTES-1:0] rd_str_end_o;
   output wire [OMQ_STR_BYTES-1:0] rd_str_null_o;
 
+  // Run contexts and records of a merge pass
+  input wire srt_ctx_valid_i;
+  output wire srt_ctx_ready_o;
+  input wire [OMQ_SRT_WAY_W-1:0] srt_ctx_idx_i;
+  input wire [OMQ_ADDR_W-1:0] srt_ctx_addr_i;
+  input wire [OMQ_SRT_BYTES_W-1:0] srt_ctx_bytes_i;
+  input wire srt_ctx_last_i;
+  input wire srt_ctx_end_i;
+  output wire rd_rec_valid_o;
+  output wire [OMQ_SRT_WAY_W-1:0] rd_rec_ctx_o;
+  output wire [OMQ_SRT_REC_W-1:0] rd_rec_data_o;
+  output wire rd_rec_last_o;
+  input wire [OMQ_SRT_WAYS-1:0] srt_rec_pop_i;
+
+  localparam integer WAYS = OMQ_SRT_WAYS;
+  localparam integer RUN_BLOCKS_W = OMQ_SRT_BYTES_W - OMQ_BURST_LOG2;
+  localparam integer CREDIT_W = $clog2(OMQ_SRT_RD_DEPTH + 1);
+
   wire [             DATA_CTX-1:0] rd_ctx_avail;
   wire [DATA_CTX*OMQ_RD_TAG_W-1:0] rd_ctx_tag;
   wire                             rd_unp_rob_rd_en;
@@ -141,6 +171,21 @@ module omq_rd (
   wire [            OMQ_ROW_W-1:0] rd_unp_str_limit;
   wire                             rd_unp_done;
   wire                             rd_unp_flush_ack;
+  wire                             rd_rob_rd_en;
+  wire [       OMQ_ROB_ADDR_W-1:0] rd_rob_rd_addr;
+  wire [             DATA_CTX-1:0] rd_ctx_pop;
+
+  // Merge pass
+  wire                             eng_ph_merge;
+  wire                             eng_stop;
+  wire [                 WAYS-1:0] rec_run_load;
+  wire [            OMQ_BLK_W-1:0] rec_run_addr;
+  wire [         RUN_BLOCKS_W-1:0] rec_run_blocks;
+  wire                             rec_rob_rd_en;
+  wire [       OMQ_ROB_ADDR_W-1:0] rec_rob_rd_addr;
+  wire [                 WAYS-1:0] rec_ctx_pop;
+  wire [        WAYS*CREDIT_W-1:0] rec_credit;
+  wire                             rec_done;
 
   // Engine
   // Phase view
@@ -189,10 +234,10 @@ module omq_rd (
     .rd_ctl_resp_o      (rd_ctl_resp_o),
     .eng_ctx_avail_o    (rd_ctx_avail),
     .eng_ctx_tag_o      (rd_ctx_tag),
-    .unp_rob_rd_en_i    (rd_unp_rob_rd_en),
-    .unp_rob_rd_addr_i  (rd_unp_rob_rd_addr),
+    .unp_rob_rd_en_i    (rd_rob_rd_en),
+    .unp_rob_rd_addr_i  (rd_rob_rd_addr),
     .eng_rob_rd_data_o  (rd_rob_rd_data),
-    .unp_ctx_pop_i      (rd_unp_ctx_pop),
+    .unp_ctx_pop_i      (rd_ctx_pop),
     .unp_str_valid_i    (rd_unp_str_valid),
     .unp_str_col_i      (rd_unp_str_col),
     .unp_str_first_i    (rd_unp_str_first),
@@ -203,7 +248,15 @@ module omq_rd (
     .eng_ph_types_o     (eng_ph_types),
     .eng_ph_rows_o      (eng_ph_rows),
     .eng_ph_like_o      (eng_ph_like),
-    .eng_like_col_o     (eng_like_col)
+    .eng_like_col_o     (eng_like_col),
+    .eng_ph_merge_o     (eng_ph_merge),
+    .eng_stop_o         (eng_stop),
+    .rec_run_load_i     (rec_run_load),
+    .rec_run_addr_i     (rec_run_addr),
+    .rec_run_blocks_i   (rec_run_blocks),
+    .rec_pop_i          (srt_rec_pop_i),
+    .rec_credit_i       (rec_credit),
+    .rec_done_i         (rec_done)
   );
 
   // Unpacker
@@ -245,5 +298,43 @@ module omq_rd (
     .rd_str_end_o       (rd_str_end_o),
     .rd_str_null_o      (rd_str_null_o)
   );
+
+  // Record drain of a merge pass
+  omq_rd_rec u_rec (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .eng_ph_merge_i   (eng_ph_merge),
+    .eng_stop_i       (eng_stop),
+    .cmd_phase_start_i(cmd_phase_start_i),
+    .cmd_phase_flush_i(cmd_phase_flush_i),
+    .srt_ctx_valid_i  (srt_ctx_valid_i),
+    .srt_ctx_ready_o  (srt_ctx_ready_o),
+    .srt_ctx_idx_i    (srt_ctx_idx_i),
+    .srt_ctx_addr_i   (srt_ctx_addr_i),
+    .srt_ctx_bytes_i  (srt_ctx_bytes_i),
+    .srt_ctx_last_i   (srt_ctx_last_i),
+    .srt_ctx_end_i    (srt_ctx_end_i),
+    .rec_run_load_o   (rec_run_load),
+    .rec_run_addr_o   (rec_run_addr),
+    .rec_run_blocks_o (rec_run_blocks),
+    .eng_ctx_avail_i  (rd_ctx_avail[WAYS-1:0]),
+    .eng_ctx_tag_i    (rd_ctx_tag[WAYS*OMQ_RD_TAG_W-1:0]),
+    .rec_rob_rd_en_o  (rec_rob_rd_en),
+    .rec_rob_rd_addr_o(rec_rob_rd_addr),
+    .eng_rob_rd_data_i(rd_rob_rd_data),
+    .rec_ctx_pop_o    (rec_ctx_pop),
+    .rec_credit_o     (rec_credit),
+    .rec_done_o       (rec_done),
+    .rd_rec_valid_o   (rd_rec_valid_o),
+    .rd_rec_ctx_o     (rd_rec_ctx_o),
+    .rd_rec_data_o    (rd_rec_data_o),
+    .rd_rec_last_o    (rd_rec_last_o),
+    .srt_rec_pop_i    (srt_rec_pop_i)
+  );
+
+  // The unpacker reads nothing in a merge pass, so the two share the port
+  assign rd_rob_rd_en   = rd_unp_rob_rd_en || rec_rob_rd_en;
+  assign rd_rob_rd_addr = rec_rob_rd_en ? rec_rob_rd_addr : rd_unp_rob_rd_addr;
+  assign rd_ctx_pop     = rd_unp_ctx_pop | {{(DATA_CTX - WAYS) {1'b0}}, rec_ctx_pop};
 
 endmodule

@@ -55,7 +55,15 @@ module omq_rd_eng (
   eng_ph_types_o,
   eng_ph_rows_o,
   eng_ph_like_o,
-  eng_like_col_o
+  eng_like_col_o,
+  eng_ph_merge_o,
+  eng_stop_o,
+  rec_run_load_i,
+  rec_run_addr_i,
+  rec_run_blocks_i,
+  rec_pop_i,
+  rec_credit_i,
+  rec_done_i
 );
 
   `include "omq_cfg.vh"
@@ -141,6 +149,16 @@ module omq_rd_eng (
   output wire [OMQ_ROW_W-1:0] eng_ph_rows_o;
   output wire eng_ph_like_o;
   output wire [OMQ_COL_W-1:0] eng_like_col_o;
+
+  // Run contexts of a merge pass
+  output wire eng_ph_merge_o;
+  output wire eng_stop_o;
+  input wire [OMQ_SRT_WAYS-1:0] rec_run_load_i;
+  input wire [OMQ_BLK_W-1:0] rec_run_addr_i;
+  input wire [OMQ_SRT_BYTES_W-OMQ_BURST_LOG2-1:0] rec_run_blocks_i;
+  input wire [OMQ_SRT_WAYS-1:0] rec_pop_i;
+  input wire [OMQ_SRT_WAYS*$clog2(OMQ_SRT_RD_DEPTH+1)-1:0] rec_credit_i;
+  input wire rec_done_i;
 
   localparam integer COLS = OMQ_MAX_COLS;
   localparam integer STR_WALKER = 2 * COLS;
@@ -252,6 +270,7 @@ module omq_rd_eng (
   reg     [COLS*BLK_W-1:0] ph_nul_addr_q;
   reg     [          31:0] ph_rows_q;
   reg                      ph_like_q;
+  reg                      ph_merge_q;
   reg                      rd_run_q;
   reg                      ph_probe;
   reg                      ph_keys_only;
@@ -262,7 +281,8 @@ module omq_rd_eng (
     ph_probe = cmd_phase_mode_i == OMQ_MODE_PROBE;
     ph_keys_only = (cmd_phase_mode_i == OMQ_MODE_BUILD_A) || ph_probe;
     ph_reading   = ph_keys_only || (cmd_phase_mode_i == OMQ_MODE_SCAN) ||
-                   (cmd_phase_mode_i == OMQ_MODE_AGGREGATE);
+                   (cmd_phase_mode_i == OMQ_MODE_AGGREGATE) ||
+                   (cmd_phase_mode_i == OMQ_MODE_RUN_GEN);
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -271,11 +291,13 @@ module omq_rd_eng (
       ph_col_type_q <= 64'd0;
       ph_rows_q     <= 32'd0;
       ph_like_q     <= 1'b0;
+      ph_merge_q    <= 1'b0;
     end else if (!rd_run_q) begin
       ph_ncols_q    <= !ph_reading ? 8'd0 : ph_keys_only ? rd_keys_q : rd_ncols_q;
       ph_col_type_q <= ph_probe ? {32'd0, rd_col_type_q[63:32]} : rd_col_type_q;
       ph_rows_q     <= !ph_reading ? 32'd0 : ph_probe ? rd_rows_b_q : rd_rows_q;
       ph_like_q     <= rd_like_valid_q && !ph_keys_only;
+      ph_merge_q    <= cmd_phase_mode_i == OMQ_MODE_MERGE;
     end
   end
 
@@ -285,6 +307,7 @@ module omq_rd_eng (
   assign eng_ph_rows_o  = ph_rows_q;
   assign eng_ph_like_o  = ph_like_q;
   assign eng_like_col_o = rd_like_col_q;
+  assign eng_ph_merge_o = ph_merge_q;
 
   // Probe keys are job columns 4 and up
   always @(posedge clk) begin
@@ -379,6 +402,7 @@ module omq_rd_eng (
   wire                       rd_phase_end;
   wire                       rd_flush_end;
   wire                       rd_data_err;
+  wire                       rd_src_done;
   wire                       rd_walk_done;
   wire                       rd_ar_idle;
   wire                       rd_str_want;
@@ -396,6 +420,7 @@ module omq_rd_eng (
   assign rd_flush_end = rd_flush_q && rd_unp_ack_q && rd_ar_idle && rd_all_complete && rd_ctl_idle;
   assign rd_clear = rd_phase_end || rd_flush_end;
   assign rd_data_err = rd_tags_err && rd_run_q && !rd_flush_q && !rd_err_q && !cmd_phase_flush_i;
+  assign rd_src_done = ph_merge_q ? rec_done_i : unp_done_i;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -411,9 +436,10 @@ module omq_rd_eng (
       rd_err_code_q  <= 8'd0;
     end else begin
       rd_start_q <= cmd_phase_start_i;
-      // A phase without rows is done at once and never runs
+      // A phase without rows is done at once and never runs, except a merge
+      // pass, which reads the runs it is given
       if (cmd_phase_start_i) begin
-        rd_run_q <= ph_rows_q != 32'd0;
+        rd_run_q <= (ph_rows_q != 32'd0) || ph_merge_q;
       end else if (rd_clear) begin
         rd_run_q <= 1'b0;
       end
@@ -427,9 +453,9 @@ module omq_rd_eng (
       end else if (rd_clear || cmd_phase_start_i) begin
         rd_err_q <= 1'b0;
       end
-      rd_unp_done_q  <= !cmd_phase_start_i && (rd_unp_done_q || unp_done_i);
+      rd_unp_done_q  <= !cmd_phase_start_i && (rd_unp_done_q || rd_src_done);
       rd_unp_ack_q   <= !cmd_phase_flush_i && (rd_unp_ack_q || unp_flush_ack_i);
-      rd_done_q      <= rd_phase_end || (cmd_phase_start_i && (ph_rows_q == 32'd0));
+      rd_done_q      <= rd_phase_end || (cmd_phase_start_i && (ph_rows_q == 32'd0) && !ph_merge_q);
       rd_ack_q       <= rd_flush_end;
       rd_err_pulse_q <= rd_data_err;
       if (rd_data_err) begin
@@ -443,6 +469,7 @@ module omq_rd_eng (
   assign rd_ack_o      = rd_ack_q;
   assign rd_err_o      = rd_err_pulse_q;
   assign rd_err_code_o = rd_err_code_q;
+  assign eng_stop_o    = rd_err_q;
 
   // --------------------------------------------------------------------------
   // Submodules
@@ -519,6 +546,12 @@ module omq_rd_eng (
     .rd_str_valid_i   (unp_str_valid_i),
     .rd_str_first_i   (unp_str_first_i[31:7]),
     .rd_str_limit_i   (unp_str_limit_i),
+    .rd_merge_i       (ph_merge_q),
+    .rd_run_load_i    (rec_run_load_i),
+    .rd_run_addr_i    (rec_run_addr_i),
+    .rd_run_blocks_i  (rec_run_blocks_i),
+    .rd_rec_pop_i     (rec_pop_i),
+    .rd_rec_credit_i  (rec_credit_i),
     .rd_ctl_want_i    (rd_ctl_want),
     .rd_ctl_blk_i     (rd_ctl_blk),
     .rd_ctl_off_i     (rd_ctl_off),

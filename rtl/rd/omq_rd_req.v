@@ -20,6 +20,12 @@ module omq_rd_req (
   rd_str_valid_i,
   rd_str_first_i,
   rd_str_limit_i,
+  rd_merge_i,
+  rd_run_load_i,
+  rd_run_addr_i,
+  rd_run_blocks_i,
+  rd_rec_pop_i,
+  rd_rec_credit_i,
   rd_ctl_want_i,
   rd_ctl_blk_i,
   rd_ctl_off_i,
@@ -74,6 +80,14 @@ module omq_rd_req (
   input wire [OMQ_ROW_W-OMQ_BURST_LOG2-1:0] rd_str_first_i;
   input wire [OMQ_ROW_W-1:0] rd_str_limit_i;
 
+  // Run contexts of a merge pass on walkers 0 to 15
+  input wire rd_merge_i;
+  input wire [OMQ_SRT_WAYS-1:0] rd_run_load_i;
+  input wire [OMQ_BLK_W-1:0] rd_run_addr_i;
+  input wire [OMQ_SRT_BYTES_W-OMQ_BURST_LOG2-1:0] rd_run_blocks_i;
+  input wire [OMQ_SRT_WAYS-1:0] rd_rec_pop_i;
+  input wire [OMQ_SRT_WAYS*$clog2(OMQ_SRT_RD_DEPTH+1)-1:0] rd_rec_credit_i;
+
   // Control context
   input wire rd_ctl_want_i;
   input wire [OMQ_BLK_W-1:0] rd_ctl_blk_i;
@@ -117,6 +131,7 @@ module omq_rd_req (
   localparam integer TAGS = OMQ_RD_TAGS;
   localparam integer BLK_W = OMQ_BLK_W;
   localparam integer CNT_W = OMQ_RD_BLOCKS_W;
+  localparam integer LEFT_W = OMQ_SRT_BYTES_W - OMQ_BURST_LOG2;
   localparam integer KEY_W = 29;
   localparam integer SBLK_W = 26;
   localparam integer COUNT_W = OMQ_RD_COUNT_W;
@@ -128,9 +143,20 @@ module omq_rd_req (
   localparam [POOL_W-1:0] POOL_ALL = 8'd64;
   localparam [POOL_W-1:0] POOL_ONE = 8'd1;
   localparam [POOL_W-1:0] POOL_TWO = 8'd2;
+  localparam [POOL_W-1:0] POOL_NONE = 8'd0;
+  localparam [POOL_W-1:0] POOL_SHARED = 8'd1;
   localparam [COUNT_W-1:0] COUNT_TWO = 7'd2;
-  localparam [CNT_W-1:0] CNT_ONE = 1;
+  localparam [COUNT_W-1:0] COUNT_FOUR = 7'd4;
+  localparam [LEFT_W-1:0] LEFT_ONE = 1;
   localparam [KEY_W-1:0] KEY_BITMAP_STEP = 29'd64;
+  localparam [KEY_W-1:0] KEY_RUN_STEP = OMQ_BURST_BEATS[KEY_W-1:0];
+  localparam [KEY_W-1:0] KEY_RUN_SLACK = 2 * KEY_RUN_STEP;
+  localparam integer CREDIT_W = $clog2(OMQ_SRT_RD_DEPTH + 1);
+  localparam integer ROOM_W = 8;
+  localparam [ROOM_W-1:0] ROOM_BLOCK = OMQ_BURST_BEATS[ROOM_W-1:0];
+  localparam integer HOT_W = 5;
+  localparam [HOT_W-1:0] HOT_SPAN = {HOT_W{1'b1}};
+  localparam [HOT_W-1:0] HOT_ONE = 1;
 
   // Row keys count units of 16 rows, the rows of one block of 8-byte values
   function automatic [KEY_W-1:0] key_step;
@@ -173,10 +199,16 @@ module omq_rd_req (
   wire [WALKERS-1:0] rd_apply;
   wire [WALKERS-1:0] rd_count_lt2;
   wire [WALKERS-1:0] rd_count_zero;
+  wire [WALKERS-1:0] rd_below;
+  wire [WALKERS-1:0] rd_res_two;
+  wire [WALKERS-1:0] rd_res_held;
   wire [WALKERS-1:0] rd_want;
   wire [WALKERS-1:0] rd_active;
   wire [WALKERS-1:0] rd_eligible;
   wire [WALKERS-1:0] rd_claim;
+  wire [       15:0] rd_popped;
+  wire [       15:0] rd_min_want;
+  wire [       15:0] rd_hot;
 
   assign rd_apply = rd_grant_valid_q ? rd_grant_q : {WALKERS{1'b0}};
 
@@ -188,6 +220,29 @@ module omq_rd_req (
       assign count                 = rd_count_i[walker*COUNT_W+:COUNT_W];
       assign rd_count_lt2[walker]  = (count < COUNT_TWO);
       assign rd_count_zero[walker] = (count == 7'd0);
+      // A run context of a merge pass keeps no reserve of its own. It may
+      // take a tag ahead of the pool while its leaf has room for every record
+      // it holds in the buffer and for one more block, because such a tag
+      // drains without any pop. With equal keys the tree drains one run at a
+      // time, and that run needs about 50 tags in flight at a 200-cycle
+      // latency.
+      if (walker < 16) begin : g_run
+        wire [ROOM_W-1:0] credit;
+        wire [ROOM_W-1:0] need;
+        wire              room;
+
+        assign credit = {{(ROOM_W - CREDIT_W) {1'b0}}, rd_rec_credit_i[walker*CREDIT_W+:CREDIT_W]};
+        assign need = {{(ROOM_W - 4) {1'b0}}, count[1:0], 2'b00} + ROOM_BLOCK;
+        assign room = (count < COUNT_FOUR) && (credit >= need);
+
+        assign rd_below[walker] = rd_merge_i ? room : rd_count_lt2[walker];
+        assign rd_res_two[walker] = rd_count_zero[walker] && !rd_merge_i;
+        assign rd_res_held[walker] = !rd_merge_i;
+      end else begin : g_col
+        assign rd_below[walker]    = rd_count_lt2[walker];
+        assign rd_res_two[walker]  = rd_count_zero[walker];
+        assign rd_res_held[walker] = 1'b1;
+      end
     end
   endgenerate
 
@@ -204,13 +259,18 @@ module omq_rd_req (
       localparam integer COL = walker % COLS;
       localparam integer IS_BITMAP = walker / COLS;
 
-      reg  [BLK_W-1:0] addr_q;
-      reg  [CNT_W-1:0] left_q;
-      reg  [KEY_W-1:0] key_q;
-      reg              active_q;
-      wire [KEY_W-1:0] step;
-      wire [BLK_W-1:0] start_addr;
-      wire [CNT_W-1:0] start_blocks;
+      reg  [ BLK_W-1:0] addr_q;
+      reg  [LEFT_W-1:0] left_q;
+      reg  [ KEY_W-1:0] key_q;
+      reg               active_q;
+      reg               popped_q;
+      reg  [ HOT_W-1:0] hot_q;
+      wire [ KEY_W-1:0] step;
+      wire [ BLK_W-1:0] start_addr;
+      wire [ CNT_W-1:0] start_blocks;
+      wire [ KEY_W-1:0] key_add;
+      wire              key_sub;
+      wire [ KEY_W-1:0] key_next;
 
       if (IS_BITMAP != 0) begin : g_bitmap
         assign step         = KEY_BITMAP_STEP;
@@ -222,28 +282,69 @@ module omq_rd_req (
         assign start_blocks = rd_val_blocks_i[COL*CNT_W+:CNT_W];
       end
 
+      // A run context counts records requested and not yet popped, which
+      // never goes below zero while the leaf pops follow the records sent
+      assign key_add  = rd_apply[walker] ? (rd_merge_i ? KEY_RUN_STEP : step) : {KEY_W{1'b0}};
+      assign key_sub  = rd_merge_i && rd_rec_pop_i[walker] && (key_q != {KEY_W{1'b0}});
+      assign key_next = key_q + key_add - {{(KEY_W - 1) {1'b0}}, key_sub};
+
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           active_q <= 1'b0;
-          left_q   <= {CNT_W{1'b0}};
+          left_q   <= {LEFT_W{1'b0}};
           key_q    <= {KEY_W{1'b0}};
         end else if (rd_clear_i) begin
           active_q <= 1'b0;
-          left_q   <= {CNT_W{1'b0}};
+          left_q   <= {LEFT_W{1'b0}};
         end else if (rd_start_i) begin
           active_q <= rd_act_i[walker] && (start_blocks != {CNT_W{1'b0}});
-          left_q   <= start_blocks;
+          left_q   <= {{(LEFT_W - CNT_W) {1'b0}}, start_blocks};
           key_q    <= {KEY_W{1'b0}};
-        end else if (rd_apply[walker]) begin
-          active_q <= (left_q != CNT_ONE);
-          left_q   <= left_q - CNT_ONE;
-          key_q    <= key_q + step;
+        end else if (rd_run_load_i[walker]) begin
+          active_q <= rd_run_blocks_i != {LEFT_W{1'b0}};
+          left_q   <= rd_run_blocks_i;
+          key_q    <= {KEY_W{1'b0}};
+        end else begin
+          if (rd_apply[walker]) begin
+            active_q <= (left_q != LEFT_ONE);
+            left_q   <= left_q - LEFT_ONE;
+          end
+          key_q <= key_next;
+        end
+      end
+
+      // A run context competes for the pool only once the tree has popped
+      // it since its last pool tag, which keeps the pool for the runs in use
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          popped_q <= 1'b0;
+        end else if (rd_clear_i || rd_start_i || rd_run_load_i[walker]) begin
+          popped_q <= 1'b0;
+        end else if (rd_merge_i && rd_rec_pop_i[walker]) begin
+          popped_q <= 1'b1;
+        end else if (rd_apply[walker] && rd_grant_pool_q) begin
+          popped_q <= 1'b0;
+        end
+      end
+
+      // Pops of the last HOT_SPAN cycles
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          hot_q <= {HOT_W{1'b0}};
+        end else if (rd_clear_i || rd_start_i || rd_run_load_i[walker]) begin
+          hot_q <= {HOT_W{1'b0}};
+        end else if (rd_merge_i && rd_rec_pop_i[walker]) begin
+          hot_q <= HOT_SPAN;
+        end else if (hot_q != {HOT_W{1'b0}}) begin
+          hot_q <= hot_q - HOT_ONE;
         end
       end
 
       always @(posedge clk) begin
         if (rd_start_i) begin
           addr_q <= start_addr;
+        end else if (rd_run_load_i[walker]) begin
+          addr_q <= rd_run_addr_i;
         end else if (rd_apply[walker]) begin
           addr_q <= addr_q + {{(BLK_W - 1) {1'b0}}, 1'b1};
         end
@@ -254,6 +355,8 @@ module omq_rd_req (
       assign rd_walk_addr[walker*BLK_W+:BLK_W] = addr_q;
       assign rd_walk_key[walker*KEY_W+:KEY_W]  = key_q;
       assign rd_walk_class_sel[walker]         = (IS_BITMAP != 0);
+      assign rd_popped[walker]                 = popped_q || !rd_merge_i;
+      assign rd_hot[walker]                    = hot_q != {HOT_W{1'b0}};
     end
   endgenerate
 
@@ -336,19 +439,24 @@ module omq_rd_req (
   reg                   rd_min_valid_q;
   reg     [5*KEY_W-1:0] rd_bound_q;
   reg     [  KEY_W-1:0] rd_lowest_q;
+  reg     [  KEY_W-1:0] rd_run_bound_q;
   reg                   rd_bound_valid_q;
   reg     [       15:0] rd_elig_q;
   reg     [       15:0] rd_urgent_q;
+  reg     [       15:0] rd_run_elig_q;
   wire    [       15:0] rd_elig_next;
   wire    [       15:0] rd_urgent_next;
+  wire    [       15:0] rd_run_elig_next;
   wire    [        7:0] rd_min1_valid_d;
   wire    [        3:0] rd_min2_valid_d;
   wire    [        1:0] rd_min3_valid_d;
   integer               pair;
 
+  assign rd_min_want = rd_want[15:0] & rd_popped;
+
   generate
     for (walker = 0; walker < 8; walker = walker + 1) begin : g_min1
-      assign rd_min1_valid_d[walker] = rd_want[2*walker] || rd_want[2*walker+1];
+      assign rd_min1_valid_d[walker] = rd_min_want[2*walker] || rd_min_want[2*walker+1];
     end
     for (walker = 0; walker < 4; walker = walker + 1) begin : g_min2
       assign rd_min2_valid_d[walker] = rd_min1_valid_q[2*walker] || rd_min1_valid_q[2*walker+1];
@@ -368,6 +476,8 @@ module omq_rd_req (
                                      rd_bound_q[bound_sel*KEY_W+:KEY_W]);
       assign rd_urgent_next[walker] = !rd_bound_valid_q ||
                                       (rd_walk_key[walker*KEY_W+:KEY_W] <= rd_lowest_q);
+      assign rd_run_elig_next[walker] = !rd_bound_valid_q ||
+                                        (rd_walk_key[walker*KEY_W+:KEY_W] <= rd_run_bound_q);
     end
   endgenerate
 
@@ -380,6 +490,7 @@ module omq_rd_req (
       rd_bound_valid_q <= 1'b0;
       rd_elig_q        <= 16'd0;
       rd_urgent_q      <= 16'd0;
+      rd_run_elig_q    <= 16'd0;
     end else begin
       rd_min1_valid_q  <= rd_min1_valid_d;
       rd_min2_valid_q  <= rd_min2_valid_d;
@@ -388,6 +499,7 @@ module omq_rd_req (
       rd_bound_valid_q <= rd_min_valid_q;
       rd_elig_q        <= rd_elig_next;
       rd_urgent_q      <= rd_urgent_next;
+      rd_run_elig_q    <= rd_run_elig_next;
     end
   end
 
@@ -395,7 +507,7 @@ module omq_rd_req (
   always @(posedge clk) begin
     for (pair = 0; pair < 8; pair = pair + 1) begin
       rd_min1_key_q[pair*KEY_W+:KEY_W] <=
-        (rd_want[2*pair] && (!rd_want[2*pair+1] ||
+        (rd_min_want[2*pair] && (!rd_min_want[2*pair+1] ||
          (rd_walk_key[2*pair*KEY_W+:KEY_W] <= rd_walk_key[(2*pair+1)*KEY_W+:KEY_W]))) ?
         rd_walk_key[2*pair*KEY_W+:KEY_W] : rd_walk_key[(2*pair+1)*KEY_W+:KEY_W];
     end
@@ -420,14 +532,39 @@ module omq_rd_req (
     rd_bound_q[3*KEY_W+:KEY_W] <= rd_min_key_q + 29'd2;
     rd_bound_q[4*KEY_W+:KEY_W] <= rd_min_key_q + 29'd128;
     rd_lowest_q <= rd_min_key_q;
+    rd_run_bound_q <= rd_min_key_q + KEY_RUN_SLACK;
+  end
+
+  // Sorted or equal keys drain the runs in context order. While the tree
+  // pops only runs that are fully requested, and no run with blocks left has
+  // been popped for HOT_SPAN cycles, the lowest run still reading may take
+  // the pool, so that it is ready when the tree reaches it.
+  reg  [15:0] rd_spare_q;
+  wire [15:0] rd_first_active;
+
+  assign rd_first_active = rd_active[15:0] & (~rd_active[15:0] + 16'd1);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_spare_q <= 16'd0;
+    end else begin
+      rd_spare_q <= (rd_merge_i && (|(~rd_active[15:0] & rd_hot)) &&
+                     !(|(rd_active[15:0] & rd_hot))) ? rd_first_active : 16'd0;
+    end
   end
 
   // A bitmap block covers 1,024 rows and would hold a reserve for hundreds of
   // cycles, so bitmap walkers keep no reserve. They take pool tags only while
   // they hold the lowest row, which comes ahead of the rest of the pool.
-  assign rd_eligible[7:0]        = rd_elig_q[7:0];
-  assign rd_eligible[15:8]       = rd_urgent_q[15:8];
-  assign rd_claim                = rd_active & {1'b0, 1'b1, 8'h00, 8'hFF};
+  //
+  // In a merge pass a run context takes pool tags only while it has been
+  // popped since its last pool tag and is within two blocks of the fewest
+  // records requested and not yet popped among such runs. The minimum is five
+  // cycles old, so a bound at the minimum itself would hold the run the tree
+  // drains to one block in six cycles.
+  assign rd_eligible[15:0]       = rd_merge_i ? ((rd_run_elig_q & rd_popped) | rd_spare_q) :
+                                                {rd_urgent_q[15:8], rd_elig_q[7:0]};
+  assign rd_claim = rd_active & {1'b0, 1'b1, {8{rd_merge_i}}, 8'hFF};
   assign rd_eligible[STR_WALKER] = rd_elig_q[{1'b0, rd_like_col_i}];
   assign rd_eligible[CTL_WALKER] = 1'b1;
 
@@ -470,8 +607,8 @@ module omq_rd_req (
   assign rd_ar_room = ({1'b0, rd_ar_level} + {3'd0, rd_grant_valid_q}) < 4'd4;
   assign rd_go = !rd_stop_i && !rd_flush_i && rd_ar_room && rd_ar_in_ready && rd_free_any;
   assign rd_mask = rd_apply;
-  assign rd_res_req = rd_want & rd_claim & rd_count_lt2 & ~rd_mask;
-  assign rd_pool_req = rd_want & ~(rd_claim & rd_count_lt2) & rd_eligible & ~rd_mask &
+  assign rd_res_req = rd_want & rd_claim & rd_below & ~rd_mask;
+  assign rd_pool_req = rd_want & ~(rd_claim & rd_below) & rd_eligible & ~rd_mask &
                        {WALKERS{rd_pool_ok}};
 
   // Reserve requests first, then pool requests at the lowest row, then the
@@ -519,6 +656,7 @@ module omq_rd_req (
   reg     [POOL_W-1:0] rd_pool_q;
   reg     [       1:0] rd_pool_hist_q;
   wire    [POOL_W-1:0] rd_pool_pend;
+  wire                 rd_pool_taken;
   integer              free_idx;
   integer              walk_idx;
 
@@ -529,17 +667,21 @@ module omq_rd_req (
       rd_free_count = rd_free_count + {{(POOL_W - 1) {1'b0}}, rd_free_q[free_idx]};
     end
     for (walk_idx = 0; walk_idx < WALKERS; walk_idx = walk_idx + 1) begin
-      if (rd_claim[walk_idx] && rd_count_lt2[walk_idx]) begin
-        rd_unused = rd_unused + (rd_count_zero[walk_idx] ? POOL_TWO : POOL_ONE);
+      if (rd_claim[walk_idx] && rd_below[walk_idx] && rd_res_held[walk_idx]) begin
+        rd_unused = rd_unused + (rd_res_two[walk_idx] ? POOL_TWO : POOL_ONE);
       end
     end
   end
 
   // The pool is three cycles old, so the pool grants of those cycles are
-  // taken off again.
+  // taken off again. In a merge pass every grant counts, because no reserve
+  // is set aside for the tags taken ahead of the pool, and one tag stays out
+  // of the pool. A run the tree waits for then always gets a tag, since the
+  // tags that only fit in their leaves free themselves without a pop.
+  assign rd_pool_taken = rd_grant_valid_q && (rd_grant_pool_q || rd_merge_i);
   assign rd_pool_pend = {{(POOL_W - 2) {1'b0}}, rd_pool_hist_q[0] & rd_pool_hist_q[1],
                          rd_pool_hist_q[0] ^ rd_pool_hist_q[1]} +
-                        {{(POOL_W - 1) {1'b0}}, rd_grant_valid_q && rd_grant_pool_q};
+                        {{(POOL_W - 1) {1'b0}}, rd_pool_taken};
   assign rd_pool_ok = $signed(rd_pool_q) > $signed(rd_pool_pend);
 
   always @(posedge clk or negedge rst_n) begin
@@ -559,8 +701,8 @@ module omq_rd_req (
       rd_free_q       <= rd_free_map | rd_freed_i;
       rd_free_count_q <= rd_free_count;
       rd_unused_q     <= rd_unused;
-      rd_pool_q       <= rd_free_count_q - rd_unused_q;
-      rd_pool_hist_q  <= {rd_pool_hist_q[0], rd_grant_valid_q && rd_grant_pool_q};
+      rd_pool_q       <= rd_free_count_q - rd_unused_q - (rd_merge_i ? POOL_SHARED : POOL_NONE);
+      rd_pool_hist_q  <= {rd_pool_hist_q[0], rd_pool_taken};
     end
   end
 
