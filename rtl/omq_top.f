@@ -29,6 +29,7 @@ rtl/cmd/omq_cmd_val.v
 rtl/rd/omq_rd.v
 rtl/rd/omq_rd_ctl.v
 rtl/rd/omq_rd_eng.v
+rtl/rd/omq_rd_rec.v
 rtl/rd/omq_rd_req.v
 rtl/rd/omq_rd_rob.v
 rtl/rd/omq_rd_str.v
@@ -97,6 +98,21 @@ rtl/agg/omq_agg_upd.v
 rtl/agg/omq_agg_upd_ctx.v
 rtl/agg/omq_agg_upd_rsp.v
 rtl/agg/omq_agg_upd_wr.v
+
+// Sort unit
+rtl/srt/omq_srt.v
+rtl/srt/omq_srt_bnet.v
+rtl/srt/omq_srt_buf.v
+rtl/srt/omq_srt_cfg.v
+rtl/srt/omq_srt_grp.v
+rtl/srt/omq_srt_leaf.v
+rtl/srt/omq_srt_mrg.v
+rtl/srt/omq_srt_out.v
+rtl/srt/omq_srt_page.v
+rtl/srt/omq_srt_rec.v
+rtl/srt/omq_srt_run.v
+rtl/srt/omq_srt_sub.v
+rtl/srt/omq_srt_tree.v
 
 // Top level
 rtl/top/omq_top.v

@@ -6,4 +6,8 @@ dv/checkers/omq_axil_slave_chk.sv
 dv/checkers/omq_axi4_master_chk.sv
 dv/checkers/omq_wr_cmp_chk.sv
 dv/checkers/omq_agg_chk.sv
+dv/checkers/omq_srt_chk.sv
+dv/checkers/omq_srt_bind.sv
+dv/checkers/omq_srt_rec_chk.sv
+dv/checkers/omq_srt_rec_bind.sv
 dv/checkers/selftest/tb_checkers.sv

@@ -14,6 +14,10 @@ module omq_cmd_chk (
     input logic         cmd_wr_flush_o,
     input logic [  8:0] unit_done_i,
     input logic [  8:0] unit_ack_i,
+    input logic         srt_more_i,
+    input logic [  7:0] fch_opcode,
+    input logic [  7:0] fch_status,
+    input logic         fch_run,
     input logic         cmd_cmpl_valid_o,
     input logic         cmd_cmpl_ready_i,
     input logic [ 47:0] cmd_cmpl_addr_o,
@@ -33,6 +37,10 @@ module omq_cmd_chk (
 
   localparam int WR = 2;
   localparam logic [8:0] WR_BIT = 9'd1 << WR;
+  localparam int SRT = 7;
+  localparam logic [7:0] OP_SORT = 8'h04;
+  localparam logic [3:0] MODE_RUN_GEN = 4'd8;
+  localparam logic [3:0] MODE_MERGE = 4'd9;
 
   // ==========================================================================
   // Phase tracking
@@ -104,6 +112,18 @@ module omq_cmd_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     cmd_wr_flush_o |-> flushing_q && !cmd_phase_flush_o && ((acks_q | WR_BIT) == 9'h1ff));
 
+  // A job whose checks found a fault (SORT_KEY_WIDE, SCRATCH_SMALL and the
+  // rest) gets no configuration and no phase, so it writes only its record
+  a_cfg_after_checks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_cfg_valid_o |-> fch_status == 8'h00)
+  else $error("omq_cmd_chk: configuration sent for a job with status %0h", fch_status);
+
+  a_start_after_checks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_phase_start_o |-> fch_run && (fch_status == 8'h00))
+  else $error("omq_cmd_chk: phase started for a job with status %0h", fch_status);
+
   a_pulses_single :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_phase_start_o |=> !cmd_phase_start_o);
 
@@ -130,6 +150,83 @@ module omq_cmd_chk (
   a_mode_before_start :
   assert property (@(posedge clk) disable iff (!rst_n)
     cmd_phase_start_o |-> cmd_phase_mode_o == mode_q && mode_age_q == 3'd4);
+
+  // ==========================================================================
+  // Sort phases
+  // ==========================================================================
+
+  // A SORT runs RUN_GEN first and then one MERGE phase for every done of
+  // omq_srt that came with srt_more. Its OK record follows a done without it.
+  logic job_first_q;
+  logic srt_more_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_first_q <= 1'b0;
+      srt_more_q  <= 1'b0;
+    end else begin
+      if (seq_take) job_first_q <= 1'b1;
+      else if (cmd_phase_start_o) job_first_q <= 1'b0;
+      if (seq_take || cmd_phase_start_o) srt_more_q <= 1'b0;
+      else if (unit_done_i[SRT]) srt_more_q <= srt_more_i;
+    end
+  end
+
+  a_sort_modes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_phase_start_o && (cmd_phase_mode_o inside {MODE_RUN_GEN, MODE_MERGE}) |->
+      fch_opcode == OP_SORT)
+  else $error("omq_cmd_chk: sort phase in a job of opcode %0d", fch_opcode);
+
+  a_sort_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_phase_start_o && (fch_opcode == OP_SORT) && job_first_q |->
+      cmd_phase_mode_o == MODE_RUN_GEN)
+  else $error("omq_cmd_chk: SORT does not start with RUN_GEN");
+
+  a_sort_merge :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_phase_start_o && (fch_opcode == OP_SORT) && !job_first_q |->
+      (cmd_phase_mode_o == MODE_MERGE) && srt_more_q)
+  else $error("omq_cmd_chk: MERGE phase without srt_more, or another mode after RUN_GEN");
+
+  a_sort_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_cmpl_valid_o && (fch_opcode == OP_SORT) && !job_first_q &&
+      (cmd_cmpl_data_o[15:8] == 8'h00) |-> !srt_more_q)
+  else $error("omq_cmd_chk: SORT completed while omq_srt asked for another MERGE");
+
+  // One done of omq_srt per phase, none after a flush, and the drain only
+  // after it
+  logic srt_done_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      srt_done_q <= 1'b0;
+    end else if (cmd_phase_start_o) begin
+      srt_done_q <= 1'b0;
+    end else if (unit_done_i[SRT]) begin
+      srt_done_q <= 1'b1;
+    end
+  end
+
+  a_srt_more_with_done :
+  assert property (@(posedge clk) disable iff (!rst_n) srt_more_i |-> unit_done_i[SRT])
+  else $error("omq_cmd_chk: srt_more without the done of omq_srt");
+
+  a_srt_done_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    unit_done_i[SRT] |-> phase_q && !srt_done_q && !flushing_q && !wr_flushing_q)
+  else $error("omq_cmd_chk: done of omq_srt outside a phase, twice or after a flush");
+
+  a_srt_ack_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    unit_ack_i[SRT] |-> flushing_q && !acks_q[SRT])
+  else $error("omq_cmd_chk: ack of omq_srt without a flush, or twice");
+
+  a_srt_drain_after_done :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_phase_drain_o |-> srt_done_q)
+  else $error("omq_cmd_chk: drain before the done of omq_srt");
 
   // ==========================================================================
   // Completion record

@@ -44,6 +44,10 @@ module omq_wr_chk (
   input logic [  2:0] flt_sel_beat_i,
   input logic         flt_sel_last_beat_i,
   input logic         flt_sel_last_batch_i,
+  input logic         scr_rec_valid_i,
+  input logic         scr_rec_ready_o,
+  input logic [255:0] scr_rec_data_i,
+  input logic [ 47:0] scr_rec_base_i,
   input logic         cmd_cmpl_valid_i,
   input logic         cmd_cmpl_ready_o,
   input logic [ 47:0] cmd_cmpl_addr_i,
@@ -57,16 +61,21 @@ module omq_wr_chk (
   localparam int MAX_LEN = 3;
   localparam int STREAMS = 17;
   localparam logic [7:0] OP_FILTER = 8'h01;
+  localparam logic [7:0] OP_SORT = 8'h04;
+  localparam logic [3:0] MODE_RUN_GEN = 4'd8;
+  localparam logic [3:0] MODE_MERGE = 4'd9;
 
   logic aw_hs;
   logic w_hs;
   logic b_hs;
   logic rec_hs;
+  logic scr_hs;
 
   assign aw_hs  = m_axi_awvalid && m_axi_awready;
   assign w_hs   = m_axi_wvalid && m_axi_wready;
   assign b_hs   = m_axi_bvalid && m_axi_bready;
   assign rec_hs = cmd_cmpl_valid_i && cmd_cmpl_ready_o;
+  assign scr_hs = scr_rec_valid_i && scr_rec_ready_o;
 
   // ==========================================================================
   // Channel rules
@@ -185,8 +194,9 @@ module omq_wr_chk (
   } aw_entry_t;
 
   typedef struct {
-    int          beats;
-    logic [31:0] strb[4];
+    int           beats;
+    logic [31:0]  strb[4];
+    logic [255:0] data[4];
   } w_entry_t;
 
   aw_entry_t        aw_queue [      $];
@@ -226,7 +236,7 @@ module omq_wr_chk (
       opcode <= cmd_cfg_data_i[7:0];
     end
     if (cmd_cfg_valid_i && (cmd_cfg_index_i == 7'd65)) begin
-      lim_used[0] <= (opcode == OP_FILTER);
+      lim_used[0] <= (opcode == OP_FILTER) || (opcode == OP_SORT);
       lim_end[0]  <= lim_base[0] + 48'(capacity) * 4;
       for (int col = 0; col < 8; col++) begin
         logic in_job;
@@ -257,7 +267,10 @@ module omq_wr_chk (
     end else begin
       if (aw_hs) aw_queue.push_back('{addr: m_axi_awaddr, len: int'(m_axi_awlen)});
       if (w_hs) begin
-        if (w_cur.beats < 4) w_cur.strb[w_cur.beats] = m_axi_wstrb;
+        if (w_cur.beats < 4) begin
+          w_cur.strb[w_cur.beats] = m_axi_wstrb;
+          w_cur.data[w_cur.beats] = m_axi_wdata;
+        end
         w_cur.beats++;
         a_w_burst_long :
         assert (w_cur.beats <= MAX_LEN + 1)
@@ -277,6 +290,7 @@ module omq_wr_chk (
         else
           $error("omq_wr_chk: AW at %h has AWLEN %0d but %0d W beats", aw.addr, aw.len, wb.beats);
         for (int beat = 0; beat < wb.beats && beat < 4; beat++) begin
+          scr_beat(aw.addr + 48'(beat * 32), wb.strb[beat], wb.data[beat]);
           for (int lane = 0; lane < 32; lane++) begin
             if (wb.strb[beat][lane]) begin
               a_capacity :
@@ -292,6 +306,73 @@ module omq_wr_chk (
       end
     end
   end
+
+  // ==========================================================================
+  // Scratch records
+  // ==========================================================================
+
+  // Record k of a phase must reach base + 32 x k whole and exactly once.
+  // Every other beat between the base and the end of the last slot of the
+  // phase would be a write past the phase end.
+  logic [255:0] scr_expect [logic [47:0]];
+  logic [ 47:0] scr_base;
+  logic [ 47:0] scr_next;
+  logic         scr_seen;
+
+  task automatic scr_beat(logic [47:0] addr, logic [31:0] strb, logic [255:0] data);
+    if (!scr_seen || (addr < scr_base) || (addr >= ((scr_next + 48'd127) & ~48'd127))) return;
+    if (!scr_expect.exists(addr)) begin
+      a_scr_past_end :
+      assert (strb == 32'd0)
+      else $error("omq_wr_chk: scratch beat at %h has no record", addr);
+      return;
+    end
+    a_scr_beat :
+    assert ((strb == 32'hffff_ffff) && (data == scr_expect[addr]))
+    else
+      $error("omq_wr_chk: scratch record at %h written with strobes %h or wrong data", addr, strb);
+    scr_expect.delete(addr);
+  endtask
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scr_seen = 1'b0;
+      scr_expect.delete();
+    end else begin
+      if (cmd_phase_start_i) begin
+        scr_seen = 1'b0;
+        scr_expect.delete();
+      end
+      if (scr_hs) begin
+        if (!scr_seen) begin
+          scr_base = scr_rec_base_i;
+          scr_next = scr_rec_base_i;
+          scr_seen = 1'b1;
+        end
+        scr_expect[scr_next] = scr_rec_data_i;
+        scr_next = scr_next + 48'd32;
+      end
+    end
+  end
+
+  // A flush, which omq_wr does not see, may drop valid, so only the fields
+  // are checked here while valid stays high
+  a_scr_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    scr_rec_valid_i && !scr_rec_ready_o |=> !scr_rec_valid_i || $stable(
+    {scr_rec_data_i, scr_rec_base_i}
+  ))
+  else $error("omq_wr_chk: scratch record changed while waiting");
+
+  a_scr_base :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    scr_hs |-> (scr_rec_base_i[6:0] == 7'd0) && (!scr_seen || (scr_rec_base_i == scr_base)))
+  else $error("omq_wr_chk: scratch base %h unaligned or changed in the phase", scr_rec_base_i);
+
+  a_scr_opcode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    scr_rec_ready_o |-> (opcode == OP_SORT) && (cmd_phase_mode_i inside {MODE_RUN_GEN, MODE_MERGE}))
+  else $error("omq_wr_chk: scratch port ready outside a sort phase");
 
   // ==========================================================================
   // Phase end
@@ -313,6 +394,19 @@ module omq_wr_chk (
       if (wr_done_o || wr_ack_o) in_phase <= 1'b0;
     end
   end
+
+  a_scr_in_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    scr_rec_ready_o |-> in_phase && !drain_seen && !cmd_phase_start_i)
+  else $error("omq_wr_chk: scratch port ready after the drain or outside a phase");
+
+  a_scr_before_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) scr_hs |-> !cmd_phase_drain_i)
+  else $error("omq_wr_chk: scratch record taken with the drain");
+
+  a_scr_all_written :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_done_o |-> scr_expect.size() == 0)
+  else $error("omq_wr_chk: phase done with %0d scratch records not written", scr_expect.size());
 
   a_done_after_drain :
   assert property (@(posedge clk) disable iff (!rst_n) wr_done_o |-> drain_seen && in_phase)

@@ -26,6 +26,8 @@ module omq_cmd_fetch (
   val_index_o,
   val_data_o,
   val_opcode_o,
+  val_scr_small_o,
+  val_scr_bad_o,
   val_done_i,
   val_status_i,
   cmd_ctl_req_valid_o,
@@ -69,6 +71,9 @@ module omq_cmd_fetch (
   localparam [OMQ_CTL_BYTES_W-1:0] DESC_BYTES = OMQ_DESC_BYTES[OMQ_CTL_BYTES_W-1:0];
   localparam [FIELD_W-1:0] JOB_MAX = OMQ_JOB_MAX_BYTES;
   localparam [FIELD_W-1:0] TABLE_ROWS = OMQ_TBL_ENTRIES;
+  localparam [FIELD_W-1:0] SORT_RUN_ROWS = OMQ_SRT_RUN;
+  localparam integer QUAD_W = FIELD_W - 1;
+  localparam integer UNIT_LOG2 = 8;
   localparam integer LAST_CFG = SECTIONS + 1;
   localparam integer LAST_SEC = SECTIONS - 1;
   localparam [CFG_W-1:0] CFG_LAST = LAST_CFG[CFG_W-1:0];
@@ -95,43 +100,45 @@ module omq_cmd_fetch (
   localparam [STATE_W-1:0] F_CFG_END = 4'd13;
   localparam [STATE_W-1:0] F_END = 4'd14;
 
-  input  wire                        clk;
-  input  wire                        rst_n;
-  input  wire                        fch_go_i;
-  input  wire [      OMQ_RING_W-1:0] fch_ring_i;
-  input  wire                        fch_abort_i;
-  input  wire [OMQ_RINGS*LOG2_W-1:0] fch_log2_i;
-  input  wire [ OMQ_RINGS*IDX_W-1:0] fch_head_i;
-  input  wire [OMQ_RINGS*BASE_W-1:0] fch_base_i;
-  input  wire [OMQ_RINGS*CMPL_W-1:0] fch_cmpl_i;
-  output wire                        fch_end_o;
-  output wire                        fch_run_o;
-  output wire [          CODE_W-1:0] fch_status_o;
-  output wire                        fch_desc_read_o;
-  output wire [            OP_W-1:0] fch_opcode_o;
-  output wire [           TAG_W-1:0] fch_tag_o;
-  output wire [     OMQ_COUNT_W-1:0] fch_rows_in_o;
-  output wire [           IDX_W-1:0] fch_index_o;
-  output wire [      OMQ_ADDR_W-1:0] fch_cmpl_addr_o;
-  output wire                        val_clear_o;
-  output wire                        val_valid_o;
-  output wire [           SEC_W-1:0] val_index_o;
-  output wire [      OMQ_DATA_W-1:0] val_data_o;
-  output wire [            OP_W-1:0] val_opcode_o;
-  input  wire                        val_done_i;
-  input  wire [          CODE_W-1:0] val_status_i;
-  output wire                        cmd_ctl_req_valid_o;
-  input  wire                        cmd_ctl_req_ready_i;
-  output wire [      OMQ_ADDR_W-1:0] cmd_ctl_req_addr_o;
-  output wire [ OMQ_CTL_BYTES_W-1:0] cmd_ctl_req_bytes_o;
-  input  wire                        rd_ctl_valid_i;
-  output wire                        rd_ctl_ready_o;
-  input  wire [      OMQ_DATA_W-1:0] rd_ctl_data_i;
-  input  wire                        rd_ctl_last_i;
-  input  wire [      OMQ_RESP_W-1:0] rd_ctl_resp_i;
-  output wire                        cmd_cfg_valid_o;
-  output wire [ OMQ_CFG_INDEX_W-1:0] cmd_cfg_index_o;
-  output wire [      OMQ_DATA_W-1:0] cmd_cfg_data_o;
+  input wire clk;
+  input wire rst_n;
+  input wire fch_go_i;
+  input wire [OMQ_RING_W-1:0] fch_ring_i;
+  input wire fch_abort_i;
+  input wire [OMQ_RINGS*LOG2_W-1:0] fch_log2_i;
+  input wire [OMQ_RINGS*IDX_W-1:0] fch_head_i;
+  input wire [OMQ_RINGS*BASE_W-1:0] fch_base_i;
+  input wire [OMQ_RINGS*CMPL_W-1:0] fch_cmpl_i;
+  output wire fch_end_o;
+  output wire fch_run_o;
+  output wire [CODE_W-1:0] fch_status_o;
+  output wire fch_desc_read_o;
+  output wire [OP_W-1:0] fch_opcode_o;
+  output wire [TAG_W-1:0] fch_tag_o;
+  output wire [OMQ_COUNT_W-1:0] fch_rows_in_o;
+  output wire [IDX_W-1:0] fch_index_o;
+  output wire [OMQ_ADDR_W-1:0] fch_cmpl_addr_o;
+  output wire val_clear_o;
+  output wire val_valid_o;
+  output wire [SEC_W-1:0] val_index_o;
+  output wire [OMQ_DATA_W-1:0] val_data_o;
+  output wire [OP_W-1:0] val_opcode_o;
+  output wire val_scr_small_o;
+  output wire val_scr_bad_o;
+  input wire val_done_i;
+  input wire [CODE_W-1:0] val_status_i;
+  output wire cmd_ctl_req_valid_o;
+  input wire cmd_ctl_req_ready_i;
+  output wire [OMQ_ADDR_W-1:0] cmd_ctl_req_addr_o;
+  output wire [OMQ_CTL_BYTES_W-1:0] cmd_ctl_req_bytes_o;
+  input wire rd_ctl_valid_i;
+  output wire rd_ctl_ready_o;
+  input wire [OMQ_DATA_W-1:0] rd_ctl_data_i;
+  input wire rd_ctl_last_i;
+  input wire [OMQ_RESP_W-1:0] rd_ctl_resp_i;
+  output wire cmd_cfg_valid_o;
+  output wire [OMQ_CFG_INDEX_W-1:0] cmd_cfg_index_o;
+  output wire [OMQ_DATA_W-1:0] cmd_cfg_data_o;
 
   reg  [   STATE_W-1:0] fch_state_q;
   reg  [   STATE_W-1:0] fch_state_next;
@@ -213,23 +220,27 @@ module omq_cmd_fetch (
   assign rd_ctl_ready_o      = ctl_recv;
 
   // Descriptor fields
-  wire [   OP_W-1:0] desc_opcode;
-  wire [   OP_W-1:0] desc_flags;
-  wire [FIELD_W-1:0] desc_job_len;
-  wire [  TAG_W-1:0] desc_job_addr;
-  wire [       15:0] desc_scr_high;
-  wire [FIELD_W-1:0] desc_rows_a;
-  wire [FIELD_W-1:0] desc_rows_b;
-  wire [  TAG_W-1:0] desc_tag;
+  wire [           OP_W-1:0] desc_opcode;
+  wire [           OP_W-1:0] desc_flags;
+  wire [        FIELD_W-1:0] desc_job_len;
+  wire [          TAG_W-1:0] desc_job_addr;
+  wire [               15:0] desc_scr_high;
+  wire [        FIELD_W-1:0] desc_rows_a;
+  wire [        FIELD_W-1:0] desc_rows_b;
+  wire [          TAG_W-1:0] desc_tag;
+  wire [ OMQ_BURST_LOG2-1:0] desc_scr_align;
+  wire [TAG_W-UNIT_LOG2-1:0] desc_scr_units;
 
-  assign desc_opcode   = desc_q[OMQ_DESC_OPCODE*8+:OP_W];
-  assign desc_flags    = desc_q[OMQ_DESC_FLAGS*8+:OP_W];
-  assign desc_job_len  = desc_q[OMQ_DESC_JOB_LEN*8+:FIELD_W];
-  assign desc_job_addr = desc_q[OMQ_DESC_JOB_ADDR*8+:TAG_W];
-  assign desc_scr_high = desc_q[OMQ_DESC_SCR_ADDR*8+OMQ_ADDR_W+:TAG_W-OMQ_ADDR_W];
-  assign desc_rows_a   = desc_q[OMQ_DESC_ROWS_A*8+:FIELD_W];
-  assign desc_rows_b   = desc_q[OMQ_DESC_ROWS_B*8+:FIELD_W];
-  assign desc_tag      = desc_q[OMQ_DESC_TAG*8+:TAG_W];
+  assign desc_opcode    = desc_q[OMQ_DESC_OPCODE*8+:OP_W];
+  assign desc_flags     = desc_q[OMQ_DESC_FLAGS*8+:OP_W];
+  assign desc_job_len   = desc_q[OMQ_DESC_JOB_LEN*8+:FIELD_W];
+  assign desc_job_addr  = desc_q[OMQ_DESC_JOB_ADDR*8+:TAG_W];
+  assign desc_scr_high  = desc_q[OMQ_DESC_SCR_ADDR*8+OMQ_ADDR_W+:TAG_W-OMQ_ADDR_W];
+  assign desc_rows_a    = desc_q[OMQ_DESC_ROWS_A*8+:FIELD_W];
+  assign desc_rows_b    = desc_q[OMQ_DESC_ROWS_B*8+:FIELD_W];
+  assign desc_tag       = desc_q[OMQ_DESC_TAG*8+:TAG_W];
+  assign desc_scr_align = desc_q[OMQ_DESC_SCR_ADDR*8+:OMQ_BURST_LOG2];
+  assign desc_scr_units = desc_q[OMQ_DESC_SCR_SIZE*8+UNIT_LOG2+:TAG_W-UNIT_LOG2];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -322,6 +333,33 @@ module omq_cmd_fetch (
                                                                          {FIELD_W{1'b0}}};
     end
   end
+
+  // ==========================================================================
+  // Sort scratch checks
+  // ==========================================================================
+
+  // The two halves together take ROWS_A / 4 rounded up in units of 256
+  // bytes, so the size is compared in those units. The rounding add and the
+  // compare take a cycle each.
+  reg              scr_spill_q;
+  reg [QUAD_W-1:0] scr_quads_q;
+  reg              scr_small_q;
+  reg              scr_bad_q;
+
+  always @(posedge clk) begin
+    if (fch_state_q == F_DCHECK) begin
+      scr_spill_q <= (desc_opcode == OMQ_OP_SORT) && (desc_rows_a > SORT_RUN_ROWS);
+      scr_quads_q <= {1'b0, desc_rows_a[FIELD_W-1:2]} + {{(QUAD_W - 1) {1'b0}}, |desc_rows_a[1:0]};
+    end
+    if (fch_state_q == F_DSTATUS) begin
+      scr_small_q <= scr_spill_q && !(|desc_scr_units[TAG_W-UNIT_LOG2-1:QUAD_W]) &&
+                     (desc_scr_units[QUAD_W-1:0] < scr_quads_q);
+      scr_bad_q <= scr_spill_q && (|desc_scr_align);
+    end
+  end
+
+  assign val_scr_small_o = scr_small_q;
+  assign val_scr_bad_o   = scr_bad_q;
 
   // ==========================================================================
   // Job block: section store, zero fill and validation feed

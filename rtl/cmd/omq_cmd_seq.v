@@ -38,6 +38,7 @@ module omq_cmd_seq (
   unit_ack_i,
   unit_err_i,
   unit_err_code_i,
+  srt_more_i,
   cmd_cmpl_valid_o,
   cmd_cmpl_ready_i,
   cmd_cmpl_addr_o,
@@ -85,48 +86,49 @@ module omq_cmd_seq (
   // cycles before it: three in S_MODE and one in S_START.
   localparam [HOLD_W-1:0] MODE_HOLD = 2'd2;
 
-  input  wire                        clk;
-  input  wire                        rst_n;
-  input  wire                        seq_run_i;
-  input  wire [       OMQ_RINGS-1:0] seq_enable_i;
-  input  wire [       OMQ_RINGS-1:0] seq_abort_i;
-  input  wire                        arb_grant_valid_i;
-  input  wire [      OMQ_RING_W-1:0] arb_grant_ring_i;
-  output wire                        seq_take_o;
-  output wire                        seq_active_o;
-  output wire [      OMQ_RING_W-1:0] seq_ring_o;
-  output wire [            OP_W-1:0] seq_opcode_o;
-  output wire                        seq_end_o;
-  output wire                        seq_end_ok_o;
-  output wire [      OMQ_RING_W-1:0] seq_end_ring_o;
-  output wire [           IDX_W-1:0] seq_end_index_o;
-  output wire [          CODE_W-1:0] seq_end_code_o;
-  output wire                        seq_abort_o;
-  input  wire                        fch_end_i;
-  input  wire                        fch_run_i;
-  input  wire [          CODE_W-1:0] fch_status_i;
-  input  wire                        fch_desc_read_i;
-  input  wire [            OP_W-1:0] fch_opcode_i;
-  input  wire [           TAG_W-1:0] fch_tag_i;
-  input  wire [     OMQ_COUNT_W-1:0] fch_rows_in_i;
-  input  wire [           IDX_W-1:0] fch_index_i;
-  input  wire [      OMQ_ADDR_W-1:0] fch_cmpl_addr_i;
-  output wire                        cmd_phase_start_o;
-  output wire [      OMQ_MODE_W-1:0] cmd_phase_mode_o;
-  output wire                        cmd_phase_drain_o;
-  output wire                        cmd_phase_flush_o;
-  output wire                        cmd_wr_flush_o;
-  input  wire [       OMQ_UNITS-1:0] unit_done_i;
-  input  wire [       OMQ_UNITS-1:0] unit_ack_i;
-  input  wire [       OMQ_UNITS-1:0] unit_err_i;
-  input  wire [OMQ_UNITS*CODE_W-1:0] unit_err_code_i;
-  output wire                        cmd_cmpl_valid_o;
-  input  wire                        cmd_cmpl_ready_i;
-  output wire [      OMQ_ADDR_W-1:0] cmd_cmpl_addr_o;
-  output wire [      OMQ_DATA_W-1:0] cmd_cmpl_data_o;
-  input  wire                        wr_cmpl_done_i;
-  input  wire [      OMQ_RESP_W-1:0] wr_cmpl_resp_i;
-  input  wire [     OMQ_COUNT_W-1:0] wr_rows_out_i;
+  input wire clk;
+  input wire rst_n;
+  input wire seq_run_i;
+  input wire [OMQ_RINGS-1:0] seq_enable_i;
+  input wire [OMQ_RINGS-1:0] seq_abort_i;
+  input wire arb_grant_valid_i;
+  input wire [OMQ_RING_W-1:0] arb_grant_ring_i;
+  output wire seq_take_o;
+  output wire seq_active_o;
+  output wire [OMQ_RING_W-1:0] seq_ring_o;
+  output wire [OP_W-1:0] seq_opcode_o;
+  output wire seq_end_o;
+  output wire seq_end_ok_o;
+  output wire [OMQ_RING_W-1:0] seq_end_ring_o;
+  output wire [IDX_W-1:0] seq_end_index_o;
+  output wire [CODE_W-1:0] seq_end_code_o;
+  output wire seq_abort_o;
+  input wire fch_end_i;
+  input wire fch_run_i;
+  input wire [CODE_W-1:0] fch_status_i;
+  input wire fch_desc_read_i;
+  input wire [OP_W-1:0] fch_opcode_i;
+  input wire [TAG_W-1:0] fch_tag_i;
+  input wire [OMQ_COUNT_W-1:0] fch_rows_in_i;
+  input wire [IDX_W-1:0] fch_index_i;
+  input wire [OMQ_ADDR_W-1:0] fch_cmpl_addr_i;
+  output wire cmd_phase_start_o;
+  output wire [OMQ_MODE_W-1:0] cmd_phase_mode_o;
+  output wire cmd_phase_drain_o;
+  output wire cmd_phase_flush_o;
+  output wire cmd_wr_flush_o;
+  input wire [OMQ_UNITS-1:0] unit_done_i;
+  input wire [OMQ_UNITS-1:0] unit_ack_i;
+  input wire [OMQ_UNITS-1:0] unit_err_i;
+  input wire [OMQ_UNITS*CODE_W-1:0] unit_err_code_i;
+  input wire srt_more_i;
+  output wire cmd_cmpl_valid_o;
+  input wire cmd_cmpl_ready_i;
+  output wire [OMQ_ADDR_W-1:0] cmd_cmpl_addr_o;
+  output wire [OMQ_DATA_W-1:0] cmd_cmpl_data_o;
+  input wire wr_cmpl_done_i;
+  input wire [OMQ_RESP_W-1:0] wr_cmpl_resp_i;
+  input wire [OMQ_COUNT_W-1:0] wr_rows_out_i;
 
   reg  [   STATE_W-1:0] seq_state_q;
   reg  [   STATE_W-1:0] seq_state_next;
@@ -168,25 +170,54 @@ module omq_cmd_seq (
   // ==========================================================================
 
   reg  [OMQ_MODE_W-1:0] ph_mode_next;
-  wire [OMQ_MODE_W-1:0] ph_mode_first;
+  reg  [OMQ_MODE_W-1:0] ph_mode_first;
   wire                  ph_last;
   wire                  ph_join;
   wire                  ph_group;
+  wire                  ph_sort;
   reg  [OMQ_MODE_W-1:0] ph_mode_q;
+  reg                   ph_more_q;
 
-  assign ph_join       = fch_opcode_i == OMQ_OP_JOIN;
-  assign ph_group      = fch_opcode_i == OMQ_OP_GROUPBY;
-  assign ph_mode_first = ph_join ? OMQ_MODE_BUILD_A : ph_group ? OMQ_MODE_AGGREGATE : OMQ_MODE_SCAN;
-  assign ph_last       = ph_join ? (ph_mode_q == OMQ_MODE_PROBE) :
-                         ph_group ? (ph_mode_q == OMQ_MODE_GROUP_OUT) : 1'b1;
+  assign ph_join = fch_opcode_i == OMQ_OP_JOIN;
+  assign ph_group = fch_opcode_i == OMQ_OP_GROUPBY;
+  assign ph_sort = fch_opcode_i == OMQ_OP_SORT;
+  assign ph_last  = ph_join  ? (ph_mode_q == OMQ_MODE_PROBE) :
+                    ph_group ? (ph_mode_q == OMQ_MODE_GROUP_OUT) :
+                    ph_sort  ? !ph_more_q : 1'b1;
+
+  always @(*) begin
+    if (ph_join) begin
+      ph_mode_first = OMQ_MODE_BUILD_A;
+    end else if (ph_group) begin
+      ph_mode_first = OMQ_MODE_AGGREGATE;
+    end else if (ph_sort) begin
+      ph_mode_first = OMQ_MODE_RUN_GEN;
+    end else begin
+      ph_mode_first = OMQ_MODE_SCAN;
+    end
+  end
 
   always @(*) begin
     case (ph_mode_q)
       OMQ_MODE_BUILD_A:   ph_mode_next = OMQ_MODE_BUILD_B;
       OMQ_MODE_BUILD_B:   ph_mode_next = OMQ_MODE_PROBE;
       OMQ_MODE_AGGREGATE: ph_mode_next = OMQ_MODE_GROUP_OUT;
+      OMQ_MODE_RUN_GEN:   ph_mode_next = OMQ_MODE_MERGE;
+      OMQ_MODE_MERGE:     ph_mode_next = OMQ_MODE_MERGE;
       default:            ph_mode_next = ph_mode_first;
     endcase
+  end
+
+  // srt_more is valid only with the done pulse of omq_srt, and the drain
+  // waits for that pulse, so the flag is settled before omq_wr ends the phase
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ph_more_q <= 1'b0;
+    end else if (cmd_phase_start_o) begin
+      ph_more_q <= 1'b0;
+    end else if (unit_done_i[OMQ_UNIT_SRT]) begin
+      ph_more_q <= srt_more_i;
+    end
   end
 
   // ==========================================================================

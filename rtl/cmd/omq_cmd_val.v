@@ -3,15 +3,17 @@
 // ============================================================================
 
 module omq_cmd_val (
-    clk,
-    rst_n,
-    val_clear_i,
-    val_valid_i,
-    val_index_i,
-    val_data_i,
-    val_opcode_i,
-    val_done_o,
-    val_status_o
+  clk,
+  rst_n,
+  val_clear_i,
+  val_valid_i,
+  val_index_i,
+  val_data_i,
+  val_opcode_i,
+  val_scr_small_i,
+  val_scr_bad_i,
+  val_done_o,
+  val_status_o
 );
 
   `include "omq_cfg.vh"
@@ -43,17 +45,20 @@ module omq_cmd_val (
   localparam integer AGG_COL_LO = 4;
   localparam integer KEY_SUM_W = 6;
   localparam [KEY_SUM_W-1:0] MAX_KEY_BYTES = OMQ_MAX_KEY_BYTES[KEY_SUM_W-1:0];
+  localparam [KEY_SUM_W-1:0] MAX_SORT_BYTES = OMQ_MAX_SORT_KEY[KEY_SUM_W-1:0];
   localparam LIKE_BUILT = OMQ_CAPS_VALUE[OMQ_CAPS_LIKE];
 
-  input  wire                  clk;
-  input  wire                  rst_n;
-  input  wire                  val_clear_i;
-  input  wire                  val_valid_i;
-  input  wire [     SEC_W-1:0] val_index_i;
-  input  wire [OMQ_DATA_W-1:0] val_data_i;
-  input  wire [    BYTE_W-1:0] val_opcode_i;
-  output wire                  val_done_o;
-  output wire [    BYTE_W-1:0] val_status_o;
+  input wire clk;
+  input wire rst_n;
+  input wire val_clear_i;
+  input wire val_valid_i;
+  input wire [SEC_W-1:0] val_index_i;
+  input wire [OMQ_DATA_W-1:0] val_data_i;
+  input wire [BYTE_W-1:0] val_opcode_i;
+  input wire val_scr_small_i;
+  input wire val_scr_bad_i;
+  output wire val_done_o;
+  output wire [BYTE_W-1:0] val_status_o;
 
   // Address used by the engine: 128-byte aligned and below 2^48
   /* verilator lint_off UNUSEDSIGNAL */
@@ -86,10 +91,12 @@ module omq_cmd_val (
   wire val_filter;
   wire val_join;
   wire val_group;
+  wire val_sort;
 
   assign val_filter = val_opcode_i == OMQ_OP_FILTER;
   assign val_join   = val_opcode_i == OMQ_OP_JOIN;
   assign val_group  = val_opcode_i == OMQ_OP_GROUPBY;
+  assign val_sort   = val_opcode_i == OMQ_OP_SORT;
 
   // ==========================================================================
   // Header fields kept for the later sections
@@ -161,7 +168,7 @@ module omq_cmd_val (
   );
 
   // A JOIN has no predicate
-  assign hdr_join_bad  = val_join && (hdr_nleaves != {BYTE_W{1'b0}});
+  assign hdr_join_bad = val_join && (hdr_nleaves != {BYTE_W{1'b0}});
 
   always @(posedge clk) begin
     if (hdr_take) begin
@@ -378,6 +385,44 @@ module omq_cmd_val (
                                  (grp_naggs > MAX_AGGS) || grp_key_bad || grp_agg_bad);
 
   // ==========================================================================
+  // SORT operator section
+  // ==========================================================================
+
+  reg     [KEY_SUM_W-1:0] srt_bytes;
+  reg     [OMQ_COL_W-1:0] srt_col;
+  reg     [          3:0] srt_type;
+  reg                     srt_key_bad;
+  wire                    srt_take;
+  wire                    srt_wide;
+  wire                    srt_bad;
+  integer                 srt_key;
+
+  assign srt_take = val_valid_i && (val_index_i == SEC_OPER) && val_sort;
+
+  // As for JOIN, only the first four keys are summed. A key column at or
+  // above NCOLS still counts with the width of its COL_TYPE entry.
+  always @(*) begin
+    srt_bytes   = {KEY_SUM_W{1'b0}};
+    srt_key_bad = 1'b0;
+    srt_col     = {OMQ_COL_W{1'b0}};
+    srt_type    = 4'd0;
+    for (srt_key = 0; srt_key < OMQ_MAX_KEY_COLS; srt_key = srt_key + 1) begin
+      srt_col  = val_data_i[(OMQ_OPER_SKEY0+srt_key)*8+:OMQ_COL_W];
+      srt_type = col_type_q[srt_col*4+:4];
+      if (srt_key[BYTE_W-1:0] < oper_keys) begin
+        srt_bytes = srt_bytes + {2'b00, key_width(srt_type)};
+        if (!col_used_q[srt_col] || (srt_type == OMQ_TYPE_STRING)) begin
+          srt_key_bad = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign srt_wide = srt_take && (srt_bytes > MAX_SORT_BYTES);
+  assign srt_bad  = srt_take && ((oper_keys == {BYTE_W{1'b0}}) || (oper_keys > MAX_KEY_COLS) ||
+                                 srt_key_bad);
+
+  // ==========================================================================
   // Stage 1: section results
   // ==========================================================================
 
@@ -391,6 +436,7 @@ module omq_cmd_val (
   reg [7:0] s1_bytes_bad_q;
   reg       s1_pat_big_q;
   reg       s1_key_wide_q;
+  reg       s1_sort_wide_q;
   reg       s1_sum_double_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -405,6 +451,7 @@ module omq_cmd_val (
       s1_bytes_bad_q  <= 8'd0;
       s1_pat_big_q    <= 1'b0;
       s1_key_wide_q   <= 1'b0;
+      s1_sort_wide_q  <= 1'b0;
       s1_sum_double_q <= 1'b0;
     end else begin
       s1_valid_q <= val_valid_i && !val_clear_i;
@@ -412,8 +459,9 @@ module omq_cmd_val (
       s1_too_cols_q <= hdr_take && (hdr_ncols > MAX_COLS);
       s1_too_leaves_q <= hdr_take && (hdr_nleaves > MAX_LEAVES);
       s1_bad_q <= (hdr_take && (hdr_bad || hdr_join_bad)) || col_bad || leaf_bad || node_bad ||
-                  oper_bad || grp_bad;
+                  oper_bad || grp_bad || srt_bad;
       s1_key_wide_q <= oper_wide || grp_wide;
+      s1_sort_wide_q <= srt_wide;
       s1_sum_double_q <= grp_take && grp_sum_double;
       s1_like_q <= leaf_like;
       s1_like_col_q <= (leaf_like && leaf_col_ok) ? (8'd1 << leaf_column[2:0]) : 8'd0;
@@ -436,6 +484,7 @@ module omq_cmd_val (
   reg [7:0] s2_bytes_bad_q;
   reg       s2_pat_big_q;
   reg       s2_key_wide_q;
+  reg       s2_sort_wide_q;
   reg       s2_sum_double_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -449,6 +498,7 @@ module omq_cmd_val (
       s2_bytes_bad_q  <= 8'd0;
       s2_pat_big_q    <= 1'b0;
       s2_key_wide_q   <= 1'b0;
+      s2_sort_wide_q  <= 1'b0;
       s2_sum_double_q <= 1'b0;
     end else if (val_clear_i) begin
       s2_last_q       <= 1'b0;
@@ -460,6 +510,7 @@ module omq_cmd_val (
       s2_bytes_bad_q  <= 8'd0;
       s2_pat_big_q    <= 1'b0;
       s2_key_wide_q   <= 1'b0;
+      s2_sort_wide_q  <= 1'b0;
       s2_sum_double_q <= 1'b0;
     end else if (s1_valid_q) begin
       s2_last_q       <= s1_last_q;
@@ -469,10 +520,11 @@ module omq_cmd_val (
       if (s1_like_q && (s2_likes_q != 2'd2)) begin
         s2_likes_q <= s2_likes_q + 2'd1;
       end
-      s2_like_cols_q <= s2_like_cols_q | s1_like_col_q;
-      s2_bytes_bad_q <= s2_bytes_bad_q | s1_bytes_bad_q;
-      s2_pat_big_q   <= s2_pat_big_q || s1_pat_big_q;
-      s2_key_wide_q  <= s2_key_wide_q || s1_key_wide_q;
+      s2_like_cols_q  <= s2_like_cols_q | s1_like_col_q;
+      s2_bytes_bad_q  <= s2_bytes_bad_q | s1_bytes_bad_q;
+      s2_pat_big_q    <= s2_pat_big_q || s1_pat_big_q;
+      s2_key_wide_q   <= s2_key_wide_q || s1_key_wide_q;
+      s2_sort_wide_q  <= s2_sort_wide_q || s1_sort_wide_q;
       s2_sum_double_q <= s2_sum_double_q || s1_sum_double_q;
     end
   end
@@ -488,7 +540,8 @@ module omq_cmd_val (
   wire       s3_bad;
 
   assign s3_like_any = s2_likes_q != 2'd0;
-  assign s3_bad      = s2_bad_q || (s2_likes_q == 2'd2) || (|(s2_like_cols_q & s2_bytes_bad_q));
+  assign s3_bad      = s2_bad_q || (s2_likes_q == 2'd2) || (|(s2_like_cols_q & s2_bytes_bad_q)) ||
+                       val_scr_bad_i;
 
   always @(*) begin
     if (s3_like_any && !LIKE_BUILT) begin
@@ -501,8 +554,12 @@ module omq_cmd_val (
       s3_status = OMQ_ST_PATTERN_LONG;
     end else if (s2_key_wide_q) begin
       s3_status = OMQ_ST_KEY_WIDE;
+    end else if (s2_sort_wide_q) begin
+      s3_status = OMQ_ST_SORT_KEY_WIDE;
     end else if (s2_sum_double_q) begin
       s3_status = OMQ_ST_SUM_DOUBLE;
+    end else if (val_scr_small_i) begin
+      s3_status = OMQ_ST_SCRATCH_SMALL;
     end else if (s3_bad) begin
       s3_status = OMQ_ST_BAD_JOB;
     end else begin

@@ -179,6 +179,7 @@ module omq_flt (
       OMQ_MODE_SCAN:      flt_phase_rows = !flt_rows_zero;
       OMQ_MODE_BUILD_A:   flt_phase_rows = !flt_rows_zero;
       OMQ_MODE_AGGREGATE: flt_phase_rows = !flt_rows_zero;
+      OMQ_MODE_RUN_GEN:   flt_phase_rows = !flt_rows_zero;
       OMQ_MODE_PROBE:     flt_phase_rows = !flt_rows_b_zero;
       default:            flt_phase_rows = 1'b0;
     endcase

@@ -3,8 +3,8 @@
 // ============================================================================
 
 module omq_top (
-  input  wire         clk,
-  input  wire         rst_n,
+  input wire clk,
+  input wire rst_n,
 
   // AXI4 master
   output wire [  5:0] m_axi_awid,
@@ -42,37 +42,37 @@ module omq_top (
   output wire         m_axi_rready,
 
   // AXI4-Lite slave
-  input  wire [ 11:0] s_axil_awaddr,
-  input  wire [  2:0] s_axil_awprot,
-  input  wire         s_axil_awvalid,
-  output wire         s_axil_awready,
-  input  wire [ 31:0] s_axil_wdata,
-  input  wire [  3:0] s_axil_wstrb,
-  input  wire         s_axil_wvalid,
-  output wire         s_axil_wready,
-  output wire [  1:0] s_axil_bresp,
-  output wire         s_axil_bvalid,
-  input  wire         s_axil_bready,
-  input  wire [ 11:0] s_axil_araddr,
-  input  wire [  2:0] s_axil_arprot,
-  input  wire         s_axil_arvalid,
-  output wire         s_axil_arready,
-  output wire [ 31:0] s_axil_rdata,
-  output wire [  1:0] s_axil_rresp,
-  output wire         s_axil_rvalid,
-  input  wire         s_axil_rready,
+  input  wire [11:0] s_axil_awaddr,
+  input  wire [ 2:0] s_axil_awprot,
+  input  wire        s_axil_awvalid,
+  output wire        s_axil_awready,
+  input  wire [31:0] s_axil_wdata,
+  input  wire [ 3:0] s_axil_wstrb,
+  input  wire        s_axil_wvalid,
+  output wire        s_axil_wready,
+  output wire [ 1:0] s_axil_bresp,
+  output wire        s_axil_bvalid,
+  input  wire        s_axil_bready,
+  input  wire [11:0] s_axil_araddr,
+  input  wire [ 2:0] s_axil_arprot,
+  input  wire        s_axil_arvalid,
+  output wire        s_axil_arready,
+  output wire [31:0] s_axil_rdata,
+  output wire [ 1:0] s_axil_rresp,
+  output wire        s_axil_rvalid,
+  input  wire        s_axil_rready,
 
   // Interrupt and Q-channel
-  output wire         irq,
-  input  wire         qreqn,
-  output wire         qacceptn,
-  output wire         qdeny,
-  output wire         qactive
+  output wire irq,
+  input  wire qreqn,
+  output wire qacceptn,
+  output wire qdeny,
+  output wire qactive
 );
 
-`include "omq_cfg.vh"
-`include "omq_job.vh"
-`include "omq_stream.vh"
+  `include "omq_cfg.vh"
+  `include "omq_job.vh"
+  `include "omq_stream.vh"
 
   // ==========================================================================
   // Reset and Q-channel
@@ -84,20 +84,20 @@ module omq_top (
   reg  top_qactive_q;
 
   omq_rst_sync u_rst_sync (
-    .clk     (clk),
-    .rst_n_i (rst_n),
-    .rst_n_o (top_rst_n)
+    .clk    (clk),
+    .rst_n_i(rst_n),
+    .rst_n_o(top_rst_n)
   );
 
   // No power control in this release, so every request is denied
   omq_qch u_qch (
-    .clk         (clk),
-    .rst_n       (top_rst_n),
-    .qreqn_i     (qreqn),
-    .accept_ok_i (1'b0),
-    .qacceptn_o  (qacceptn),
-    .qdeny_o     (qdeny),
-    .qch_run_o   (top_qch_run)
+    .clk        (clk),
+    .rst_n      (top_rst_n),
+    .qreqn_i    (qreqn),
+    .accept_ok_i(1'b0),
+    .qacceptn_o (qacceptn),
+    .qdeny_o    (qdeny),
+    .qch_run_o  (top_qch_run)
   );
 
   always @(posedge clk or negedge top_rst_n) begin
@@ -115,260 +115,294 @@ module omq_top (
   // ==========================================================================
 
   // Control read port
-  wire                    cmd_ctl_req_valid;
-  wire                    cmd_ctl_req_ready;
-  wire [  OMQ_ADDR_W-1:0] cmd_ctl_req_addr;
-  wire [OMQ_CTL_BYTES_W-1:0] cmd_ctl_req_bytes;
-  wire                    rd_ctl_valid;
-  wire                    rd_ctl_ready;
-  wire [  OMQ_DATA_W-1:0] rd_ctl_data;
-  wire                    rd_ctl_last;
-  wire [  OMQ_RESP_W-1:0] rd_ctl_resp;
+  wire                                            cmd_ctl_req_valid;
+  wire                                            cmd_ctl_req_ready;
+  wire [                          OMQ_ADDR_W-1:0] cmd_ctl_req_addr;
+  wire [                     OMQ_CTL_BYTES_W-1:0] cmd_ctl_req_bytes;
+  wire                                            rd_ctl_valid;
+  wire                                            rd_ctl_ready;
+  wire [                          OMQ_DATA_W-1:0] rd_ctl_data;
+  wire                                            rd_ctl_last;
+  wire [                          OMQ_RESP_W-1:0] rd_ctl_resp;
 
   // Configuration and phases
-  wire                       cmd_cfg_valid;
-  wire [OMQ_CFG_INDEX_W-1:0] cmd_cfg_index;
-  wire [     OMQ_DATA_W-1:0] cmd_cfg_data;
-  wire                       cmd_phase_start;
-  wire [     OMQ_MODE_W-1:0] cmd_phase_mode;
-  wire                       cmd_phase_drain;
-  wire                       cmd_phase_flush;
-  wire                       cmd_wr_flush;
-  wire [      OMQ_UNITS-1:0] unit_done;
-  wire [      OMQ_UNITS-1:0] unit_ack;
-  wire [      OMQ_UNITS-1:0] unit_err;
-  wire [    OMQ_UNITS*8-1:0] unit_err_code;
+  wire                                            cmd_cfg_valid;
+  wire [                     OMQ_CFG_INDEX_W-1:0] cmd_cfg_index;
+  wire [                          OMQ_DATA_W-1:0] cmd_cfg_data;
+  wire                                            cmd_phase_start;
+  wire [                          OMQ_MODE_W-1:0] cmd_phase_mode;
+  wire                                            cmd_phase_drain;
+  wire                                            cmd_phase_flush;
+  wire                                            cmd_wr_flush;
+  wire [                           OMQ_UNITS-1:0] unit_done;
+  wire [                           OMQ_UNITS-1:0] unit_ack;
+  wire [                           OMQ_UNITS-1:0] unit_err;
+  wire [                         OMQ_UNITS*8-1:0] unit_err_code;
 
   // Completion record
-  wire                   cmd_cmpl_valid;
-  wire                   cmd_cmpl_ready;
-  wire [ OMQ_ADDR_W-1:0] cmd_cmpl_addr;
-  wire [ OMQ_DATA_W-1:0] cmd_cmpl_data;
-  wire                   wr_cmpl_done;
-  wire [ OMQ_RESP_W-1:0] wr_cmpl_resp;
-  wire [OMQ_COUNT_W-1:0] wr_rows_out;
+  wire                                            cmd_cmpl_valid;
+  wire                                            cmd_cmpl_ready;
+  wire [                          OMQ_ADDR_W-1:0] cmd_cmpl_addr;
+  wire [                          OMQ_DATA_W-1:0] cmd_cmpl_data;
+  wire                                            wr_cmpl_done;
+  wire [                          OMQ_RESP_W-1:0] wr_cmpl_resp;
+  wire [                         OMQ_COUNT_W-1:0] wr_rows_out;
 
   // Batch stream
-  wire                   rd_bat_valid;
-  wire                   rd_bat_ready;
-  wire [OMQ_BATCH_W-1:0] rd_bat_data;
-  wire [ OMQ_NULL_W-1:0] rd_bat_null;
-  wire [  OMQ_LANES-1:0] rd_bat_lanes;
-  wire [  OMQ_ROW_W-1:0] rd_bat_row;
-  wire [OMQ_BEAT_IDX_W-1:0] rd_bat_beat;
-  wire                   rd_bat_last_beat;
-  wire                   rd_bat_last_batch;
+  wire                                            rd_bat_valid;
+  wire                                            rd_bat_ready;
+  wire [                         OMQ_BATCH_W-1:0] rd_bat_data;
+  wire [                          OMQ_NULL_W-1:0] rd_bat_null;
+  wire [                           OMQ_LANES-1:0] rd_bat_lanes;
+  wire [                           OMQ_ROW_W-1:0] rd_bat_row;
+  wire [                      OMQ_BEAT_IDX_W-1:0] rd_bat_beat;
+  wire                                            rd_bat_last_beat;
+  wire                                            rd_bat_last_batch;
 
   // String stream and LIKE results have no consumer or producer until the LIKE
   // unit is present
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                     flt_lk_ready;
-  wire                     rd_str_valid;
-  wire                     rd_str_ready;
-  wire [OMQ_STR_BYTES*8-1:0] rd_str_data;
-  wire [  OMQ_STR_BYTES-1:0] rd_str_byte;
-  wire [  OMQ_STR_BYTES-1:0] rd_str_end;
-  wire [  OMQ_STR_BYTES-1:0] rd_str_null;
+  wire                                            flt_lk_ready;
+  wire                                            rd_str_valid;
+  wire                                            rd_str_ready;
+  wire [                     OMQ_STR_BYTES*8-1:0] rd_str_data;
+  wire [                       OMQ_STR_BYTES-1:0] rd_str_byte;
+  wire [                       OMQ_STR_BYTES-1:0] rd_str_end;
+  wire [                       OMQ_STR_BYTES-1:0] rd_str_null;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Selected batch stream
-  wire                   flt_sel_valid;
-  wire                   flt_sel_ready;
-  wire [OMQ_BATCH_W-1:0] flt_sel_data;
-  wire [ OMQ_NULL_W-1:0] flt_sel_null;
-  wire [  OMQ_LANES-1:0] flt_sel_lanes;
-  wire [  OMQ_LANES-1:0] flt_sel_mask;
-  wire [  OMQ_ROW_W-1:0] flt_sel_row;
-  wire [OMQ_BEAT_IDX_W-1:0] flt_sel_beat;
-  wire                   flt_sel_last_beat;
-  wire                   flt_sel_last_batch;
-  wire                   wr_sel_ready;
-  wire                   hsh_sel_ready;
+  wire                                            flt_sel_valid;
+  wire                                            flt_sel_ready;
+  wire [                         OMQ_BATCH_W-1:0] flt_sel_data;
+  wire [                          OMQ_NULL_W-1:0] flt_sel_null;
+  wire [                           OMQ_LANES-1:0] flt_sel_lanes;
+  wire [                           OMQ_LANES-1:0] flt_sel_mask;
+  wire [                           OMQ_ROW_W-1:0] flt_sel_row;
+  wire [                      OMQ_BEAT_IDX_W-1:0] flt_sel_beat;
+  wire                                            flt_sel_last_beat;
+  wire                                            flt_sel_last_batch;
+  wire                                            wr_sel_ready;
+  wire                                            hsh_sel_ready;
+  wire                                            srt_sel_ready;
 
   // Sink records into omq_wr
-  wire                       snk_rec_valid;
-  wire                       snk_rec_ready;
-  wire [     OMQ_DATA_W-1:0] snk_rec_data;
-  wire [OMQ_REC_BYTES_W-1:0] snk_rec_bytes;
-  wire [OMQ_REC_COUNT_W-1:0] snk_rec_count;
-  wire                       join_rec_valid;
-  wire [     OMQ_DATA_W-1:0] join_rec_data;
-  wire [OMQ_REC_BYTES_W-1:0] join_rec_bytes;
-  wire [OMQ_REC_COUNT_W-1:0] join_rec_count;
-  wire                       agg_rec_valid;
-  wire [     OMQ_DATA_W-1:0] agg_rec_data;
-  wire [OMQ_REC_BYTES_W-1:0] agg_rec_bytes;
-  wire [OMQ_REC_COUNT_W-1:0] agg_rec_count;
+  wire                                            snk_rec_valid;
+  wire                                            snk_rec_ready;
+  wire [                          OMQ_DATA_W-1:0] snk_rec_data;
+  wire [                     OMQ_REC_BYTES_W-1:0] snk_rec_bytes;
+  wire [                     OMQ_REC_COUNT_W-1:0] snk_rec_count;
+  wire                                            join_rec_valid;
+  wire [                          OMQ_DATA_W-1:0] join_rec_data;
+  wire [                     OMQ_REC_BYTES_W-1:0] join_rec_bytes;
+  wire [                     OMQ_REC_COUNT_W-1:0] join_rec_count;
+  wire                                            agg_rec_valid;
+  wire [                          OMQ_DATA_W-1:0] agg_rec_data;
+  wire [                     OMQ_REC_BYTES_W-1:0] agg_rec_bytes;
+  wire [                     OMQ_REC_COUNT_W-1:0] agg_rec_count;
+  wire                                            srt_rec_valid;
+  wire [                          OMQ_DATA_W-1:0] srt_rec_data;
+  wire [                     OMQ_REC_BYTES_W-1:0] srt_rec_bytes;
+  wire [                     OMQ_REC_COUNT_W-1:0] srt_rec_count;
+
+  // Sort run contexts, run records and scratch records
+  wire                                            srt_ctx_valid;
+  wire                                            srt_ctx_ready;
+  wire [                       OMQ_SRT_WAY_W-1:0] srt_ctx_idx;
+  wire [                          OMQ_ADDR_W-1:0] srt_ctx_addr;
+  wire [                     OMQ_SRT_BYTES_W-1:0] srt_ctx_bytes;
+  wire                                            srt_ctx_last;
+  wire                                            srt_ctx_end;
+  wire                                            rd_rec_valid;
+  wire [                       OMQ_SRT_WAY_W-1:0] rd_rec_ctx;
+  wire [                       OMQ_SRT_REC_W-1:0] rd_rec_data;
+  wire                                            rd_rec_last;
+  wire [                        OMQ_SRT_WAYS-1:0] srt_rec_pop;
+  wire                                            srt_scr_valid;
+  wire                                            srt_scr_ready;
+  wire [                       OMQ_SRT_REC_W-1:0] srt_scr_data;
+  wire [                          OMQ_ADDR_W-1:0] srt_scr_base;
 
   // Key stream
-  wire                                    hsh_key_valid;
-  wire                                    hsh_key_ready;
-  wire [                 OMQ_KEY_LANES-1:0] hsh_key_lanes;
-  wire [      OMQ_KEY_LANES*OMQ_HASH_W-1:0] hsh_key_hash;
-  wire [       OMQ_KEY_LANES*OMQ_KEY_W-1:0] hsh_key_data;
-  wire [  OMQ_KEY_LANES*OMQ_KEY_NULL_W-1:0] hsh_key_null;
-  wire [       OMQ_KEY_LANES*OMQ_ROW_W-1:0] hsh_key_row;
+  wire                                            hsh_key_valid;
+  wire                                            hsh_key_ready;
+  wire [                       OMQ_KEY_LANES-1:0] hsh_key_lanes;
+  wire [            OMQ_KEY_LANES*OMQ_HASH_W-1:0] hsh_key_hash;
+  wire [             OMQ_KEY_LANES*OMQ_KEY_W-1:0] hsh_key_data;
+  wire [        OMQ_KEY_LANES*OMQ_KEY_NULL_W-1:0] hsh_key_null;
+  wire [             OMQ_KEY_LANES*OMQ_ROW_W-1:0] hsh_key_row;
   wire [OMQ_KEY_LANES*OMQ_MAX_AGGS*OMQ_AGG_W-1:0] hsh_key_agg;
-  wire [     OMQ_KEY_LANES*OMQ_MAX_AGGS-1:0] hsh_key_agg_null;
-  wire                                    hsh_key_last;
-  wire                                    join_key_ready;
-  wire                                    agg_key_ready;
+  wire [          OMQ_KEY_LANES*OMQ_MAX_AGGS-1:0] hsh_key_agg_null;
+  wire                                            hsh_key_last;
+  wire                                            join_key_ready;
+  wire                                            agg_key_ready;
 
   // Hash table ports
-  wire [                 OMQ_TBL_PORTS-1:0] tbl_req_valid;
-  wire [                 OMQ_TBL_PORTS-1:0] tbl_req_write;
-  wire [                 OMQ_TBL_PORTS-1:0] tbl_req_pair;
-  wire [                 OMQ_TBL_PORTS-1:0] tbl_req_lock;
-  wire [                 OMQ_TBL_PORTS-1:0] tbl_req_unlock;
-  wire [   OMQ_TBL_PORTS*OMQ_TBL_IDX_W-1:0] tbl_req_entry;
-  wire [  OMQ_TBL_PORTS*OMQ_TBL_PAIR_W-1:0] tbl_req_wdata;
-  wire [   OMQ_TBL_PORTS*OMQ_TBL_TAG_W-1:0] tbl_req_tag;
-  wire [                 OMQ_TBL_PORTS-1:0] tbl_req_ready;
-  wire [                 OMQ_TBL_PORTS-1:0] tbl_rsp_valid;
-  wire [   OMQ_TBL_PORTS*OMQ_TBL_TAG_W-1:0] tbl_rsp_tag;
-  wire [  OMQ_TBL_PORTS*OMQ_TBL_PAIR_W-1:0] tbl_rsp_data;
-  wire                                    tbl_busy;
-  wire [                 OMQ_KEY_LANES-1:0] tbl_alloc_valid;
-  wire [   OMQ_KEY_LANES*OMQ_TBL_IDX_W-1:0] tbl_alloc_entry;
-  wire [                 OMQ_KEY_LANES-1:0] tbl_alloc_take;
-  wire                                    tbl_park_valid;
-  wire [                 OMQ_TBL_IDX_W-1:0] tbl_park_entry;
-  wire                                    tbl_park_take;
+  wire [                       OMQ_TBL_PORTS-1:0] tbl_req_valid;
+  wire [                       OMQ_TBL_PORTS-1:0] tbl_req_write;
+  wire [                       OMQ_TBL_PORTS-1:0] tbl_req_pair;
+  wire [                       OMQ_TBL_PORTS-1:0] tbl_req_lock;
+  wire [                       OMQ_TBL_PORTS-1:0] tbl_req_unlock;
+  wire [         OMQ_TBL_PORTS*OMQ_TBL_IDX_W-1:0] tbl_req_entry;
+  wire [        OMQ_TBL_PORTS*OMQ_TBL_PAIR_W-1:0] tbl_req_wdata;
+  wire [         OMQ_TBL_PORTS*OMQ_TBL_TAG_W-1:0] tbl_req_tag;
+  wire [                       OMQ_TBL_PORTS-1:0] tbl_req_ready;
+  wire [                       OMQ_TBL_PORTS-1:0] tbl_rsp_valid;
+  wire [         OMQ_TBL_PORTS*OMQ_TBL_TAG_W-1:0] tbl_rsp_tag;
+  wire [        OMQ_TBL_PORTS*OMQ_TBL_PAIR_W-1:0] tbl_rsp_data;
+  wire                                            tbl_busy;
+  wire [                       OMQ_KEY_LANES-1:0] tbl_alloc_valid;
+  wire [         OMQ_KEY_LANES*OMQ_TBL_IDX_W-1:0] tbl_alloc_entry;
+  wire [                       OMQ_KEY_LANES-1:0] tbl_alloc_take;
+  wire                                            tbl_park_valid;
+  wire [                       OMQ_TBL_IDX_W-1:0] tbl_park_entry;
+  wire                                            tbl_park_take;
 
   // Table requests of each client, zero while it has no phase
-  wire [                 OMQ_TBL_PORTS-1:0] join_req_valid;
-  wire [                 OMQ_TBL_PORTS-1:0] join_req_write;
-  wire [                 OMQ_TBL_PORTS-1:0] join_req_pair;
-  wire [                 OMQ_TBL_PORTS-1:0] join_req_lock;
-  wire [                 OMQ_TBL_PORTS-1:0] join_req_unlock;
-  wire [   OMQ_TBL_PORTS*OMQ_TBL_IDX_W-1:0] join_req_entry;
-  wire [  OMQ_TBL_PORTS*OMQ_TBL_PAIR_W-1:0] join_req_wdata;
-  wire [   OMQ_TBL_PORTS*OMQ_TBL_TAG_W-1:0] join_req_tag;
-  wire [                 OMQ_KEY_LANES-1:0] join_alloc_take;
-  wire                                    join_park_take;
-  wire [                 OMQ_TBL_PORTS-1:0] agg_req_valid;
-  wire [                 OMQ_TBL_PORTS-1:0] agg_req_write;
-  wire [                 OMQ_TBL_PORTS-1:0] agg_req_pair;
-  wire [                 OMQ_TBL_PORTS-1:0] agg_req_lock;
-  wire [                 OMQ_TBL_PORTS-1:0] agg_req_unlock;
-  wire [   OMQ_TBL_PORTS*OMQ_TBL_IDX_W-1:0] agg_req_entry;
-  wire [  OMQ_TBL_PORTS*OMQ_TBL_PAIR_W-1:0] agg_req_wdata;
-  wire [   OMQ_TBL_PORTS*OMQ_TBL_TAG_W-1:0] agg_req_tag;
-  wire [                 OMQ_KEY_LANES-1:0] agg_alloc_take;
-  wire                                    agg_park_take;
+  wire [                       OMQ_TBL_PORTS-1:0] join_req_valid;
+  wire [                       OMQ_TBL_PORTS-1:0] join_req_write;
+  wire [                       OMQ_TBL_PORTS-1:0] join_req_pair;
+  wire [                       OMQ_TBL_PORTS-1:0] join_req_lock;
+  wire [                       OMQ_TBL_PORTS-1:0] join_req_unlock;
+  wire [         OMQ_TBL_PORTS*OMQ_TBL_IDX_W-1:0] join_req_entry;
+  wire [        OMQ_TBL_PORTS*OMQ_TBL_PAIR_W-1:0] join_req_wdata;
+  wire [         OMQ_TBL_PORTS*OMQ_TBL_TAG_W-1:0] join_req_tag;
+  wire [                       OMQ_KEY_LANES-1:0] join_alloc_take;
+  wire                                            join_park_take;
+  wire [                       OMQ_TBL_PORTS-1:0] agg_req_valid;
+  wire [                       OMQ_TBL_PORTS-1:0] agg_req_write;
+  wire [                       OMQ_TBL_PORTS-1:0] agg_req_pair;
+  wire [                       OMQ_TBL_PORTS-1:0] agg_req_lock;
+  wire [                       OMQ_TBL_PORTS-1:0] agg_req_unlock;
+  wire [         OMQ_TBL_PORTS*OMQ_TBL_IDX_W-1:0] agg_req_entry;
+  wire [        OMQ_TBL_PORTS*OMQ_TBL_PAIR_W-1:0] agg_req_wdata;
+  wire [         OMQ_TBL_PORTS*OMQ_TBL_TAG_W-1:0] agg_req_tag;
+  wire [                       OMQ_KEY_LANES-1:0] agg_alloc_take;
+  wire                                            agg_park_take;
 
   // Unit status
-  wire       rd_done;
-  wire       rd_ack;
-  wire       rd_err;
-  wire [7:0] rd_err_code;
-  wire       flt_done;
-  wire       flt_ack;
-  wire       wr_done;
-  wire       wr_ack;
-  wire       wr_err;
-  wire [7:0] wr_err_code;
-  wire       hsh_done;
-  wire       hsh_ack;
-  wire       join_done;
-  wire       join_ack;
-  wire       agg_done;
-  wire       agg_ack;
-  wire       agg_err;
-  wire [7:0] agg_err_code;
+  wire                                            rd_done;
+  wire                                            rd_ack;
+  wire                                            rd_err;
+  wire [                                     7:0] rd_err_code;
+  wire                                            flt_done;
+  wire                                            flt_ack;
+  wire                                            wr_done;
+  wire                                            wr_ack;
+  wire                                            wr_err;
+  wire [                                     7:0] wr_err_code;
+  wire                                            hsh_done;
+  wire                                            hsh_ack;
+  wire                                            join_done;
+  wire                                            join_ack;
+  wire                                            agg_done;
+  wire                                            agg_ack;
+  wire                                            agg_err;
+  wire [                                     7:0] agg_err_code;
+  wire                                            srt_done;
+  wire                                            srt_ack;
+  wire                                            srt_err;
+  wire [                                     7:0] srt_err_code;
+  wire                                            srt_more;
 
   // Units of later releases acknowledge at once
-  assign unit_done = {2'b11, agg_done, join_done, hsh_done, 1'b1, wr_done, flt_done, rd_done};
-  assign unit_ack  = {2'b11, agg_ack, join_ack, hsh_ack, 1'b1, wr_ack, flt_ack, rd_ack};
-  assign unit_err  = {2'b00, agg_err, 3'b000, wr_err, 1'b0, rd_err};
-  assign unit_err_code = {16'd0, agg_err_code, 24'd0, wr_err_code, 8'd0, rd_err_code};
+  assign unit_done = {
+    1'b1, srt_done, agg_done, join_done, hsh_done, 1'b1, wr_done, flt_done, rd_done
+  };
+  assign unit_ack = {1'b1, srt_ack, agg_ack, join_ack, hsh_ack, 1'b1, wr_ack, flt_ack, rd_ack};
+  assign unit_err = {1'b0, srt_err, agg_err, 3'b000, wr_err, 1'b0, rd_err};
+  assign unit_err_code = {8'd0, srt_err_code, agg_err_code, 24'd0, wr_err_code, 8'd0, rd_err_code};
 
   assign rd_str_ready = 1'b1;
 
   // Only the receiver that takes part in a phase raises its ready
-  assign flt_sel_ready = wr_sel_ready || hsh_sel_ready;
+  assign flt_sel_ready = wr_sel_ready || hsh_sel_ready || srt_sel_ready;
 
   assign hsh_key_ready = join_key_ready || agg_key_ready;
 
   // Table clients and record sinks, each idle outside its own phases
-  assign tbl_req_valid  = join_req_valid | agg_req_valid;
-  assign tbl_req_write  = join_req_write | agg_req_write;
-  assign tbl_req_pair   = join_req_pair | agg_req_pair;
-  assign tbl_req_lock   = join_req_lock | agg_req_lock;
+  assign tbl_req_valid = join_req_valid | agg_req_valid;
+  assign tbl_req_write = join_req_write | agg_req_write;
+  assign tbl_req_pair = join_req_pair | agg_req_pair;
+  assign tbl_req_lock = join_req_lock | agg_req_lock;
   assign tbl_req_unlock = join_req_unlock | agg_req_unlock;
-  assign tbl_req_entry  = join_req_entry | agg_req_entry;
-  assign tbl_req_wdata  = join_req_wdata | agg_req_wdata;
-  assign tbl_req_tag    = join_req_tag | agg_req_tag;
+  assign tbl_req_entry = join_req_entry | agg_req_entry;
+  assign tbl_req_wdata = join_req_wdata | agg_req_wdata;
+  assign tbl_req_tag = join_req_tag | agg_req_tag;
   assign tbl_alloc_take = join_alloc_take | agg_alloc_take;
-  assign tbl_park_take  = join_park_take | agg_park_take;
+  assign tbl_park_take = join_park_take | agg_park_take;
 
   // A record source may hold its last fields while valid is low, so each
   // one is gated by its own valid
-  assign snk_rec_valid  = join_rec_valid | agg_rec_valid;
+  assign snk_rec_valid = join_rec_valid | agg_rec_valid | srt_rec_valid;
   assign snk_rec_data   = ({OMQ_DATA_W{join_rec_valid}} & join_rec_data) |
-                          ({OMQ_DATA_W{agg_rec_valid}} & agg_rec_data);
+                          ({OMQ_DATA_W{agg_rec_valid}} & agg_rec_data) |
+                          ({OMQ_DATA_W{srt_rec_valid}} & srt_rec_data);
   assign snk_rec_bytes  = ({OMQ_REC_BYTES_W{join_rec_valid}} & join_rec_bytes) |
-                          ({OMQ_REC_BYTES_W{agg_rec_valid}} & agg_rec_bytes);
+                          ({OMQ_REC_BYTES_W{agg_rec_valid}} & agg_rec_bytes) |
+                          ({OMQ_REC_BYTES_W{srt_rec_valid}} & srt_rec_bytes);
   assign snk_rec_count  = ({OMQ_REC_COUNT_W{join_rec_valid}} & join_rec_count) |
-                          ({OMQ_REC_COUNT_W{agg_rec_valid}} & agg_rec_count);
+                          ({OMQ_REC_COUNT_W{agg_rec_valid}} & agg_rec_count) |
+                          ({OMQ_REC_COUNT_W{srt_rec_valid}} & srt_rec_count);
 
   // ==========================================================================
   // Command unit
   // ==========================================================================
 
   omq_cmd u_cmd (
-    .clk                 (clk),
-    .rst_n               (top_rst_n),
-    .s_axil_awaddr       (s_axil_awaddr),
-    .s_axil_awprot       (s_axil_awprot),
-    .s_axil_awvalid      (s_axil_awvalid),
-    .s_axil_awready      (s_axil_awready),
-    .s_axil_wdata        (s_axil_wdata),
-    .s_axil_wstrb        (s_axil_wstrb),
-    .s_axil_wvalid       (s_axil_wvalid),
-    .s_axil_wready       (s_axil_wready),
-    .s_axil_bresp        (s_axil_bresp),
-    .s_axil_bvalid       (s_axil_bvalid),
-    .s_axil_bready       (s_axil_bready),
-    .s_axil_araddr       (s_axil_araddr),
-    .s_axil_arprot       (s_axil_arprot),
-    .s_axil_arvalid      (s_axil_arvalid),
-    .s_axil_arready      (s_axil_arready),
-    .s_axil_rdata        (s_axil_rdata),
-    .s_axil_rresp        (s_axil_rresp),
-    .s_axil_rvalid       (s_axil_rvalid),
-    .s_axil_rready       (s_axil_rready),
-    .irq                 (irq),
-    .qch_run_i           (top_qch_run),
-    .cmd_busy_o          (top_cmd_busy),
-    .cmd_ctl_req_valid_o (cmd_ctl_req_valid),
-    .cmd_ctl_req_ready_i (cmd_ctl_req_ready),
-    .cmd_ctl_req_addr_o  (cmd_ctl_req_addr),
-    .cmd_ctl_req_bytes_o (cmd_ctl_req_bytes),
-    .rd_ctl_valid_i      (rd_ctl_valid),
-    .rd_ctl_ready_o      (rd_ctl_ready),
-    .rd_ctl_data_i       (rd_ctl_data),
-    .rd_ctl_last_i       (rd_ctl_last),
-    .rd_ctl_resp_i       (rd_ctl_resp),
-    .cmd_cfg_valid_o     (cmd_cfg_valid),
-    .cmd_cfg_index_o     (cmd_cfg_index),
-    .cmd_cfg_data_o      (cmd_cfg_data),
-    .cmd_phase_start_o   (cmd_phase_start),
-    .cmd_phase_mode_o    (cmd_phase_mode),
-    .cmd_phase_drain_o   (cmd_phase_drain),
-    .cmd_phase_flush_o   (cmd_phase_flush),
-    .cmd_wr_flush_o      (cmd_wr_flush),
-    .unit_done_i         (unit_done),
-    .unit_ack_i          (unit_ack),
-    .unit_err_i          (unit_err),
-    .unit_err_code_i     (unit_err_code),
-    .cmd_cmpl_valid_o    (cmd_cmpl_valid),
-    .cmd_cmpl_ready_i    (cmd_cmpl_ready),
-    .cmd_cmpl_addr_o     (cmd_cmpl_addr),
-    .cmd_cmpl_data_o     (cmd_cmpl_data),
-    .wr_cmpl_done_i      (wr_cmpl_done),
-    .wr_cmpl_resp_i      (wr_cmpl_resp),
-    .wr_rows_out_i       (wr_rows_out)
+    .clk                (clk),
+    .rst_n              (top_rst_n),
+    .s_axil_awaddr      (s_axil_awaddr),
+    .s_axil_awprot      (s_axil_awprot),
+    .s_axil_awvalid     (s_axil_awvalid),
+    .s_axil_awready     (s_axil_awready),
+    .s_axil_wdata       (s_axil_wdata),
+    .s_axil_wstrb       (s_axil_wstrb),
+    .s_axil_wvalid      (s_axil_wvalid),
+    .s_axil_wready      (s_axil_wready),
+    .s_axil_bresp       (s_axil_bresp),
+    .s_axil_bvalid      (s_axil_bvalid),
+    .s_axil_bready      (s_axil_bready),
+    .s_axil_araddr      (s_axil_araddr),
+    .s_axil_arprot      (s_axil_arprot),
+    .s_axil_arvalid     (s_axil_arvalid),
+    .s_axil_arready     (s_axil_arready),
+    .s_axil_rdata       (s_axil_rdata),
+    .s_axil_rresp       (s_axil_rresp),
+    .s_axil_rvalid      (s_axil_rvalid),
+    .s_axil_rready      (s_axil_rready),
+    .irq                (irq),
+    .qch_run_i          (top_qch_run),
+    .cmd_busy_o         (top_cmd_busy),
+    .cmd_ctl_req_valid_o(cmd_ctl_req_valid),
+    .cmd_ctl_req_ready_i(cmd_ctl_req_ready),
+    .cmd_ctl_req_addr_o (cmd_ctl_req_addr),
+    .cmd_ctl_req_bytes_o(cmd_ctl_req_bytes),
+    .rd_ctl_valid_i     (rd_ctl_valid),
+    .rd_ctl_ready_o     (rd_ctl_ready),
+    .rd_ctl_data_i      (rd_ctl_data),
+    .rd_ctl_last_i      (rd_ctl_last),
+    .rd_ctl_resp_i      (rd_ctl_resp),
+    .cmd_cfg_valid_o    (cmd_cfg_valid),
+    .cmd_cfg_index_o    (cmd_cfg_index),
+    .cmd_cfg_data_o     (cmd_cfg_data),
+    .cmd_phase_start_o  (cmd_phase_start),
+    .cmd_phase_mode_o   (cmd_phase_mode),
+    .cmd_phase_drain_o  (cmd_phase_drain),
+    .cmd_phase_flush_o  (cmd_phase_flush),
+    .cmd_wr_flush_o     (cmd_wr_flush),
+    .unit_done_i        (unit_done),
+    .unit_ack_i         (unit_ack),
+    .unit_err_i         (unit_err),
+    .unit_err_code_i    (unit_err_code),
+    .srt_more_i         (srt_more),
+    .cmd_cmpl_valid_o   (cmd_cmpl_valid),
+    .cmd_cmpl_ready_i   (cmd_cmpl_ready),
+    .cmd_cmpl_addr_o    (cmd_cmpl_addr),
+    .cmd_cmpl_data_o    (cmd_cmpl_data),
+    .wr_cmpl_done_i     (wr_cmpl_done),
+    .wr_cmpl_resp_i     (wr_cmpl_resp),
+    .wr_rows_out_i      (wr_rows_out)
   );
 
   // ==========================================================================
@@ -376,57 +410,69 @@ module omq_top (
   // ==========================================================================
 
   omq_rd u_rd (
-    .clk                 (clk),
-    .rst_n               (top_rst_n),
-    .m_axi_arid          (m_axi_arid),
-    .m_axi_araddr        (m_axi_araddr),
-    .m_axi_arlen         (m_axi_arlen),
-    .m_axi_arsize        (m_axi_arsize),
-    .m_axi_arburst       (m_axi_arburst),
-    .m_axi_arcache       (m_axi_arcache),
-    .m_axi_arprot        (m_axi_arprot),
-    .m_axi_arvalid       (m_axi_arvalid),
-    .m_axi_arready       (m_axi_arready),
-    .m_axi_rid           (m_axi_rid),
-    .m_axi_rdata         (m_axi_rdata),
-    .m_axi_rresp         (m_axi_rresp),
-    .m_axi_rlast         (m_axi_rlast),
-    .m_axi_rvalid        (m_axi_rvalid),
-    .m_axi_rready        (m_axi_rready),
-    .cmd_cfg_valid_i     (cmd_cfg_valid),
-    .cmd_cfg_index_i     (cmd_cfg_index),
-    .cmd_cfg_data_i      (cmd_cfg_data),
-    .cmd_phase_start_i   (cmd_phase_start),
-    .cmd_phase_mode_i    (cmd_phase_mode),
-    .cmd_phase_flush_i   (cmd_phase_flush),
-    .rd_done_o           (rd_done),
-    .rd_ack_o            (rd_ack),
-    .rd_err_o            (rd_err),
-    .rd_err_code_o       (rd_err_code),
-    .cmd_ctl_req_valid_i (cmd_ctl_req_valid),
-    .cmd_ctl_req_ready_o (cmd_ctl_req_ready),
-    .cmd_ctl_req_addr_i  (cmd_ctl_req_addr),
-    .cmd_ctl_req_bytes_i (cmd_ctl_req_bytes),
-    .rd_ctl_valid_o      (rd_ctl_valid),
-    .rd_ctl_ready_i      (rd_ctl_ready),
-    .rd_ctl_data_o       (rd_ctl_data),
-    .rd_ctl_last_o       (rd_ctl_last),
-    .rd_ctl_resp_o       (rd_ctl_resp),
-    .rd_bat_valid_o      (rd_bat_valid),
-    .rd_bat_ready_i      (rd_bat_ready),
-    .rd_bat_data_o       (rd_bat_data),
-    .rd_bat_null_o       (rd_bat_null),
-    .rd_bat_lanes_o      (rd_bat_lanes),
-    .rd_bat_row_o        (rd_bat_row),
-    .rd_bat_beat_o       (rd_bat_beat),
-    .rd_bat_last_beat_o  (rd_bat_last_beat),
-    .rd_bat_last_batch_o (rd_bat_last_batch),
-    .rd_str_valid_o      (rd_str_valid),
-    .rd_str_ready_i      (rd_str_ready),
-    .rd_str_data_o       (rd_str_data),
-    .rd_str_byte_o       (rd_str_byte),
-    .rd_str_end_o        (rd_str_end),
-    .rd_str_null_o       (rd_str_null)
+    .clk                (clk),
+    .rst_n              (top_rst_n),
+    .m_axi_arid         (m_axi_arid),
+    .m_axi_araddr       (m_axi_araddr),
+    .m_axi_arlen        (m_axi_arlen),
+    .m_axi_arsize       (m_axi_arsize),
+    .m_axi_arburst      (m_axi_arburst),
+    .m_axi_arcache      (m_axi_arcache),
+    .m_axi_arprot       (m_axi_arprot),
+    .m_axi_arvalid      (m_axi_arvalid),
+    .m_axi_arready      (m_axi_arready),
+    .m_axi_rid          (m_axi_rid),
+    .m_axi_rdata        (m_axi_rdata),
+    .m_axi_rresp        (m_axi_rresp),
+    .m_axi_rlast        (m_axi_rlast),
+    .m_axi_rvalid       (m_axi_rvalid),
+    .m_axi_rready       (m_axi_rready),
+    .cmd_cfg_valid_i    (cmd_cfg_valid),
+    .cmd_cfg_index_i    (cmd_cfg_index),
+    .cmd_cfg_data_i     (cmd_cfg_data),
+    .cmd_phase_start_i  (cmd_phase_start),
+    .cmd_phase_mode_i   (cmd_phase_mode),
+    .cmd_phase_flush_i  (cmd_phase_flush),
+    .rd_done_o          (rd_done),
+    .rd_ack_o           (rd_ack),
+    .rd_err_o           (rd_err),
+    .rd_err_code_o      (rd_err_code),
+    .cmd_ctl_req_valid_i(cmd_ctl_req_valid),
+    .cmd_ctl_req_ready_o(cmd_ctl_req_ready),
+    .cmd_ctl_req_addr_i (cmd_ctl_req_addr),
+    .cmd_ctl_req_bytes_i(cmd_ctl_req_bytes),
+    .rd_ctl_valid_o     (rd_ctl_valid),
+    .rd_ctl_ready_i     (rd_ctl_ready),
+    .rd_ctl_data_o      (rd_ctl_data),
+    .rd_ctl_last_o      (rd_ctl_last),
+    .rd_ctl_resp_o      (rd_ctl_resp),
+    .rd_bat_valid_o     (rd_bat_valid),
+    .rd_bat_ready_i     (rd_bat_ready),
+    .rd_bat_data_o      (rd_bat_data),
+    .rd_bat_null_o      (rd_bat_null),
+    .rd_bat_lanes_o     (rd_bat_lanes),
+    .rd_bat_row_o       (rd_bat_row),
+    .rd_bat_beat_o      (rd_bat_beat),
+    .rd_bat_last_beat_o (rd_bat_last_beat),
+    .rd_bat_last_batch_o(rd_bat_last_batch),
+    .rd_str_valid_o     (rd_str_valid),
+    .rd_str_ready_i     (rd_str_ready),
+    .rd_str_data_o      (rd_str_data),
+    .rd_str_byte_o      (rd_str_byte),
+    .rd_str_end_o       (rd_str_end),
+    .rd_str_null_o      (rd_str_null),
+    .srt_ctx_valid_i    (srt_ctx_valid),
+    .srt_ctx_ready_o    (srt_ctx_ready),
+    .srt_ctx_idx_i      (srt_ctx_idx),
+    .srt_ctx_addr_i     (srt_ctx_addr),
+    .srt_ctx_bytes_i    (srt_ctx_bytes),
+    .srt_ctx_last_i     (srt_ctx_last),
+    .srt_ctx_end_i      (srt_ctx_end),
+    .rd_rec_valid_o     (rd_rec_valid),
+    .rd_rec_ctx_o       (rd_rec_ctx),
+    .rd_rec_data_o      (rd_rec_data),
+    .rd_rec_last_o      (rd_rec_last),
+    .srt_rec_pop_i      (srt_rec_pop)
   );
 
   // ==========================================================================
@@ -434,39 +480,39 @@ module omq_top (
   // ==========================================================================
 
   omq_flt u_flt (
-    .clk                  (clk),
-    .rst_n                (top_rst_n),
-    .cmd_cfg_valid_i      (cmd_cfg_valid),
-    .cmd_cfg_index_i      (cmd_cfg_index),
-    .cmd_cfg_data_i       (cmd_cfg_data),
-    .cmd_phase_start_i    (cmd_phase_start),
-    .cmd_phase_mode_i     (cmd_phase_mode),
-    .cmd_phase_flush_i    (cmd_phase_flush),
-    .flt_done_o           (flt_done),
-    .flt_ack_o            (flt_ack),
-    .rd_bat_valid_i       (rd_bat_valid),
-    .rd_bat_ready_o       (rd_bat_ready),
-    .rd_bat_data_i        (rd_bat_data),
-    .rd_bat_null_i        (rd_bat_null),
-    .rd_bat_lanes_i       (rd_bat_lanes),
-    .rd_bat_row_i         (rd_bat_row),
-    .rd_bat_beat_i        (rd_bat_beat),
-    .rd_bat_last_beat_i   (rd_bat_last_beat),
-    .rd_bat_last_batch_i  (rd_bat_last_batch),
-    .lk_valid_i           (1'b0),
-    .lk_ready_o           (flt_lk_ready),
-    .lk_true_i            (8'd0),
-    .lk_null_i            (8'd0),
-    .flt_sel_valid_o      (flt_sel_valid),
-    .flt_sel_ready_i      (flt_sel_ready),
-    .flt_sel_data_o       (flt_sel_data),
-    .flt_sel_null_o       (flt_sel_null),
-    .flt_sel_lanes_o      (flt_sel_lanes),
-    .flt_sel_mask_o       (flt_sel_mask),
-    .flt_sel_row_o        (flt_sel_row),
-    .flt_sel_beat_o       (flt_sel_beat),
-    .flt_sel_last_beat_o  (flt_sel_last_beat),
-    .flt_sel_last_batch_o (flt_sel_last_batch)
+    .clk                 (clk),
+    .rst_n               (top_rst_n),
+    .cmd_cfg_valid_i     (cmd_cfg_valid),
+    .cmd_cfg_index_i     (cmd_cfg_index),
+    .cmd_cfg_data_i      (cmd_cfg_data),
+    .cmd_phase_start_i   (cmd_phase_start),
+    .cmd_phase_mode_i    (cmd_phase_mode),
+    .cmd_phase_flush_i   (cmd_phase_flush),
+    .flt_done_o          (flt_done),
+    .flt_ack_o           (flt_ack),
+    .rd_bat_valid_i      (rd_bat_valid),
+    .rd_bat_ready_o      (rd_bat_ready),
+    .rd_bat_data_i       (rd_bat_data),
+    .rd_bat_null_i       (rd_bat_null),
+    .rd_bat_lanes_i      (rd_bat_lanes),
+    .rd_bat_row_i        (rd_bat_row),
+    .rd_bat_beat_i       (rd_bat_beat),
+    .rd_bat_last_beat_i  (rd_bat_last_beat),
+    .rd_bat_last_batch_i (rd_bat_last_batch),
+    .lk_valid_i          (1'b0),
+    .lk_ready_o          (flt_lk_ready),
+    .lk_true_i           (8'd0),
+    .lk_null_i           (8'd0),
+    .flt_sel_valid_o     (flt_sel_valid),
+    .flt_sel_ready_i     (flt_sel_ready),
+    .flt_sel_data_o      (flt_sel_data),
+    .flt_sel_null_o      (flt_sel_null),
+    .flt_sel_lanes_o     (flt_sel_lanes),
+    .flt_sel_mask_o      (flt_sel_mask),
+    .flt_sel_row_o       (flt_sel_row),
+    .flt_sel_beat_o      (flt_sel_beat),
+    .flt_sel_last_beat_o (flt_sel_last_beat),
+    .flt_sel_last_batch_o(flt_sel_last_batch)
   );
 
   // ==========================================================================
@@ -474,36 +520,36 @@ module omq_top (
   // ==========================================================================
 
   omq_hsh u_hsh (
-    .clk                  (clk),
-    .rst_n                (top_rst_n),
-    .cmd_cfg_valid_i      (cmd_cfg_valid),
-    .cmd_cfg_index_i      (cmd_cfg_index),
-    .cmd_cfg_data_i       (cmd_cfg_data),
-    .cmd_phase_start_i    (cmd_phase_start),
-    .cmd_phase_mode_i     (cmd_phase_mode),
-    .cmd_phase_flush_i    (cmd_phase_flush),
-    .hsh_done_o           (hsh_done),
-    .hsh_ack_o            (hsh_ack),
-    .flt_sel_valid_i      (flt_sel_valid),
-    .flt_sel_data_i       (flt_sel_data),
-    .flt_sel_null_i       (flt_sel_null),
-    .flt_sel_lanes_i      (flt_sel_lanes),
-    .flt_sel_mask_i       (flt_sel_mask),
-    .flt_sel_row_i        (flt_sel_row),
-    .flt_sel_beat_i       (flt_sel_beat),
-    .flt_sel_last_beat_i  (flt_sel_last_beat),
-    .flt_sel_last_batch_i (flt_sel_last_batch),
-    .hsh_sel_ready_o      (hsh_sel_ready),
-    .hsh_key_valid_o      (hsh_key_valid),
-    .hsh_key_lanes_o      (hsh_key_lanes),
-    .hsh_key_hash_o       (hsh_key_hash),
-    .hsh_key_data_o       (hsh_key_data),
-    .hsh_key_null_o       (hsh_key_null),
-    .hsh_key_row_o        (hsh_key_row),
-    .hsh_key_agg_o        (hsh_key_agg),
-    .hsh_key_agg_null_o   (hsh_key_agg_null),
-    .hsh_key_last_o       (hsh_key_last),
-    .hsh_key_ready_i      (hsh_key_ready)
+    .clk                 (clk),
+    .rst_n               (top_rst_n),
+    .cmd_cfg_valid_i     (cmd_cfg_valid),
+    .cmd_cfg_index_i     (cmd_cfg_index),
+    .cmd_cfg_data_i      (cmd_cfg_data),
+    .cmd_phase_start_i   (cmd_phase_start),
+    .cmd_phase_mode_i    (cmd_phase_mode),
+    .cmd_phase_flush_i   (cmd_phase_flush),
+    .hsh_done_o          (hsh_done),
+    .hsh_ack_o           (hsh_ack),
+    .flt_sel_valid_i     (flt_sel_valid),
+    .flt_sel_data_i      (flt_sel_data),
+    .flt_sel_null_i      (flt_sel_null),
+    .flt_sel_lanes_i     (flt_sel_lanes),
+    .flt_sel_mask_i      (flt_sel_mask),
+    .flt_sel_row_i       (flt_sel_row),
+    .flt_sel_beat_i      (flt_sel_beat),
+    .flt_sel_last_beat_i (flt_sel_last_beat),
+    .flt_sel_last_batch_i(flt_sel_last_batch),
+    .hsh_sel_ready_o     (hsh_sel_ready),
+    .hsh_key_valid_o     (hsh_key_valid),
+    .hsh_key_lanes_o     (hsh_key_lanes),
+    .hsh_key_hash_o      (hsh_key_hash),
+    .hsh_key_data_o      (hsh_key_data),
+    .hsh_key_null_o      (hsh_key_null),
+    .hsh_key_row_o       (hsh_key_row),
+    .hsh_key_agg_o       (hsh_key_agg),
+    .hsh_key_agg_null_o  (hsh_key_agg_null),
+    .hsh_key_last_o      (hsh_key_last),
+    .hsh_key_ready_i     (hsh_key_ready)
   );
 
   // ==========================================================================
@@ -511,29 +557,29 @@ module omq_top (
   // ==========================================================================
 
   omq_tbl u_tbl (
-    .clk               (clk),
-    .rst_n             (top_rst_n),
-    .cmd_phase_start_i (cmd_phase_start),
-    .cmd_phase_mode_i  (cmd_phase_mode),
-    .tbl_busy_o        (tbl_busy),
-    .tbl_req_valid_i   (tbl_req_valid),
-    .tbl_req_write_i   (tbl_req_write),
-    .tbl_req_pair_i    (tbl_req_pair),
-    .tbl_req_lock_i    (tbl_req_lock),
-    .tbl_req_unlock_i  (tbl_req_unlock),
-    .tbl_req_entry_i   (tbl_req_entry),
-    .tbl_req_wdata_i   (tbl_req_wdata),
-    .tbl_req_tag_i     (tbl_req_tag),
-    .tbl_req_ready_o   (tbl_req_ready),
-    .tbl_rsp_valid_o   (tbl_rsp_valid),
-    .tbl_rsp_tag_o     (tbl_rsp_tag),
-    .tbl_rsp_data_o    (tbl_rsp_data),
-    .tbl_alloc_valid_o (tbl_alloc_valid),
-    .tbl_alloc_entry_o (tbl_alloc_entry),
-    .tbl_alloc_take_i  (tbl_alloc_take),
-    .tbl_park_valid_o  (tbl_park_valid),
-    .tbl_park_entry_o  (tbl_park_entry),
-    .tbl_park_take_i   (tbl_park_take)
+    .clk              (clk),
+    .rst_n            (top_rst_n),
+    .cmd_phase_start_i(cmd_phase_start),
+    .cmd_phase_mode_i (cmd_phase_mode),
+    .tbl_busy_o       (tbl_busy),
+    .tbl_req_valid_i  (tbl_req_valid),
+    .tbl_req_write_i  (tbl_req_write),
+    .tbl_req_pair_i   (tbl_req_pair),
+    .tbl_req_lock_i   (tbl_req_lock),
+    .tbl_req_unlock_i (tbl_req_unlock),
+    .tbl_req_entry_i  (tbl_req_entry),
+    .tbl_req_wdata_i  (tbl_req_wdata),
+    .tbl_req_tag_i    (tbl_req_tag),
+    .tbl_req_ready_o  (tbl_req_ready),
+    .tbl_rsp_valid_o  (tbl_rsp_valid),
+    .tbl_rsp_tag_o    (tbl_rsp_tag),
+    .tbl_rsp_data_o   (tbl_rsp_data),
+    .tbl_alloc_valid_o(tbl_alloc_valid),
+    .tbl_alloc_entry_o(tbl_alloc_entry),
+    .tbl_alloc_take_i (tbl_alloc_take),
+    .tbl_park_valid_o (tbl_park_valid),
+    .tbl_park_entry_o (tbl_park_entry),
+    .tbl_park_take_i  (tbl_park_take)
   );
 
   // ==========================================================================
@@ -541,6 +587,55 @@ module omq_top (
   // ==========================================================================
 
   omq_join u_join (
+    .clk              (clk),
+    .rst_n            (top_rst_n),
+    .cmd_cfg_valid_i  (cmd_cfg_valid),
+    .cmd_cfg_index_i  (cmd_cfg_index),
+    .cmd_cfg_data_i   (cmd_cfg_data),
+    .cmd_phase_start_i(cmd_phase_start),
+    .cmd_phase_mode_i (cmd_phase_mode),
+    .cmd_phase_flush_i(cmd_phase_flush),
+    .join_done_o      (join_done),
+    .join_ack_o       (join_ack),
+    .hsh_key_valid_i  (hsh_key_valid),
+    .hsh_key_lanes_i  (hsh_key_lanes),
+    .hsh_key_hash_i   (hsh_key_hash),
+    .hsh_key_data_i   (hsh_key_data),
+    .hsh_key_null_i   (hsh_key_null),
+    .hsh_key_row_i    (hsh_key_row),
+    .hsh_key_last_i   (hsh_key_last),
+    .join_key_ready_o (join_key_ready),
+    .join_req_valid_o (join_req_valid),
+    .join_req_write_o (join_req_write),
+    .join_req_pair_o  (join_req_pair),
+    .join_req_lock_o  (join_req_lock),
+    .join_req_unlock_o(join_req_unlock),
+    .join_req_entry_o (join_req_entry),
+    .join_req_wdata_o (join_req_wdata),
+    .join_req_tag_o   (join_req_tag),
+    .tbl_req_ready_i  (tbl_req_ready),
+    .tbl_rsp_valid_i  (tbl_rsp_valid),
+    .tbl_rsp_tag_i    (tbl_rsp_tag),
+    .tbl_rsp_data_i   (tbl_rsp_data),
+    .tbl_busy_i       (tbl_busy),
+    .tbl_alloc_valid_i(tbl_alloc_valid),
+    .tbl_alloc_entry_i(tbl_alloc_entry),
+    .join_alloc_take_o(join_alloc_take),
+    .tbl_park_valid_i (tbl_park_valid),
+    .tbl_park_entry_i (tbl_park_entry),
+    .join_park_take_o (join_park_take),
+    .snk_rec_valid_o  (join_rec_valid),
+    .snk_rec_data_o   (join_rec_data),
+    .snk_rec_bytes_o  (join_rec_bytes),
+    .snk_rec_count_o  (join_rec_count),
+    .snk_rec_ready_i  (snk_rec_ready)
+  );
+
+  // ==========================================================================
+  // Group-by
+  // ==========================================================================
+
+  omq_agg u_agg (
     .clk               (clk),
     .rst_n             (top_rst_n),
     .cmd_cfg_valid_i   (cmd_cfg_valid),
@@ -549,24 +644,27 @@ module omq_top (
     .cmd_phase_start_i (cmd_phase_start),
     .cmd_phase_mode_i  (cmd_phase_mode),
     .cmd_phase_flush_i (cmd_phase_flush),
-    .join_done_o       (join_done),
-    .join_ack_o        (join_ack),
+    .agg_done_o        (agg_done),
+    .agg_ack_o         (agg_ack),
+    .agg_err_o         (agg_err),
+    .agg_err_code_o    (agg_err_code),
     .hsh_key_valid_i   (hsh_key_valid),
     .hsh_key_lanes_i   (hsh_key_lanes),
     .hsh_key_hash_i    (hsh_key_hash),
     .hsh_key_data_i    (hsh_key_data),
     .hsh_key_null_i    (hsh_key_null),
-    .hsh_key_row_i     (hsh_key_row),
+    .hsh_key_agg_i     (hsh_key_agg),
+    .hsh_key_agg_null_i(hsh_key_agg_null),
     .hsh_key_last_i    (hsh_key_last),
-    .join_key_ready_o  (join_key_ready),
-    .join_req_valid_o  (join_req_valid),
-    .join_req_write_o  (join_req_write),
-    .join_req_pair_o   (join_req_pair),
-    .join_req_lock_o   (join_req_lock),
-    .join_req_unlock_o (join_req_unlock),
-    .join_req_entry_o  (join_req_entry),
-    .join_req_wdata_o  (join_req_wdata),
-    .join_req_tag_o    (join_req_tag),
+    .agg_key_ready_o   (agg_key_ready),
+    .agg_req_valid_o   (agg_req_valid),
+    .agg_req_write_o   (agg_req_write),
+    .agg_req_pair_o    (agg_req_pair),
+    .agg_req_lock_o    (agg_req_lock),
+    .agg_req_unlock_o  (agg_req_unlock),
+    .agg_req_entry_o   (agg_req_entry),
+    .agg_req_wdata_o   (agg_req_wdata),
+    .agg_req_tag_o     (agg_req_tag),
     .tbl_req_ready_i   (tbl_req_ready),
     .tbl_rsp_valid_i   (tbl_rsp_valid),
     .tbl_rsp_tag_i     (tbl_rsp_tag),
@@ -574,67 +672,66 @@ module omq_top (
     .tbl_busy_i        (tbl_busy),
     .tbl_alloc_valid_i (tbl_alloc_valid),
     .tbl_alloc_entry_i (tbl_alloc_entry),
-    .join_alloc_take_o (join_alloc_take),
+    .agg_alloc_take_o  (agg_alloc_take),
     .tbl_park_valid_i  (tbl_park_valid),
     .tbl_park_entry_i  (tbl_park_entry),
-    .join_park_take_o  (join_park_take),
-    .snk_rec_valid_o   (join_rec_valid),
-    .snk_rec_data_o    (join_rec_data),
-    .snk_rec_bytes_o   (join_rec_bytes),
-    .snk_rec_count_o   (join_rec_count),
+    .agg_park_take_o   (agg_park_take),
+    .snk_rec_valid_o   (agg_rec_valid),
+    .snk_rec_data_o    (agg_rec_data),
+    .snk_rec_bytes_o   (agg_rec_bytes),
+    .snk_rec_count_o   (agg_rec_count),
     .snk_rec_ready_i   (snk_rec_ready)
   );
 
   // ==========================================================================
-  // Group-by
+  // Sort
   // ==========================================================================
 
-  omq_agg u_agg (
-    .clk                (clk),
-    .rst_n              (top_rst_n),
-    .cmd_cfg_valid_i    (cmd_cfg_valid),
-    .cmd_cfg_index_i    (cmd_cfg_index),
-    .cmd_cfg_data_i     (cmd_cfg_data),
-    .cmd_phase_start_i  (cmd_phase_start),
-    .cmd_phase_mode_i   (cmd_phase_mode),
-    .cmd_phase_flush_i  (cmd_phase_flush),
-    .agg_done_o         (agg_done),
-    .agg_ack_o          (agg_ack),
-    .agg_err_o          (agg_err),
-    .agg_err_code_o     (agg_err_code),
-    .hsh_key_valid_i    (hsh_key_valid),
-    .hsh_key_lanes_i    (hsh_key_lanes),
-    .hsh_key_hash_i     (hsh_key_hash),
-    .hsh_key_data_i     (hsh_key_data),
-    .hsh_key_null_i     (hsh_key_null),
-    .hsh_key_agg_i      (hsh_key_agg),
-    .hsh_key_agg_null_i (hsh_key_agg_null),
-    .hsh_key_last_i     (hsh_key_last),
-    .agg_key_ready_o    (agg_key_ready),
-    .agg_req_valid_o    (agg_req_valid),
-    .agg_req_write_o    (agg_req_write),
-    .agg_req_pair_o     (agg_req_pair),
-    .agg_req_lock_o     (agg_req_lock),
-    .agg_req_unlock_o   (agg_req_unlock),
-    .agg_req_entry_o    (agg_req_entry),
-    .agg_req_wdata_o    (agg_req_wdata),
-    .agg_req_tag_o      (agg_req_tag),
-    .tbl_req_ready_i    (tbl_req_ready),
-    .tbl_rsp_valid_i    (tbl_rsp_valid),
-    .tbl_rsp_tag_i      (tbl_rsp_tag),
-    .tbl_rsp_data_i     (tbl_rsp_data),
-    .tbl_busy_i         (tbl_busy),
-    .tbl_alloc_valid_i  (tbl_alloc_valid),
-    .tbl_alloc_entry_i  (tbl_alloc_entry),
-    .agg_alloc_take_o   (agg_alloc_take),
-    .tbl_park_valid_i   (tbl_park_valid),
-    .tbl_park_entry_i   (tbl_park_entry),
-    .agg_park_take_o    (agg_park_take),
-    .snk_rec_valid_o    (agg_rec_valid),
-    .snk_rec_data_o     (agg_rec_data),
-    .snk_rec_bytes_o    (agg_rec_bytes),
-    .snk_rec_count_o    (agg_rec_count),
-    .snk_rec_ready_i    (snk_rec_ready)
+  omq_srt u_srt (
+    .clk                 (clk),
+    .rst_n               (top_rst_n),
+    .cmd_cfg_valid_i     (cmd_cfg_valid),
+    .cmd_cfg_index_i     (cmd_cfg_index),
+    .cmd_cfg_data_i      (cmd_cfg_data),
+    .cmd_phase_start_i   (cmd_phase_start),
+    .cmd_phase_mode_i    (cmd_phase_mode),
+    .cmd_phase_flush_i   (cmd_phase_flush),
+    .srt_done_o          (srt_done),
+    .srt_ack_o           (srt_ack),
+    .srt_err_o           (srt_err),
+    .srt_err_code_o      (srt_err_code),
+    .srt_more_o          (srt_more),
+    .flt_sel_valid_i     (flt_sel_valid),
+    .flt_sel_data_i      (flt_sel_data),
+    .flt_sel_null_i      (flt_sel_null),
+    .flt_sel_lanes_i     (flt_sel_lanes),
+    .flt_sel_mask_i      (flt_sel_mask),
+    .flt_sel_row_i       (flt_sel_row),
+    .flt_sel_beat_i      (flt_sel_beat),
+    .flt_sel_last_beat_i (flt_sel_last_beat),
+    .flt_sel_last_batch_i(flt_sel_last_batch),
+    .srt_sel_ready_o     (srt_sel_ready),
+    .srt_ctx_valid_o     (srt_ctx_valid),
+    .srt_ctx_ready_i     (srt_ctx_ready),
+    .srt_ctx_idx_o       (srt_ctx_idx),
+    .srt_ctx_addr_o      (srt_ctx_addr),
+    .srt_ctx_bytes_o     (srt_ctx_bytes),
+    .srt_ctx_last_o      (srt_ctx_last),
+    .srt_ctx_end_o       (srt_ctx_end),
+    .rd_rec_valid_i      (rd_rec_valid),
+    .rd_rec_ctx_i        (rd_rec_ctx),
+    .rd_rec_data_i       (rd_rec_data),
+    .rd_rec_last_i       (rd_rec_last),
+    .srt_rec_pop_o       (srt_rec_pop),
+    .srt_scr_valid_o     (srt_scr_valid),
+    .srt_scr_ready_i     (srt_scr_ready),
+    .srt_scr_data_o      (srt_scr_data),
+    .srt_scr_base_o      (srt_scr_base),
+    .snk_rec_valid_o     (srt_rec_valid),
+    .snk_rec_ready_i     (snk_rec_ready),
+    .snk_rec_data_o      (srt_rec_data),
+    .snk_rec_bytes_o     (srt_rec_bytes),
+    .snk_rec_count_o     (srt_rec_count)
   );
 
   // ==========================================================================
@@ -642,59 +739,63 @@ module omq_top (
   // ==========================================================================
 
   omq_wr u_wr (
-    .clk                  (clk),
-    .rst_n                (top_rst_n),
-    .m_axi_awid           (m_axi_awid),
-    .m_axi_awaddr         (m_axi_awaddr),
-    .m_axi_awlen          (m_axi_awlen),
-    .m_axi_awsize         (m_axi_awsize),
-    .m_axi_awburst        (m_axi_awburst),
-    .m_axi_awcache        (m_axi_awcache),
-    .m_axi_awprot         (m_axi_awprot),
-    .m_axi_awvalid        (m_axi_awvalid),
-    .m_axi_awready        (m_axi_awready),
-    .m_axi_wdata          (m_axi_wdata),
-    .m_axi_wstrb          (m_axi_wstrb),
-    .m_axi_wlast          (m_axi_wlast),
-    .m_axi_wvalid         (m_axi_wvalid),
-    .m_axi_wready         (m_axi_wready),
-    .m_axi_bid            (m_axi_bid),
-    .m_axi_bresp          (m_axi_bresp),
-    .m_axi_bvalid         (m_axi_bvalid),
-    .m_axi_bready         (m_axi_bready),
-    .cmd_cfg_valid_i      (cmd_cfg_valid),
-    .cmd_cfg_index_i      (cmd_cfg_index),
-    .cmd_cfg_data_i       (cmd_cfg_data),
-    .cmd_phase_start_i    (cmd_phase_start),
-    .cmd_phase_mode_i     (cmd_phase_mode),
-    .cmd_phase_drain_i    (cmd_phase_drain),
-    .cmd_wr_flush_i       (cmd_wr_flush),
-    .wr_done_o            (wr_done),
-    .wr_ack_o             (wr_ack),
-    .wr_err_o             (wr_err),
-    .wr_err_code_o        (wr_err_code),
-    .flt_sel_valid_i      (flt_sel_valid),
-    .flt_sel_ready_o      (wr_sel_ready),
-    .flt_sel_data_i       (flt_sel_data),
-    .flt_sel_null_i       (flt_sel_null),
-    .flt_sel_lanes_i      (flt_sel_lanes),
-    .flt_sel_mask_i       (flt_sel_mask),
-    .flt_sel_row_i        (flt_sel_row),
-    .flt_sel_beat_i       (flt_sel_beat),
-    .flt_sel_last_beat_i  (flt_sel_last_beat),
-    .flt_sel_last_batch_i (flt_sel_last_batch),
-    .snk_rec_valid_i      (snk_rec_valid),
-    .snk_rec_ready_o      (snk_rec_ready),
-    .snk_rec_data_i       (snk_rec_data),
-    .snk_rec_bytes_i      (snk_rec_bytes),
-    .snk_rec_count_i      (snk_rec_count),
-    .cmd_cmpl_valid_i     (cmd_cmpl_valid),
-    .cmd_cmpl_ready_o     (cmd_cmpl_ready),
-    .cmd_cmpl_addr_i      (cmd_cmpl_addr),
-    .cmd_cmpl_data_i      (cmd_cmpl_data),
-    .wr_cmpl_done_o       (wr_cmpl_done),
-    .wr_cmpl_resp_o       (wr_cmpl_resp),
-    .wr_rows_out_o        (wr_rows_out)
+    .clk                 (clk),
+    .rst_n               (top_rst_n),
+    .m_axi_awid          (m_axi_awid),
+    .m_axi_awaddr        (m_axi_awaddr),
+    .m_axi_awlen         (m_axi_awlen),
+    .m_axi_awsize        (m_axi_awsize),
+    .m_axi_awburst       (m_axi_awburst),
+    .m_axi_awcache       (m_axi_awcache),
+    .m_axi_awprot        (m_axi_awprot),
+    .m_axi_awvalid       (m_axi_awvalid),
+    .m_axi_awready       (m_axi_awready),
+    .m_axi_wdata         (m_axi_wdata),
+    .m_axi_wstrb         (m_axi_wstrb),
+    .m_axi_wlast         (m_axi_wlast),
+    .m_axi_wvalid        (m_axi_wvalid),
+    .m_axi_wready        (m_axi_wready),
+    .m_axi_bid           (m_axi_bid),
+    .m_axi_bresp         (m_axi_bresp),
+    .m_axi_bvalid        (m_axi_bvalid),
+    .m_axi_bready        (m_axi_bready),
+    .cmd_cfg_valid_i     (cmd_cfg_valid),
+    .cmd_cfg_index_i     (cmd_cfg_index),
+    .cmd_cfg_data_i      (cmd_cfg_data),
+    .cmd_phase_start_i   (cmd_phase_start),
+    .cmd_phase_mode_i    (cmd_phase_mode),
+    .cmd_phase_drain_i   (cmd_phase_drain),
+    .cmd_wr_flush_i      (cmd_wr_flush),
+    .wr_done_o           (wr_done),
+    .wr_ack_o            (wr_ack),
+    .wr_err_o            (wr_err),
+    .wr_err_code_o       (wr_err_code),
+    .flt_sel_valid_i     (flt_sel_valid),
+    .flt_sel_ready_o     (wr_sel_ready),
+    .flt_sel_data_i      (flt_sel_data),
+    .flt_sel_null_i      (flt_sel_null),
+    .flt_sel_lanes_i     (flt_sel_lanes),
+    .flt_sel_mask_i      (flt_sel_mask),
+    .flt_sel_row_i       (flt_sel_row),
+    .flt_sel_beat_i      (flt_sel_beat),
+    .flt_sel_last_beat_i (flt_sel_last_beat),
+    .flt_sel_last_batch_i(flt_sel_last_batch),
+    .snk_rec_valid_i     (snk_rec_valid),
+    .snk_rec_ready_o     (snk_rec_ready),
+    .snk_rec_data_i      (snk_rec_data),
+    .snk_rec_bytes_i     (snk_rec_bytes),
+    .snk_rec_count_i     (snk_rec_count),
+    .scr_rec_valid_i     (srt_scr_valid),
+    .scr_rec_ready_o     (srt_scr_ready),
+    .scr_rec_data_i      (srt_scr_data),
+    .scr_rec_base_i      (srt_scr_base),
+    .cmd_cmpl_valid_i    (cmd_cmpl_valid),
+    .cmd_cmpl_ready_o    (cmd_cmpl_ready),
+    .cmd_cmpl_addr_i     (cmd_cmpl_addr),
+    .cmd_cmpl_data_i     (cmd_cmpl_data),
+    .wr_cmpl_done_o      (wr_cmpl_done),
+    .wr_cmpl_resp_o      (wr_cmpl_resp),
+    .wr_rows_out_o       (wr_rows_out)
   );
 
 endmodule

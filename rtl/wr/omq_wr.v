@@ -3,59 +3,63 @@
 // ============================================================================
 
 module omq_wr (
-    clk,
-    rst_n,
-    m_axi_awid,
-    m_axi_awaddr,
-    m_axi_awlen,
-    m_axi_awsize,
-    m_axi_awburst,
-    m_axi_awcache,
-    m_axi_awprot,
-    m_axi_awvalid,
-    m_axi_awready,
-    m_axi_wdata,
-    m_axi_wstrb,
-    m_axi_wlast,
-    m_axi_wvalid,
-    m_axi_wready,
-    m_axi_bid,
-    m_axi_bresp,
-    m_axi_bvalid,
-    m_axi_bready,
-    cmd_cfg_valid_i,
-    cmd_cfg_index_i,
-    cmd_cfg_data_i,
-    cmd_phase_start_i,
-    cmd_phase_mode_i,
-    cmd_phase_drain_i,
-    cmd_wr_flush_i,
-    wr_done_o,
-    wr_ack_o,
-    wr_err_o,
-    wr_err_code_o,
-    flt_sel_valid_i,
-    flt_sel_ready_o,
-    flt_sel_data_i,
-    flt_sel_null_i,
-    flt_sel_lanes_i,
-    flt_sel_mask_i,
-    flt_sel_row_i,
-    flt_sel_beat_i,
-    flt_sel_last_beat_i,
-    flt_sel_last_batch_i,
-    snk_rec_valid_i,
-    snk_rec_ready_o,
-    snk_rec_data_i,
-    snk_rec_bytes_i,
-    snk_rec_count_i,
-    cmd_cmpl_valid_i,
-    cmd_cmpl_ready_o,
-    cmd_cmpl_addr_i,
-    cmd_cmpl_data_i,
-    wr_cmpl_done_o,
-    wr_cmpl_resp_o,
-    wr_rows_out_o
+  clk,
+  rst_n,
+  m_axi_awid,
+  m_axi_awaddr,
+  m_axi_awlen,
+  m_axi_awsize,
+  m_axi_awburst,
+  m_axi_awcache,
+  m_axi_awprot,
+  m_axi_awvalid,
+  m_axi_awready,
+  m_axi_wdata,
+  m_axi_wstrb,
+  m_axi_wlast,
+  m_axi_wvalid,
+  m_axi_wready,
+  m_axi_bid,
+  m_axi_bresp,
+  m_axi_bvalid,
+  m_axi_bready,
+  cmd_cfg_valid_i,
+  cmd_cfg_index_i,
+  cmd_cfg_data_i,
+  cmd_phase_start_i,
+  cmd_phase_mode_i,
+  cmd_phase_drain_i,
+  cmd_wr_flush_i,
+  wr_done_o,
+  wr_ack_o,
+  wr_err_o,
+  wr_err_code_o,
+  flt_sel_valid_i,
+  flt_sel_ready_o,
+  flt_sel_data_i,
+  flt_sel_null_i,
+  flt_sel_lanes_i,
+  flt_sel_mask_i,
+  flt_sel_row_i,
+  flt_sel_beat_i,
+  flt_sel_last_beat_i,
+  flt_sel_last_batch_i,
+  snk_rec_valid_i,
+  snk_rec_ready_o,
+  snk_rec_data_i,
+  snk_rec_bytes_i,
+  snk_rec_count_i,
+  scr_rec_valid_i,
+  scr_rec_ready_o,
+  scr_rec_data_i,
+  scr_rec_base_i,
+  cmd_cmpl_valid_i,
+  cmd_cmpl_ready_o,
+  cmd_cmpl_addr_i,
+  cmd_cmpl_data_i,
+  wr_cmpl_done_o,
+  wr_cmpl_resp_o,
+  wr_rows_out_o
 );
 
   `include "omq_cfg.vh"
@@ -67,69 +71,76 @@ module omq_wr (
   localparam integer CACHE_W = 4;
   localparam integer PROT_W = 3;
   localparam integer CODE_W = 8;
+  localparam [OMQ_REC_BYTES_W-1:0] BEAT_FULL = OMQ_BEAT_BYTES[OMQ_REC_BYTES_W-1:0];
 
-  input  wire  clk;
-  input  wire  rst_n;
+  input wire clk;
+  input wire rst_n;
 
   // AXI4 write channels
-  output wire [  OMQ_ID_W-1:0] m_axi_awid;
+  output wire [OMQ_ID_W-1:0] m_axi_awid;
   output wire [OMQ_ADDR_W-1:0] m_axi_awaddr;
-  output wire [ OMQ_LEN_W-1:0] m_axi_awlen;
-  output wire [    SIZE_W-1:0] m_axi_awsize;
-  output wire [   BURST_W-1:0] m_axi_awburst;
-  output wire [   CACHE_W-1:0] m_axi_awcache;
-  output wire [    PROT_W-1:0] m_axi_awprot;
-  output wire                  m_axi_awvalid;
-  input  wire                  m_axi_awready;
+  output wire [OMQ_LEN_W-1:0] m_axi_awlen;
+  output wire [SIZE_W-1:0] m_axi_awsize;
+  output wire [BURST_W-1:0] m_axi_awburst;
+  output wire [CACHE_W-1:0] m_axi_awcache;
+  output wire [PROT_W-1:0] m_axi_awprot;
+  output wire m_axi_awvalid;
+  input wire m_axi_awready;
   output wire [OMQ_DATA_W-1:0] m_axi_wdata;
   output wire [OMQ_STRB_W-1:0] m_axi_wstrb;
-  output wire                  m_axi_wlast;
-  output wire                  m_axi_wvalid;
-  input  wire                  m_axi_wready;
-  input  wire [  OMQ_ID_W-1:0] m_axi_bid;
-  input  wire [OMQ_RESP_W-1:0] m_axi_bresp;
-  input  wire                  m_axi_bvalid;
-  output wire                  m_axi_bready;
+  output wire m_axi_wlast;
+  output wire m_axi_wvalid;
+  input wire m_axi_wready;
+  input wire [OMQ_ID_W-1:0] m_axi_bid;
+  input wire [OMQ_RESP_W-1:0] m_axi_bresp;
+  input wire m_axi_bvalid;
+  output wire m_axi_bready;
 
   // Configuration and phases
-  input  wire                       cmd_cfg_valid_i;
-  input  wire [OMQ_CFG_INDEX_W-1:0] cmd_cfg_index_i;
-  input  wire [     OMQ_DATA_W-1:0] cmd_cfg_data_i;
-  input  wire                       cmd_phase_start_i;
-  input  wire [     OMQ_MODE_W-1:0] cmd_phase_mode_i;
-  input  wire                       cmd_phase_drain_i;
-  input  wire                       cmd_wr_flush_i;
-  output wire                       wr_done_o;
-  output wire                       wr_ack_o;
-  output wire                       wr_err_o;
-  output wire [         CODE_W-1:0] wr_err_code_o;
+  input wire cmd_cfg_valid_i;
+  input wire [OMQ_CFG_INDEX_W-1:0] cmd_cfg_index_i;
+  input wire [OMQ_DATA_W-1:0] cmd_cfg_data_i;
+  input wire cmd_phase_start_i;
+  input wire [OMQ_MODE_W-1:0] cmd_phase_mode_i;
+  input wire cmd_phase_drain_i;
+  input wire cmd_wr_flush_i;
+  output wire wr_done_o;
+  output wire wr_ack_o;
+  output wire wr_err_o;
+  output wire [CODE_W-1:0] wr_err_code_o;
 
   // Selected batch stream
-  input  wire                      flt_sel_valid_i;
-  output wire                      flt_sel_ready_o;
-  input  wire [   OMQ_BATCH_W-1:0] flt_sel_data_i;
-  input  wire [    OMQ_NULL_W-1:0] flt_sel_null_i;
-  input  wire [     OMQ_LANES-1:0] flt_sel_lanes_i;
-  input  wire [     OMQ_LANES-1:0] flt_sel_mask_i;
-  input  wire [     OMQ_ROW_W-1:0] flt_sel_row_i;
-  input  wire [OMQ_BEAT_IDX_W-1:0] flt_sel_beat_i;
-  input  wire                      flt_sel_last_beat_i;
-  input  wire                      flt_sel_last_batch_i;
+  input wire flt_sel_valid_i;
+  output wire flt_sel_ready_o;
+  input wire [OMQ_BATCH_W-1:0] flt_sel_data_i;
+  input wire [OMQ_NULL_W-1:0] flt_sel_null_i;
+  input wire [OMQ_LANES-1:0] flt_sel_lanes_i;
+  input wire [OMQ_LANES-1:0] flt_sel_mask_i;
+  input wire [OMQ_ROW_W-1:0] flt_sel_row_i;
+  input wire [OMQ_BEAT_IDX_W-1:0] flt_sel_beat_i;
+  input wire flt_sel_last_beat_i;
+  input wire flt_sel_last_batch_i;
 
   // Sink records
-  input  wire                       snk_rec_valid_i;
-  output wire                       snk_rec_ready_o;
-  input  wire [     OMQ_DATA_W-1:0] snk_rec_data_i;
-  input  wire [OMQ_REC_BYTES_W-1:0] snk_rec_bytes_i;
-  input  wire [OMQ_REC_COUNT_W-1:0] snk_rec_count_i;
+  input wire snk_rec_valid_i;
+  output wire snk_rec_ready_o;
+  input wire [OMQ_DATA_W-1:0] snk_rec_data_i;
+  input wire [OMQ_REC_BYTES_W-1:0] snk_rec_bytes_i;
+  input wire [OMQ_REC_COUNT_W-1:0] snk_rec_count_i;
+
+  // Sort scratch records
+  input wire scr_rec_valid_i;
+  output wire scr_rec_ready_o;
+  input wire [OMQ_SRT_REC_W-1:0] scr_rec_data_i;
+  input wire [OMQ_ADDR_W-1:0] scr_rec_base_i;
 
   // Completion record
-  input  wire                   cmd_cmpl_valid_i;
-  output wire                   cmd_cmpl_ready_o;
-  input  wire [ OMQ_ADDR_W-1:0] cmd_cmpl_addr_i;
-  input  wire [ OMQ_DATA_W-1:0] cmd_cmpl_data_i;
-  output wire                   wr_cmpl_done_o;
-  output wire [ OMQ_RESP_W-1:0] wr_cmpl_resp_o;
+  input wire cmd_cmpl_valid_i;
+  output wire cmd_cmpl_ready_o;
+  input wire [OMQ_ADDR_W-1:0] cmd_cmpl_addr_i;
+  input wire [OMQ_DATA_W-1:0] cmd_cmpl_data_i;
+  output wire wr_cmpl_done_o;
+  output wire [OMQ_RESP_W-1:0] wr_cmpl_resp_o;
   output wire [OMQ_COUNT_W-1:0] wr_rows_out_o;
 
   localparam integer BLOCK_W = OMQ_ADDR_W - 7;
@@ -228,16 +239,16 @@ module omq_wr (
     .plan_beats_o   (plan_beats)
   );
 
-  reg [23:0] wr_plan_beat_q;
-  reg [23:0] wr_plan_slot_q;
-  reg [15:0] wr_plan_wclass_q;
-  reg [ 7:0] wr_plan_in_q;
-  reg [63:0] wr_val_beat_q;
-  reg [63:0] wr_nul_beat_q;
-  reg [23:0] wr_byte_off_q;
-  reg [ 7:0] wr_wide_beat_q;
-  integer    column;
-  integer    beat;
+  reg     [23:0] wr_plan_beat_q;
+  reg     [23:0] wr_plan_slot_q;
+  reg     [15:0] wr_plan_wclass_q;
+  reg     [ 7:0] wr_plan_in_q;
+  reg     [63:0] wr_val_beat_q;
+  reg     [63:0] wr_nul_beat_q;
+  reg     [23:0] wr_byte_off_q;
+  reg     [ 7:0] wr_wide_beat_q;
+  integer        column;
+  integer        beat;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -279,41 +290,46 @@ module omq_wr (
   // Phase control
   // ==========================================================================
 
-  reg wr_filter_q;
-  reg wr_sink_q;
-  reg wr_drain_q;
-  reg wr_err_q;
-  reg wr_err_out_q;
-  reg [7:0] wr_err_code_q;
-  reg wr_done_q;
-  reg wr_ack_q;
+  reg        wr_filter_q;
+  reg        wr_sink_q;
+  reg        wr_scr_q;
+  reg        wr_drain_q;
+  reg        wr_err_q;
+  reg        wr_err_out_q;
+  reg  [7:0] wr_err_code_q;
+  reg        wr_done_q;
+  reg        wr_ack_q;
 
-  wire cmp_empty;
-  wire snk_empty;
-  wire snk_cap_err;
-  wire cmp_cap_err;
-  wire pack_idle;
-  wire buf_busy;
-  wire buf_pending;
-  wire buf_rd_idle;
-  wire aq_valid;
-  wire axi_quiet;
-  wire axi_data_idle;
-  wire axi_berr;
+  wire       cmp_empty;
+  wire       snk_empty;
+  wire       snk_cap_err;
+  wire       cmp_cap_err;
+  wire       pack_idle;
+  wire       buf_busy;
+  wire       buf_pending;
+  wire       buf_rd_idle;
+  wire       aq_valid;
+  wire       axi_quiet;
+  wire       axi_data_idle;
+  wire       axi_berr;
   wire [7:0] axi_berr_code;
-  wire flushing;
-  wire err_new;
-  wire write_idle;
+  wire       flushing;
+  wire       err_new;
+  wire       write_idle;
+  wire       sort_phase;
 
-  assign flushing   = (wr_state_q == ST_FLUSH);
-  assign err_new    = !wr_err_q && !flushing && (axi_berr || cmp_cap_err || snk_cap_err);
+  assign flushing = (wr_state_q == ST_FLUSH);
+  assign err_new = !wr_err_q && !flushing && (axi_berr || cmp_cap_err || snk_cap_err);
   assign write_idle = !aq_valid && buf_rd_idle && !buf_busy;
+  assign sort_phase = (wr_opcode_q == OMQ_OP_SORT) && ((cmd_phase_mode_i == OMQ_MODE_RUN_GEN) ||
+                                                       (cmd_phase_mode_i == OMQ_MODE_MERGE));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_state_q    <= ST_IDLE;
       wr_filter_q   <= 1'b0;
       wr_sink_q     <= 1'b0;
+      wr_scr_q      <= 1'b0;
       wr_drain_q    <= 1'b0;
       wr_err_q      <= 1'b0;
       wr_err_out_q  <= 1'b0;
@@ -338,12 +354,13 @@ module omq_wr (
         case (wr_state_q)
           ST_IDLE: begin
             if (cmd_phase_start_i) begin
-              wr_state_q  <= ST_RUN;
-              wr_drain_q  <= 1'b0;
+              wr_state_q <= ST_RUN;
+              wr_drain_q <= 1'b0;
               wr_filter_q <= (wr_opcode_q == OMQ_OP_FILTER) && (cmd_phase_mode_i == OMQ_MODE_SCAN);
               wr_sink_q   <= ((wr_opcode_q == OMQ_OP_JOIN) && (cmd_phase_mode_i == OMQ_MODE_PROBE)) ||
                              ((wr_opcode_q == OMQ_OP_GROUPBY) &&
-                              (cmd_phase_mode_i == OMQ_MODE_GROUP_OUT));
+                              (cmd_phase_mode_i == OMQ_MODE_GROUP_OUT)) || sort_phase;
+              wr_scr_q <= sort_phase;
             end
           end
           ST_RUN: begin
@@ -476,9 +493,38 @@ module omq_wr (
     .snk_empty_o     (snk_empty)
   );
 
-  assign wr_rows_out_o = {{(OMQ_COUNT_W - OMQ_ROW_W) {1'b0}},
-                          ((wr_opcode_q == OMQ_OP_JOIN) || (wr_opcode_q == OMQ_OP_GROUPBY)) ?
-                          snk_rows : cmp_rows};
+  assign wr_rows_out_o = {
+    {(OMQ_COUNT_W - OMQ_ROW_W) {1'b0}},
+    ((wr_opcode_q == OMQ_OP_JOIN) || (wr_opcode_q == OMQ_OP_GROUPBY) ||
+                           (wr_opcode_q == OMQ_OP_SORT)) ? snk_rows : cmp_rows
+  };
+
+  // ==========================================================================
+  // Scratch records
+  // ==========================================================================
+
+  // Record k of a phase goes to base + 32 x k through stream 0, and the
+  // base is taken with the first record. The records count neither as
+  // output nor against CAPACITY. After an error they are taken and dropped,
+  // as sink records are.
+  reg  wr_scr_first_q;
+  wire scr_on;
+  wire scr_buf_ready;
+  wire scr_take;
+
+  assign scr_on          = wr_scr_q && (wr_state_q == ST_RUN) && !wr_drain_q;
+  assign scr_rec_ready_o = scr_on && (wr_err_q || scr_buf_ready);
+  assign scr_take        = scr_rec_valid_i && scr_rec_ready_o && !wr_err_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_scr_first_q <= 1'b0;
+    end else if (cmd_phase_start_i && (wr_state_q == ST_IDLE)) begin
+      wr_scr_first_q <= 1'b1;
+    end else if (scr_take) begin
+      wr_scr_first_q <= 1'b0;
+    end
+  end
 
   // ==========================================================================
   // Packing registers
@@ -499,8 +545,15 @@ module omq_wr (
   wire [  BYTE_PACKS*6-1:0] byte_bytes;
 
   // Sink records share the primary stream with the selection vector, and
-  // the two never run in the same phase
-  assign byte_en    = {cmp_val_en, cmp_sel_en || snk_en};
+  // the two never run in the same phase. A whole sink beat skips the packing
+  // register while that register is empty, which keeps one beat a cycle.
+  wire                      snk_whole;
+  wire                      snk_direct_ready;
+  wire                      snk_direct;
+
+  assign snk_whole  = snk_en && (snk_bytes == BEAT_FULL) && pack_idle_each[0];
+  assign snk_direct = snk_whole && snk_direct_ready;
+  assign byte_en    = {cmp_val_en, cmp_sel_en || (snk_en && !snk_direct)};
   assign byte_data  = {cmp_val_data, snk_en ? snk_data : cmp_sel_data};
   assign byte_bytes = {cmp_val_bytes, snk_en ? snk_bytes : cmp_sel_bytes};
 
@@ -613,7 +666,15 @@ module omq_wr (
     .buf_w_strb_o     (w_strb),
     .buf_w_last_o     (w_last),
     .buf_rec_push_i   (rec_push),
-    .buf_rec_data_i   (rec_data)
+    .buf_rec_data_i   (rec_data),
+    .buf_scr_valid_i  (scr_rec_valid_i && scr_on && !wr_err_q),
+    .buf_scr_ready_o  (scr_buf_ready),
+    .buf_scr_data_i   (scr_rec_data_i),
+    .buf_scr_first_i  (wr_scr_first_q),
+    .buf_scr_addr_i   (scr_rec_base_i[OMQ_ADDR_W-1:OMQ_BURST_LOG2]),
+    .buf_snk_valid_i  (snk_whole),
+    .buf_snk_ready_o  (snk_direct_ready),
+    .buf_snk_data_i   (snk_data)
   );
 
   omq_wr_axi u_axi (
@@ -667,7 +728,8 @@ module omq_wr (
   // drain pulse. Most configuration sections belong to other units.
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_inputs;
-  assign unused_inputs = ^{flt_sel_last_beat_i, flt_sel_last_batch_i, plan_beats, cmd_cfg_data_i};
+  assign unused_inputs = ^{flt_sel_last_beat_i, flt_sel_last_batch_i, plan_beats, cmd_cfg_data_i,
+                           scr_rec_base_i[OMQ_BURST_LOG2-1:0]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

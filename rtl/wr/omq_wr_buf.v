@@ -33,7 +33,15 @@ module omq_wr_buf (
   buf_w_strb_o,
   buf_w_last_o,
   buf_rec_push_i,
-  buf_rec_data_i
+  buf_rec_data_i,
+  buf_scr_valid_i,
+  buf_scr_ready_o,
+  buf_scr_data_i,
+  buf_scr_first_i,
+  buf_scr_addr_i,
+  buf_snk_valid_i,
+  buf_snk_ready_o,
+  buf_snk_data_i
 );
 
   `include "omq_cfg.vh"
@@ -83,13 +91,26 @@ module omq_wr_buf (
   input wire buf_rec_push_i;
   input wire [OMQ_DATA_W-1:0] buf_rec_data_i;
 
+  // Scratch records for stream 0, one beat each
+  input wire buf_scr_valid_i;
+  output wire buf_scr_ready_o;
+  input wire [OMQ_DATA_W-1:0] buf_scr_data_i;
+  input wire buf_scr_first_i;
+  input wire [OMQ_BLK_W-1:0] buf_scr_addr_i;
+
+  // Whole sink beats for the primary stream, past its packing register
+  input wire buf_snk_valid_i;
+  output wire buf_snk_ready_o;
+  input wire [OMQ_DATA_W-1:0] buf_snk_data_i;
+
   localparam integer STREAMS = OMQ_WR_STREAMS;
   localparam integer STREAM_W = OMQ_WR_STREAM_W;
   localparam integer SOURCES = OMQ_WR_SOURCES;
   localparam integer SOURCE_W = OMQ_WR_SOURCE_W;
   localparam integer FIRST_SOURCE = OMQ_WR_STREAMS - OMQ_WR_SOURCES;
   localparam integer SPARES = OMQ_WR_SPARES;
-  localparam integer SLOTS = STREAMS + SPARES;
+  localparam integer SCR_SPARE = STREAMS + SPARES;
+  localparam integer SLOTS = SCR_SPARE + 1;
   localparam integer SLOT_W = STREAM_W;
   localparam integer SPARE_STEP = STREAMS - FIRST_SOURCE;
   localparam integer BLOCK_W = OMQ_BLK_W;
@@ -104,6 +125,10 @@ module omq_wr_buf (
   localparam integer WBUF_W = OMQ_DATA_W + OMQ_STRB_W + 1;
 
   localparam [COUNT_W-1:0] COUNT_LAST = 3'd3;
+  localparam [SLOT_W-1:0] SCR_MAIN_SLOT = OMQ_WS_PART0;
+  localparam [SLOT_W-1:0] SCR_SPARE_SLOT = SCR_SPARE[SLOT_W-1:0];
+  localparam [SLOT_W-1:0] SNK_MAIN_SLOT = OMQ_WS_PRIMARY;
+  localparam [SLOT_W-1:0] SNK_SPARE_SLOT = SNK_MAIN_SLOT + SPARE_STEP[SLOT_W-1:0];
   localparam [5:0] BEAT_BYTES = 6'd32;
   localparam integer LOAD_LIMIT = WBUF_DEPTH - OMQ_BURST_BEATS - 1;
   localparam [WBUF_LEVEL_W-1:0] WBUF_LOAD = LOAD_LIMIT[WBUF_LEVEL_W-1:0];
@@ -122,15 +147,19 @@ module omq_wr_buf (
   // STREAMS, and fill one slot while the other waits to be read. With one
   // slot, the three cycles from issue to the first read held a stream that
   // fills a beat every two cycles to four beats in eleven cycles. The two
-  // slots of a stream are read in the order they filled.
-  reg  [COUNT_W-1:0] buf_count_q      [0:STREAMS-1];
-  reg  [        1:0] buf_len_q        [  0:SLOTS-1];
-  reg  [        5:0] buf_bytes_q      [  0:SLOTS-1];
-  reg  [BLOCK_W-1:0] buf_addr_q       [0:STREAMS-1];
+  // slots of a stream are read in the order they filled. Stream 0 carries
+  // the scratch records of a sort and has a spare slot of its own, the last
+  // one, which it fills one beat a cycle outside the grant path.
+  reg  [COUNT_W-1:0] buf_count_q          [0:STREAMS-1];
+  reg  [        1:0] buf_len_q            [  0:SLOTS-1];
+  reg  [        5:0] buf_bytes_q          [  0:SLOTS-1];
+  reg  [BLOCK_W-1:0] buf_addr_q           [0:STREAMS-1];
   reg  [  SLOTS-1:0] buf_slot_busy_q;
   reg  [  SLOTS-1:0] buf_queued_q;
   reg  [ SPARES-1:0] buf_fill_spare_q;
   reg  [ SPARES-1:0] buf_head_spare_q;
+  reg                buf_scr_fill_spare_q;
+  reg                buf_scr_head_spare_q;
   wire [SOURCES-1:0] fill_busy;
   wire [STREAMS-1:0] stream_queued;
 
@@ -152,7 +181,8 @@ module omq_wr_buf (
     end
   endgenerate
 
-  assign stream_queued[FIRST_SOURCE-1:0] = buf_queued_q[FIRST_SOURCE-1:0];
+  assign stream_queued[0]                = buf_queued_q[SCR_MAIN_SLOT] || buf_queued_q[SCR_SPARE];
+  assign stream_queued[FIRST_SOURCE-1:1] = buf_queued_q[FIRST_SOURCE-1:1];
 
   // Grant of a packed beat, chosen one cycle ahead of its execution. Urgent
   // sources go ahead of the round-robin order. The source being executed is
@@ -225,6 +255,31 @@ module omq_wr_buf (
   wire exec_valid;
 
   assign exec_valid = buf_sel_valid_q && buf_run_i;
+
+  // Direct fill of scratch beats and of whole sink beats, one beat a cycle.
+  // A direct beat uses the RAM write port only in a cycle without a grant,
+  // which never comes while a sink or the scratch port is active. The sink
+  // offers a direct beat only while its packing register is empty, so the
+  // beat never overtakes one of the grant path.
+  wire              scr_fill_busy;
+  wire [SLOT_W-1:0] scr_fill_slot;
+  wire              scr_take;
+  wire              scr_issue;
+  wire [SLOT_W-1:0] snk_fill_slot;
+  wire              snk_take;
+  wire              snk_issue;
+
+  assign scr_fill_busy   = buf_scr_fill_spare_q ? buf_slot_busy_q[SCR_SPARE] :
+                                                  buf_slot_busy_q[SCR_MAIN_SLOT];
+  assign scr_fill_slot = buf_scr_fill_spare_q ? SCR_SPARE_SLOT : SCR_MAIN_SLOT;
+  assign buf_scr_ready_o = buf_run_i && !exec_valid && !scr_fill_busy;
+  assign scr_take = buf_scr_valid_i && buf_scr_ready_o;
+  assign scr_issue = scr_take && (buf_count_q[OMQ_WS_PART0] == COUNT_LAST);
+
+  assign snk_fill_slot = buf_fill_spare_q[0] ? SNK_SPARE_SLOT : SNK_MAIN_SLOT;
+  assign buf_snk_ready_o = buf_run_i && !exec_valid && !scr_take && !fill_busy[0];
+  assign snk_take = buf_snk_valid_i && buf_snk_ready_o;
+  assign snk_issue = snk_take && (buf_count_q[OMQ_WS_PRIMARY] == COUNT_LAST);
 
   reg [   COUNT_W-1:0] grant_count;
   reg [OMQ_DATA_W-1:0] grant_data;
@@ -366,40 +421,57 @@ module omq_wr_buf (
     end
   end
 
-  assign load_spare = |(pick_pair & buf_head_spare_q);
-  assign load_slot  = load_spare ? buf_pick_stream_q + SPARE_STEP[SLOT_W-1:0] : buf_pick_stream_q;
+  wire load_scr_spare;
 
-  // Slot issued by a grant or by the walk at the end of a phase
+  assign load_spare = |(pick_pair & buf_head_spare_q);
+  assign load_scr_spare = (buf_pick_stream_q == OMQ_WS_PART0) && buf_scr_head_spare_q;
+  assign load_slot      = load_scr_spare ? SCR_SPARE_SLOT :
+                          load_spare ? buf_pick_stream_q + SPARE_STEP[SLOT_W-1:0] :
+                                       buf_pick_stream_q;
+
+  // Slot issued by a grant, a direct beat or the walk at the end of a phase
   wire [  SLOTS-1:0] issue_slot;
   wire [  SLOTS-1:0] issue_grant;
+  wire [  SLOTS-1:0] issue_direct;
   wire [2*SLOTS-1:0] walk_len;
   wire [ SPARES-1:0] issue_pair;
+  wire               issue_scr_pair;
 
   genvar slot_index;
   generate
     for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin : g_issue
-      localparam integer STREAM = (slot_index < STREAMS) ? slot_index : slot_index - SPARE_STEP;
+      localparam integer STREAM = (slot_index < STREAMS) ? slot_index :
+                                  (slot_index == SCR_SPARE) ? 0 : slot_index - SPARE_STEP;
       localparam integer PAIR = STREAM - FIRST_SOURCE;
       localparam [STREAM_W-1:0] STREAM_ID = STREAM[STREAM_W-1:0];
 
       wire slot_fill;
       wire stream_grant;
+      wire stream_direct;
       wire stream_walk;
 
       assign stream_grant = grant_issue && (grant_stream == STREAM_ID);
-      assign stream_walk  = buf_walk_i && (buf_count_q[STREAM] != {COUNT_W{1'b0}});
+      assign stream_direct = ((STREAM_ID == OMQ_WS_PART0) && scr_issue) ||
+                             ((STREAM_ID == OMQ_WS_PRIMARY) && snk_issue);
+      assign stream_walk = buf_walk_i && (buf_count_q[STREAM] != {COUNT_W{1'b0}});
 
-      if (slot_index >= STREAMS) begin : g_spare
+      if (slot_index == SCR_SPARE) begin : g_scr_spare
+        assign slot_fill      = buf_scr_fill_spare_q;
+        assign issue_scr_pair = stream_direct || stream_walk;
+      end else if (slot_index == 0) begin : g_scr_main
+        assign slot_fill = !buf_scr_fill_spare_q;
+      end else if (slot_index >= STREAMS) begin : g_spare
         assign slot_fill        = buf_fill_spare_q[PAIR];
-        assign issue_pair[PAIR] = stream_grant || stream_walk;
+        assign issue_pair[PAIR] = stream_grant || stream_direct || stream_walk;
       end else if ((slot_index >= FIRST_SOURCE) && (PAIR < SPARES)) begin : g_main
         assign slot_fill = !buf_fill_spare_q[PAIR];
       end else begin : g_only
         assign slot_fill = 1'b1;
       end
 
-      assign issue_slot[slot_index]    = slot_fill && (stream_grant || stream_walk);
-      assign issue_grant[slot_index]   = slot_fill && stream_grant;
+      assign issue_slot[slot_index] = slot_fill && (stream_grant || stream_direct || stream_walk);
+      assign issue_grant[slot_index] = slot_fill && stream_grant;
+      assign issue_direct[slot_index] = slot_fill && stream_direct;
       assign walk_len[2*slot_index+:2] = buf_count_q[STREAM][1:0] - 2'd1;
     end
   endgenerate
@@ -413,22 +485,30 @@ module omq_wr_buf (
       for (stream = 0; stream < STREAMS; stream = stream + 1) begin
         buf_count_q[stream] <= {COUNT_W{1'b0}};
       end
-      buf_slot_busy_q  <= {SLOTS{1'b0}};
-      buf_queued_q     <= {SLOTS{1'b0}};
-      buf_fill_spare_q <= {SPARES{1'b0}};
-      buf_head_spare_q <= {SPARES{1'b0}};
+      buf_slot_busy_q      <= {SLOTS{1'b0}};
+      buf_queued_q         <= {SLOTS{1'b0}};
+      buf_fill_spare_q     <= {SPARES{1'b0}};
+      buf_head_spare_q     <= {SPARES{1'b0}};
+      buf_scr_fill_spare_q <= 1'b0;
+      buf_scr_head_spare_q <= 1'b0;
     end else if (buf_clear_i) begin
       for (stream = 0; stream < STREAMS; stream = stream + 1) begin
         buf_count_q[stream] <= {COUNT_W{1'b0}};
       end
-      buf_slot_busy_q  <= {SLOTS{1'b0}};
-      buf_queued_q     <= {SLOTS{1'b0}};
-      buf_fill_spare_q <= {SPARES{1'b0}};
-      buf_head_spare_q <= {SPARES{1'b0}};
+      buf_slot_busy_q      <= {SLOTS{1'b0}};
+      buf_queued_q         <= {SLOTS{1'b0}};
+      buf_fill_spare_q     <= {SPARES{1'b0}};
+      buf_head_spare_q     <= {SPARES{1'b0}};
+      buf_scr_fill_spare_q <= 1'b0;
+      buf_scr_head_spare_q <= 1'b0;
     end else begin
       for (stream = 0; stream < STREAMS; stream = stream + 1) begin
         if (exec_valid && (grant_stream == stream[STREAM_W-1:0])) begin
           buf_count_q[stream] <= grant_issue ? {COUNT_W{1'b0}} : grant_count + 3'd1;
+        end else if (scr_take && (stream[STREAM_W-1:0] == OMQ_WS_PART0)) begin
+          buf_count_q[stream] <= scr_issue ? {COUNT_W{1'b0}} : buf_count_q[stream] + 3'd1;
+        end else if (snk_take && (stream[STREAM_W-1:0] == OMQ_WS_PRIMARY)) begin
+          buf_count_q[stream] <= snk_issue ? {COUNT_W{1'b0}} : buf_count_q[stream] + 3'd1;
         end else if (buf_walk_i) begin
           buf_count_q[stream] <= {COUNT_W{1'b0}};
         end
@@ -450,6 +530,9 @@ module omq_wr_buf (
 
       buf_fill_spare_q <= buf_fill_spare_q ^ issue_pair;
       buf_head_spare_q <= buf_head_spare_q ^ (pick_pair & {SPARES{rd_load}});
+      buf_scr_fill_spare_q <= buf_scr_fill_spare_q ^ issue_scr_pair;
+      buf_scr_head_spare_q <= buf_scr_head_spare_q ^
+                              (rd_load && (buf_pick_stream_q == OMQ_WS_PART0));
     end
   end
 
@@ -460,6 +543,9 @@ module omq_wr_buf (
       if (issue_grant[slot]) begin
         buf_len_q[slot]   <= grant_count[1:0];
         buf_bytes_q[slot] <= grant_bytes;
+      end else if (issue_direct[slot]) begin
+        buf_len_q[slot]   <= COUNT_LAST[1:0];
+        buf_bytes_q[slot] <= BEAT_BYTES;
       end else if (issue_slot[slot]) begin
         buf_len_q[slot]   <= walk_len[2*slot+:2];
         buf_bytes_q[slot] <= BEAT_BYTES;
@@ -479,7 +565,7 @@ module omq_wr_buf (
     if (!rst_n) begin
       buf_ram_we_q <= 1'b0;
     end else begin
-      buf_ram_we_q <= exec_valid;
+      buf_ram_we_q <= exec_valid || scr_take || snk_take;
     end
   end
 
@@ -488,6 +574,12 @@ module omq_wr_buf (
     if (exec_valid) begin
       buf_ram_waddr_q <= {grant_slot, grant_count[1:0]};
       buf_ram_wdata_q <= grant_data;
+    end else if (scr_take) begin
+      buf_ram_waddr_q <= {scr_fill_slot, buf_count_q[OMQ_WS_PART0][1:0]};
+      buf_ram_wdata_q <= buf_scr_data_i;
+    end else if (snk_take) begin
+      buf_ram_waddr_q <= {snk_fill_slot, buf_count_q[OMQ_WS_PRIMARY][1:0]};
+      buf_ram_wdata_q <= buf_snk_data_i;
     end
   end
 
@@ -580,6 +672,9 @@ module omq_wr_buf (
       if (buf_ld_b_valid_i) begin
         buf_addr_q[buf_ld_b_stream_i] <= buf_ld_b_addr_i;
       end
+      if (scr_take && buf_scr_first_i) begin
+        buf_addr_q[OMQ_WS_PART0] <= buf_scr_addr_i;
+      end
     end
   end
 
@@ -665,12 +760,12 @@ module omq_wr_buf (
   assign buf_rd_idle_o = !buf_pick_valid_q && !buf_rd_valid_q && !buf_rd1_valid_q &&
                          (buf_wcredit_q == {WBUF_LEVEL_W{1'b0}});
 
-  // Levels are implied by the credit count. Partition streams have no
-  // producer in this release, and their pick urgency is never raised.
+  // Levels are implied by the credit count. Partition streams 1 to 63 have
+  // no producer in this release.
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_signals;
   assign unused_signals = ^{aq_level, wbuf_level, wbuf_in_ready, rr_onehot,
-                            buf_slot_busy_q[FIRST_SOURCE-1:0]};
+                            buf_slot_busy_q[FIRST_SOURCE-1:1]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
