@@ -99,13 +99,18 @@ module omq_tbl (
   wire    [       PORTS-1:0] tbl_lock_hit;
   reg     [       PORTS-1:0] tbl_take_hit;
   wire    [     COUNT_W-1:0] tbl_lock_free;
+  wire    [ LANES+PORTS-1:0] tbl_lock_room;
   wire                       tbl_bmp_room;
   reg     [       PORTS-1:0] tbl_grant;
-  reg     [       BANKS-1:0] tbl_used;
-  reg     [       BANKS-1:0] tbl_need;
-  reg     [     COUNT_W-1:0] tbl_claims;
+  reg     [ PORTS*BANKS-1:0] tbl_need;
+  reg     [       PORTS-1:0] tbl_alone;
+  reg     [ PORTS*PORTS-1:0] tbl_conflict;
+  reg     [ LANES+PORTS-1:0] tbl_room;
   integer                    hit_port;
   integer                    hit_lane;
+  integer                    need_port;
+  integer                    other_port;
+  integer                    prior_port;
   integer                    grant_port;
   integer                    stage_port;
   integer                    resp_port;
@@ -245,29 +250,45 @@ module omq_tbl (
     end
   end
 
-  // Fixed priority from port 0. Takes claim lock places ahead of the ports.
+  // Banks, bank conflicts and the grant of each port on its own
   always @(*) begin
-    tbl_used   = {BANKS{1'b0}};
-    tbl_claims = {{(COUNT_W - 1) {1'b0}}, tbl_take[0]} + {{(COUNT_W - 1) {1'b0}}, tbl_take[1]};
+    for (need_port = 0; need_port < PORTS; need_port = need_port + 1) begin
+      tbl_need[need_port*BANKS+:BANKS] = {{(BANKS - 1) {1'b0}}, 1'b1} <<
+                                         tbl_entry[need_port*IDX_W+:BANK_W];
+      if (tbl_req_pair_i[need_port]) begin
+        tbl_need[need_port*BANKS+:BANKS] = tbl_need[need_port*BANKS+:BANKS] |
+                                           (tbl_need[need_port*BANKS+:BANKS] << HALF);
+      end
+      if (tbl_release[need_port]) begin
+        tbl_need[need_port*BANKS+:BANKS] = {BANKS{1'b0}};
+      end
+      tbl_alone[need_port] = tbl_req_valid_i[need_port] && !tbl_sweep_q && !tbl_sweep_start &&
+                             (!tbl_req_write_i[need_port] || tbl_bmp_room) &&
+                             (!tbl_lock_read[need_port] ||
+                              (!tbl_lock_hit[need_port] && !tbl_take_hit[need_port]));
+    end
+    for (need_port = 0; need_port < PORTS; need_port = need_port + 1) begin
+      for (other_port = 0; other_port < PORTS; other_port = other_port + 1) begin
+        tbl_conflict[need_port*PORTS+other_port] = |(tbl_need[need_port*BANKS+:BANKS] &
+                                                     tbl_need[other_port*BANKS+:BANKS]);
+      end
+    end
+  end
+
+  // Fixed priority from port 0. Takes claim lock places ahead of the ports,
+  // and each granted locking read shifts the room flags down by one place.
+  always @(*) begin
+    tbl_room = tbl_take[1] ? (tbl_lock_room >> 2) :
+               tbl_take[0] ? (tbl_lock_room >> 1) : tbl_lock_room;
     for (grant_port = 0; grant_port < PORTS; grant_port = grant_port + 1) begin
-      tbl_need = {{(BANKS - 1) {1'b0}}, 1'b1} << tbl_entry[grant_port*IDX_W+:BANK_W];
-      if (tbl_req_pair_i[grant_port]) begin
-        tbl_need = tbl_need | (tbl_need << HALF);
-      end
-      if (tbl_release[grant_port]) begin
-        tbl_need = {BANKS{1'b0}};
-      end
-      tbl_grant[grant_port] = tbl_req_valid_i[grant_port] && !tbl_sweep_q && !tbl_sweep_start &&
-                        !(|(tbl_need & tbl_used)) &&
-                        (!tbl_req_write_i[grant_port] || tbl_bmp_room) &&
-                        (!tbl_lock_read[grant_port] ||
-                         (!tbl_lock_hit[grant_port] && !tbl_take_hit[grant_port] &&
-                          (tbl_claims < tbl_lock_free)));
-      if (tbl_grant[grant_port]) begin
-        tbl_used = tbl_used | tbl_need;
-        if (tbl_lock_read[grant_port]) begin
-          tbl_claims = tbl_claims + 1'b1;
+      tbl_grant[grant_port] = tbl_alone[grant_port] && (!tbl_lock_read[grant_port] || tbl_room[0]);
+      for (prior_port = 0; prior_port < grant_port; prior_port = prior_port + 1) begin
+        if (tbl_grant[prior_port] && tbl_conflict[prior_port*PORTS+grant_port]) begin
+          tbl_grant[grant_port] = 1'b0;
         end
+      end
+      if (tbl_grant[grant_port] && tbl_lock_read[grant_port]) begin
+        tbl_room = tbl_room >> 1;
       end
     end
   end
@@ -289,6 +310,7 @@ module omq_tbl (
     .lck_take_i      (tbl_take),
     .lck_take_entry_i(tbl_alloc_entry_o),
     .lck_free_o      (tbl_lock_free),
+    .lck_room_o      (tbl_lock_room),
     .lck_valid_o     (tbl_lock_valid),
     .lck_entry_o     (tbl_lock_entry)
   );

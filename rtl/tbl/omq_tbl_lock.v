@@ -13,6 +13,7 @@ module omq_tbl_lock (
   lck_take_i,
   lck_take_entry_i,
   lck_free_o,
+  lck_room_o,
   lck_valid_o,
   lck_entry_o
 );
@@ -25,6 +26,7 @@ module omq_tbl_lock (
   localparam integer IDX_W = OMQ_TBL_IDX_W;
   localparam integer COUNT_W = $clog2(PLACES + 1);
   localparam integer INSERTS = LANES + PORTS;
+  localparam [COUNT_W-1:0] FREE_ALL = PLACES[COUNT_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -36,6 +38,7 @@ module omq_tbl_lock (
   input wire [LANES-1:0] lck_take_i;
   input wire [LANES*IDX_W-1:0] lck_take_entry_i;
   output reg [COUNT_W-1:0] lck_free_o;
+  output reg [INSERTS-1:0] lck_room_o;
   output wire [PLACES-1:0] lck_valid_o;
   output wire [PLACES*IDX_W-1:0] lck_entry_o;
 
@@ -54,14 +57,23 @@ module omq_tbl_lock (
   reg     [    INSERTS-1:0] lck_ins_valid;
   reg     [      IDX_W-1:0] lck_ins_entry     [0:INSERTS-1];
   reg     [    COUNT_W-1:0] lck_ins_rank      [0:INSERTS-1];
-  reg     [    COUNT_W-1:0] lck_ins_count;
   reg     [     PLACES-1:0] lck_release;
   reg     [    COUNT_W-1:0] lck_place_rank    [ 0:PLACES-1];
   reg     [    COUNT_W-1:0] lck_open;
+  reg     [    COUNT_W-1:0] lck_grabs;
+  reg     [    COUNT_W-1:0] lck_frees;
+  reg                       lck_repeat;
+  reg     [    COUNT_W-1:0] lck_free_d;
+  reg     [    INSERTS-1:0] lck_room_d;
   integer                   look_port;
   integer                   look_place;
   integer                   look_ins;
   integer                   open_place;
+  integer                   grab_port;
+  integer                   grab_lane;
+  integer                   free_port;
+  integer                   prior_port;
+  integer                   room_ins;
   integer                   rel_port;
   integer                   rel_place;
   integer                   rank_ins;
@@ -113,7 +125,6 @@ module omq_tbl_lock (
       lck_ins_rank[rank_ins] = lck_ins_rank[rank_ins-1] +
                                {{(COUNT_W - 1) {1'b0}}, lck_ins_valid[rank_ins-1]};
     end
-    lck_ins_count = lck_ins_rank[INSERTS-1] + {{(COUNT_W - 1) {1'b0}}, lck_ins_valid[INSERTS-1]};
     lck_place_rank[0] = {COUNT_W{1'b0}};
     for (rank_place = 1; rank_place < PLACES; rank_place = rank_place + 1) begin
       lck_place_rank[rank_place] = lck_place_rank[rank_place-1] +
@@ -157,14 +168,51 @@ module omq_tbl_lock (
     end
   end
 
-  // Free places once this stage is applied
+  // The free count for the next cycle is registered to keep the release
+  // compare off the grant path. Next cycle's releases are counted here from
+  // this cycle's lookups, which see the table as it will stand then, and two
+  // ports releasing one entry free one place.
   always @(*) begin
     lck_open = {COUNT_W{1'b0}};
     for (open_place = 0; open_place < PLACES; open_place = open_place + 1) begin
-      lck_open = lck_open + {{(COUNT_W - 1) {1'b0}},
-                             !lck_valid_q[open_place] || lck_release[open_place]};
+      lck_open = lck_open + {{(COUNT_W - 1) {1'b0}}, !lck_valid_d[open_place]};
     end
-    lck_free_o = lck_open - lck_ins_count;
+    lck_grabs = {COUNT_W{1'b0}};
+    for (grab_port = 0; grab_port < PORTS; grab_port = grab_port + 1) begin
+      lck_grabs = lck_grabs + {{(COUNT_W - 1) {1'b0}}, lck_lock_i[grab_port]};
+    end
+    for (grab_lane = 0; grab_lane < LANES; grab_lane = grab_lane + 1) begin
+      lck_grabs = lck_grabs + {{(COUNT_W - 1) {1'b0}}, lck_take_i[grab_lane]};
+    end
+    lck_frees = {COUNT_W{1'b0}};
+    for (free_port = 0; free_port < PORTS; free_port = free_port + 1) begin
+      lck_repeat = 1'b0;
+      for (prior_port = 0; prior_port < free_port; prior_port = prior_port + 1) begin
+        if (lck_unlock_i[prior_port] && lck_port_hit_o[prior_port] &&
+            (lck_port_entry_i[prior_port*IDX_W+:IDX_W] == lck_port_entry_i[free_port*IDX_W+:IDX_W])) begin
+          lck_repeat = 1'b1;
+        end
+      end
+      lck_frees = lck_frees + {{(COUNT_W - 1) {1'b0}},
+                               lck_unlock_i[free_port] && lck_port_hit_o[free_port] && !lck_repeat};
+    end
+    lck_free_d = lck_open + lck_frees - lck_grabs;
+    for (room_ins = 0; room_ins < INSERTS; room_ins = room_ins + 1) begin
+      lck_room_d[room_ins] = lck_free_d > room_ins[COUNT_W-1:0];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lck_free_o <= FREE_ALL;
+      lck_room_o <= {INSERTS{1'b1}};
+    end else if (clear_i) begin
+      lck_free_o <= FREE_ALL;
+      lck_room_o <= {INSERTS{1'b1}};
+    end else begin
+      lck_free_o <= lck_free_d;
+      lck_room_o <= lck_room_d;
+    end
   end
 
   // ==========================================================================
@@ -172,7 +220,7 @@ module omq_tbl_lock (
   // ==========================================================================
 
   // The k-th insert goes to the k-th place that was free at the start of
-  // the cycle. The free count above leaves room for every insert.
+  // the cycle. The free count leaves room for every insert.
   always @(*) begin
     next_ins = 0;
     for (next_place = 0; next_place < PLACES; next_place = next_place + 1) begin
