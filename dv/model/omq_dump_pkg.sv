@@ -1,5 +1,5 @@
 // ============================================================================
-// omq_dump_pkg.sv : FILTER and GROUPBY job dumps for NumPy
+// omq_dump_pkg.sv : FILTER, GROUPBY and SORT job dumps for NumPy
 // ============================================================================
 
 package omq_dump_pkg;
@@ -112,11 +112,39 @@ package omq_dump_pkg;
     return 1'b1;
   endfunction
 
+  // SORT inputs, the output region before and after the job and the
+  // completion record
+  function automatic bit omq_dump_sort(input string dir, ref omq_mem_t mem_in,
+                                       ref omq_mem_t mem_out, input omq_desc_t desc,
+                                       input omq_job_t job, input int unsigned ring,
+                                       input int unsigned index,
+                                       input longint unsigned cmpl_addr);
+    longint unsigned rows    = desc.rows_a;
+    longint unsigned records = job.capacity < rows ? job.capacity : rows;
+    int unsigned     keys    = job.oper[OMQ_OPER_KEYS];
+    string           text;
+    void'($system({"mkdir -p ", dir}));
+    text = omq_dump_common(desc, job, ring);
+    text = {text, $sformatf("  \"topn\": %0d,\n  \"keys\": [", omq_ref_sort_topn(job))};
+    for (int k = 0; k < keys; k++)
+      text = {text, $sformatf("%s\n    {\"column\": %0d, \"descending\": %0d, \"nulls_first\": %0d}",
+                              k == 0 ? "" : ",", omq_ref_sort_col(job, k),
+                              omq_ref_sort_descending(job, k), omq_ref_sort_nulls_first(job, k))};
+    text = {text, "\n  ]\n}\n"};
+    omq_dump_text({dir, "/job.json"}, text);
+    omq_dump_columns(dir, mem_in, job, rows);
+    omq_dump_file({dir, "/out_ids.bin"}, mem_out, job.out_addr, 4 * records);
+    omq_dump_file({dir, "/pre_ids.bin"}, mem_in, job.out_addr, 4 * records);
+    omq_dump_file({dir, "/record.bin"}, mem_out, cmpl_addr + longint'(index) * OMQ_CMPL_BYTES,
+                  OMQ_CMPL_BYTES);
+    return 1'b1;
+  endfunction
+
   // Writes the decoded inputs of a FILTER job from mem_in and the output
   // regions and completion record from mem_out into dir. Returns 0 without
   // writing when the job is not a FILTER job that passes the checks made
-  // before a job starts under CAPS caps. A GROUPBY job is dumped by
-  // omq_dump_groupby.
+  // before a job starts under CAPS caps. GROUPBY and SORT jobs are dumped
+  // by omq_dump_groupby and omq_dump_sort.
   function automatic bit omq_dump_job(input string dir, ref omq_mem_t mem_in,
                                       ref omq_mem_t mem_out, input longint unsigned desc_addr,
                                       input int unsigned ring, input int unsigned index,
@@ -132,6 +160,8 @@ package omq_dump_pkg;
     omq_ref_load(mem_in, desc_addr, desc, job);
     if (desc.opcode == OMQ_OP_GROUPBY && omq_ref_check(desc, job, caps) == OMQ_ST_OK)
       return omq_dump_groupby(dir, mem_in, mem_out, desc, job, ring, index, cmpl_addr);
+    if (desc.opcode == OMQ_OP_SORT && omq_ref_check(desc, job, caps) == OMQ_ST_OK)
+      return omq_dump_sort(dir, mem_in, mem_out, desc, job, ring, index, cmpl_addr);
     if (desc.opcode != OMQ_OP_FILTER || omq_ref_check(desc, job, caps) != OMQ_ST_OK) return 1'b0;
     rows    = desc.rows_a;
     records = job.capacity < rows ? job.capacity : rows;

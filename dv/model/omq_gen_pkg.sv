@@ -2337,4 +2337,432 @@ package omq_gen_pkg;
     omq_gen_mark(info, status, 1 << OMQ_CAPS_GROUPBY);
   endfunction
 
+  // --------------------------------------------------------------------------
+  // SORT jobs
+  // --------------------------------------------------------------------------
+
+  // Layout of a SORT job. Key k sorts on column key_col[k] and the other
+  // columns below ncols feed the predicate. A column with distinct n > 0
+  // draws its values from a pool of n, so distinct 1 makes every value equal.
+  typedef struct {
+    int unsigned  rows;
+    int unsigned  ncols;
+    byte unsigned type_code   [8];
+    bit           nullable    [8];
+    int unsigned  null_pct    [8];
+    int unsigned  spread      [8];
+    int unsigned  distinct    [8];
+    int unsigned  keys;
+    int unsigned  key_col     [4];
+    bit           descending  [4];
+    bit           nulls_first [4];
+    int unsigned  nleaves;
+    int unsigned  pred_col;
+    int unsigned  sel_pct;
+    int unsigned  topn;
+    int unsigned  scratch_mode;
+    int unsigned  cap_mode;
+    int unsigned  capacity;
+  } omq_gen_sort_spec_t;
+
+  // Scratch area: exactly the minimum, more than it, 1 to 128 bytes short
+  // of it, or none
+  localparam int unsigned OMQ_SCR_EXACT = 0;
+  localparam int unsigned OMQ_SCR_ROOM  = 1;
+  localparam int unsigned OMQ_SCR_SHORT = 2;
+  localparam int unsigned OMQ_SCR_NONE  = 3;
+
+  localparam int unsigned OMQ_GEN_SORT_BAD = 11;
+
+  function automatic void omq_gen_sort_plain_spec(input int unsigned rows,
+                                                  input int unsigned keys,
+                                                  input byte unsigned key_type,
+                                                  output omq_gen_sort_spec_t spec);
+    spec.rows         = rows;
+    spec.ncols        = keys;
+    spec.keys         = keys;
+    spec.nleaves      = 0;
+    spec.pred_col     = 0;
+    spec.sel_pct      = 50;
+    spec.topn         = 0;
+    spec.scratch_mode = OMQ_SCR_EXACT;
+    spec.cap_mode     = OMQ_CAP_ENOUGH;
+    spec.capacity     = 0;
+    for (int c = 0; c < 8; c++) begin
+      spec.type_code[c] = c < keys ? key_type : OMQ_TYPE_INT32;
+      spec.nullable[c]  = 1'b0;
+      spec.null_pct[c]  = 0;
+      spec.spread[c]    = 1;
+      spec.distinct[c]  = 0;
+    end
+    for (int k = 0; k < 4; k++) begin
+      spec.key_col[k]     = k;
+      spec.descending[k]  = 1'b0;
+      spec.nulls_first[k] = 1'b0;
+    end
+  endfunction
+
+  // Key types of 24 bytes at most in all, the rest one byte each at least
+  function automatic void omq_gen_sort_key_types(ref omq_gen_sort_spec_t spec);
+    int unsigned width = 0;
+    for (int k = 0; k < spec.keys; k++) begin
+      byte unsigned t = $urandom % 7;
+      while (width + omq_ref_width(t) + (spec.keys - 1 - k) > OMQ_MAX_SORT_KEY) t = $urandom % 3;
+      width += omq_ref_width(t);
+      spec.type_code[k] = t;
+    end
+  endfunction
+
+  // Random layout: one to four keys of mixed types and orders, nullable
+  // columns, pools of equal values, a predicate, TOPN and CAPACITY
+  function automatic void omq_gen_sort_random_spec(input omq_gen_knobs_t knobs,
+                                                   output omq_gen_sort_spec_t spec);
+    int unsigned extra;
+    omq_gen_sort_plain_spec(omq_gen_rows(knobs), omq_gen_range(1, 4), OMQ_TYPE_INT32, spec);
+    omq_gen_sort_key_types(spec);
+    extra      = omq_gen_range(0, 8 - spec.keys);
+    spec.ncols = spec.keys + extra;
+    for (int c = spec.keys; c < spec.ncols; c++) spec.type_code[c] = $urandom % 7;
+    for (int c = 0; c < spec.ncols; c++) begin
+      spec.nullable[c] = omq_gen_chance(knobs.nullable_pct);
+      spec.null_pct[c] = omq_gen_null_pct(knobs);
+      spec.spread[c]   = $urandom % 3;
+      if (omq_gen_chance(25)) spec.distinct[c] = omq_gen_range(1, 6);
+    end
+
+    // Keys on shuffled columns, now and then one column twice
+    begin
+      byte unsigned key_type[4];
+      int unsigned  cols[$];
+      for (int k = 0; k < spec.keys; k++) begin
+        key_type[k] = spec.type_code[k];
+        cols.push_back(k);
+      end
+      cols.shuffle();
+      for (int k = 0; k < spec.keys; k++) begin
+        spec.key_col[k]         = cols[k];
+        spec.type_code[cols[k]] = key_type[k];
+        spec.descending[k]      = $urandom % 2;
+        spec.nulls_first[k]     = $urandom % 2;
+      end
+    end
+    if (spec.keys > 1 && omq_gen_chance(10)) begin
+      spec.key_col[spec.keys-1] = spec.key_col[0];
+      omq_gen_sort_fit(spec);
+    end
+
+    // Predicate, TOPN and CAPACITY
+    case ($urandom % 4)
+      0, 1:    spec.nleaves = 0;
+      2:       spec.nleaves = 1;
+      default: spec.nleaves = omq_gen_range(2, 4);
+    endcase
+    spec.pred_col = $urandom % spec.ncols;
+    spec.sel_pct  = omq_gen_range(5, 95);
+    case ($urandom % 10)
+      0:       spec.topn = 1;
+      1:       spec.topn = spec.rows;
+      2:       spec.topn = spec.rows + omq_gen_range(1, 100);
+      3:       spec.topn = omq_gen_range(1, spec.rows + 1);
+      default: spec.topn = 0;
+    endcase
+    spec.scratch_mode = omq_gen_chance(50) ? OMQ_SCR_EXACT : OMQ_SCR_ROOM;
+    if (spec.rows <= OMQ_SORT_RUN_ROWS && omq_gen_chance(30)) spec.scratch_mode = OMQ_SCR_NONE;
+    if (omq_gen_chance(knobs.exact_cap_pct)) spec.cap_mode = OMQ_CAP_EXACT;
+    if (omq_gen_chance(knobs.small_cap_pct)) spec.cap_mode = OMQ_CAP_SMALL;
+  endfunction
+
+  // Narrows the types of keys on a repeated column until the key fits
+  function automatic void omq_gen_sort_fit(ref omq_gen_sort_spec_t spec);
+    int unsigned width;
+    do begin
+      width = 0;
+      for (int k = 0; k < spec.keys; k++) width += omq_ref_width(spec.type_code[spec.key_col[k]]);
+      if (width > OMQ_MAX_SORT_KEY) spec.type_code[spec.key_col[$urandom%spec.keys]] = $urandom % 3;
+    end while (width > OMQ_MAX_SORT_KEY);
+  endfunction
+
+  // Column values indexed c x rows + r. Null rows hold zero now and then and
+  // a random value of the column's width otherwise.
+  function automatic void omq_gen_sort_values(input omq_gen_sort_spec_t spec,
+                                              ref longint unsigned values[], ref bit valid[]);
+    values = new[spec.ncols * spec.rows];
+    valid  = new[spec.ncols * spec.rows];
+    for (int c = 0; c < spec.ncols; c++) begin
+      longint unsigned pool[$];
+      for (int i = 0; i < spec.distinct[c]; i++)
+        pool.push_back(omq_gen_value(spec.type_code[c], spec.spread[c]));
+      for (int unsigned r = 0; r < spec.rows; r++) begin
+        int unsigned i = c * spec.rows + r;
+        values[i] = pool.size() > 0 ? pool[$urandom%pool.size()]
+                                    : omq_gen_value(spec.type_code[c], spec.spread[c]);
+        valid[i]  = !(spec.nullable[c] && omq_gen_chance(spec.null_pct[c]));
+        if (!valid[i])
+          values[i] = omq_gen_chance(20) ? 0 : omq_gen_mask(spec.type_code[c], omq_gen_rand64());
+      end
+    end
+  endfunction
+
+  // Constant that about pct percent of the non-null values lie below
+  function automatic longint unsigned omq_gen_sort_cut(input omq_gen_sort_spec_t spec,
+                                                       input int unsigned col,
+                                                       ref longint unsigned values[],
+                                                       ref bit valid[], input int unsigned pct);
+    omq_gen_spec_t layout;
+    longint        keys[$];
+    layout.type_code[col] = spec.type_code[col];
+    omq_gen_sorted_keys(layout, col, values, valid, spec.rows, keys);
+    if (keys.size() == 0) return 0;
+    return omq_gen_const_of_key(spec.type_code[col], omq_gen_quantile(keys, pct / 100.0));
+  endfunction
+
+  function automatic longint unsigned omq_gen_sort_scratch(input omq_gen_sort_spec_t spec);
+    longint unsigned half = (32 * longint'(spec.rows) + 127) & ~64'd127;
+    case (spec.scratch_mode)
+      OMQ_SCR_EXACT: return 2 * half;
+      OMQ_SCR_ROOM:  return 2 * half + 128 * omq_gen_range(1, 8);
+      OMQ_SCR_SHORT: return half == 0 ? 0 : 2 * half - omq_gen_range(1, 128);
+      default:       return 0;
+    endcase
+  endfunction
+
+  // Places a SORT job: columns, predicate, job block and descriptor
+  function automatic void omq_gen_sort_build(ref omq_mem_t mem, ref omq_region_t used[$],
+                                             input omq_gen_knobs_t knobs,
+                                             input longint unsigned desc_addr,
+                                             input omq_gen_sort_spec_t spec,
+                                             ref longint unsigned values[], ref bit valid[],
+                                             output omq_gen_info_t info);
+    omq_job_t        job;
+    omq_desc_t       desc;
+    omq_gen_spec_t   tree;
+    byte unsigned    block[];
+    int unsigned     ids[$];
+    longint unsigned records;
+    longint unsigned count;
+    bit              spills = spec.rows > OMQ_SORT_RUN_ROWS;
+
+    info.desc_addr   = desc_addr;
+    info.opcode      = OMQ_OP_SORT;
+    info.rows        = spec.rows;
+    info.rows_b      = 0;
+    info.keys        = spec.keys;
+    info.jtype       = 0;
+    info.ncols       = spec.ncols;
+    info.nleaves     = spec.nleaves;
+    info.nnodes      = spec.nleaves == 0 ? 0 : spec.nleaves - 1;
+    info.n_out       = 0;
+    info.intended    = OMQ_ST_OK;
+    info.caps_needed = 1 << OMQ_CAPS_SORT;
+
+    // Columns
+    for (int c = 0; c < 8; c++) begin
+      info.col_type[c]        = spec.type_code[c];
+      info.nullable[c]        = spec.nullable[c];
+      info.project[c]         = 1'b0;
+      info.values_addr[c]     = knobs.junk ? omq_gen_rand64() & 64'h0000_FFFF_FFFF_FFFF : 0;
+      info.nulls_addr[c]      = knobs.junk ? omq_gen_rand64() & 64'h0000_FFFF_FFFF_FFFF : 0;
+      info.out_values_addr[c] = knobs.junk ? omq_gen_rand64() & 64'h0000_FFFF_FFFF_FFFF : 0;
+      info.out_nulls_addr[c]  = knobs.junk ? omq_gen_rand64() & 64'h0000_FFFF_FFFF_FFFF : 0;
+      if (c < spec.ncols)
+        omq_gen_put_column(mem, used, knobs, c, spec.type_code[c], spec.nullable[c], spec.rows,
+                           values, valid, info.values_addr[c], info.nulls_addr[c]);
+    end
+
+    // Predicate: one leaf steered to sel_pct, or random leaves and tree
+    job.ncols    = spec.ncols;
+    job.nleaves  = spec.nleaves;
+    job.nnodes   = info.nnodes;
+    job.capacity = 0;
+    job.out_addr = 0;
+    job.pat_len  = 0;
+    for (int c = 0; c < 8; c++) begin
+      job.col_type[c]   = spec.type_code[c] | (spec.nullable[c] ? 8'h10 : 8'h00) |
+                          (knobs.junk && omq_gen_chance(20) ? 8'h20 : 8'h00);
+      job.col_scale[c]  = $urandom % 19;
+      job.values[c]     = info.values_addr[c];
+      job.nulls[c]      = info.nulls_addr[c];
+      job.out_values[c] = info.out_values_addr[c];
+      job.out_nulls[c]  = info.out_nulls_addr[c];
+    end
+    tree.nleaves = spec.nleaves;
+    omq_gen_random_tree(tree, knobs.not_pct);
+    job.root = tree.root;
+    for (int l = 0; l < 16; l++) begin
+      int unsigned col = $urandom % spec.ncols;
+      job.leaf_col[l] = col;
+      job.leaf_op[l]  = $urandom % 9;
+      job.const_a[l]  = omq_gen_pick_const(spec.type_code[col], spec.spread[col], values,
+                                           col * spec.rows, spec.rows);
+      job.const_b[l]  = omq_gen_pick_const(spec.type_code[col], spec.spread[col], values,
+                                           col * spec.rows, spec.rows);
+    end
+    if (spec.nleaves == 1) begin
+      job.root       = 0;
+      job.leaf_col[0] = spec.pred_col;
+      job.leaf_op[0]  = OMQ_CMP_LT;
+      job.const_a[0]  = omq_gen_sort_cut(spec, spec.pred_col, values, valid, spec.sel_pct);
+    end
+    for (int i = 0; i < 15; i++) begin
+      job.node_op[i]    = tree.node_op[i];
+      job.node_left[i]  = tree.node_left[i];
+      job.node_right[i] = tree.node_right[i];
+    end
+    for (int i = 0; i < 64; i++) begin
+      job.pat[i]       = 0;
+      job.pat_class[i] = 0;
+    end
+
+    // Operator section, junk in every bit it does not define
+    for (int i = 0; i < 32; i++) job.oper[i] = knobs.junk ? 8'($urandom) : 8'h00;
+    job.oper[OMQ_OPER_KEYS] = spec.keys;
+    for (int k = 0; k < spec.keys; k++)
+      job.oper[OMQ_OPER_SKEY0+k] = spec.key_col[k] | (spec.descending[k] ? 8'h10 : 8'h00) |
+                                   (spec.nulls_first[k] ? 8'h20 : 8'h00) |
+                                   (knobs.junk ? 8'($urandom) & 8'hC8 : 8'h00);
+    for (int b = 0; b < 4; b++) job.oper[OMQ_OPER_TOPN+b] = 8'(spec.topn >> (8 * b));
+
+    // Job block and descriptor
+    block = new[OMQ_JOB_MAX_BYTES];
+    foreach (block[i]) block[i] = knobs.junk ? 8'($urandom) : 8'd0;
+    omq_gen_pack_job(job, tree, knobs.junk, block);
+    info.job_len = 32 * omq_gen_range(OMQ_SEC_OPER + 1, OMQ_SECTIONS);
+    if (omq_gen_chance(50)) info.job_len = 32 * (OMQ_SEC_OPER + 1);
+    info.job_addr = omq_gen_alloc(used, knobs, OMQ_JOB_MAX_BYTES);
+    omq_mem_write_bytes(mem, info.job_addr, OMQ_JOB_MAX_BYTES, block);
+    desc.opcode       = OMQ_OP_SORT;
+    desc.flags        = knobs.junk ? $urandom : 0;
+    desc.job_len      = info.job_len;
+    desc.job_addr     = info.job_addr;
+    desc.rows_a       = spec.rows;
+    desc.rows_b       = knobs.junk ? $urandom : 0;
+    desc.scratch_size = omq_gen_sort_scratch(spec);
+    desc.scratch_addr = knobs.junk ? omq_gen_rand64() & 64'h0000_FFFF_FFFF_FF80 : 0;
+    if (desc.scratch_size > 0) desc.scratch_addr = omq_gen_alloc(used, knobs, desc.scratch_size);
+    desc.user_tag     = omq_gen_rand64();
+    if (knobs.junk) omq_gen_fill_random(mem, desc_addr & ~64'd63, 64);
+    omq_gen_write_desc(mem, desc_addr, desc);
+    info.user_tag = desc.user_tag;
+
+    // Capacity from the row ids written
+    omq_ref_decode_job(mem, desc, job);
+    omq_ref_sort_ids(mem, desc, job, ids);
+    count         = omq_ref_sort_count(job, ids.size());
+    info.selected = count;
+    case (spec.cap_mode)
+      OMQ_CAP_EXACT: info.capacity = count;
+      OMQ_CAP_SMALL: info.capacity = count == 0 ? 0 : $urandom % count;
+      OMQ_CAP_GIVEN: info.capacity = spec.capacity;
+      default:       info.capacity = omq_gen_chance(70) ? count + ($urandom % 64) : 32'hFFFF_FFFF;
+    endcase
+    if (spills && desc.scratch_size < 2 * omq_ref_sort_half(desc))
+      info.intended = OMQ_ST_SCRATCH_SMALL;
+    else if (count > info.capacity) info.intended = OMQ_ST_CAPACITY;
+
+    // Output sized for what the engine may write
+    records       = info.capacity < spec.rows ? info.capacity : spec.rows;
+    info.out_addr = omq_gen_alloc(used, knobs, 4 * records);
+    omq_gen_fill_random(mem, info.out_addr, 4 * records + 128);
+    omq_gen_add_out(info, info.out_addr, 4 * count);
+    omq_gen_set_job(mem, info, OMQ_HDR_CAPACITY, 4, info.capacity);
+    omq_gen_set_job(mem, info, OMQ_HDR_OUT_ADDR, 8, info.out_addr);
+
+    info.text = $sformatf("sort rows %0d out %0d (of %0d selected) cap %0d topn %0d scratch %0d leaves %0d keys",
+                          spec.rows, count, ids.size(), info.capacity, spec.topn,
+                          desc.scratch_size, spec.nleaves);
+    for (int k = 0; k < spec.keys; k++)
+      info.text = {info.text, $sformatf(" %0d%s%s", spec.key_col[k],
+                                        spec.descending[k] ? "d" : "a",
+                                        spec.nulls_first[k] ? "f" : "l")};
+    info.text = {info.text, " types"};
+    for (int c = 0; c < spec.ncols; c++)
+      info.text = {info.text, $sformatf(" %0d%s%s", spec.type_code[c], spec.nullable[c] ? "n" : "",
+                                        spec.distinct[c] > 0 ? $sformatf("=%0d", spec.distinct[c])
+                                                             : "")};
+  endfunction
+
+  // SORT job from a spec, values drawn by omq_gen_sort_values
+  function automatic void omq_gen_sort_job(ref omq_mem_t mem, ref omq_region_t used[$],
+                                           input omq_gen_knobs_t knobs,
+                                           input longint unsigned desc_addr,
+                                           input omq_gen_sort_spec_t spec,
+                                           output omq_gen_info_t info);
+    longint unsigned values[];
+    bit              valid[];
+    omq_gen_sort_values(spec, values, valid);
+    omq_gen_sort_build(mem, used, knobs, desc_addr, spec, values, valid, info);
+  endfunction
+
+  // Random SORT job
+  function automatic void omq_gen_sort(ref omq_mem_t mem, ref omq_region_t used[$],
+                                       input omq_gen_knobs_t knobs,
+                                       input longint unsigned desc_addr,
+                                       output omq_gen_info_t info);
+    omq_gen_sort_spec_t spec;
+    omq_gen_sort_random_spec(knobs, spec);
+    omq_gen_sort_job(mem, used, knobs, desc_addr, spec, info);
+  endfunction
+
+  // Malformed SORT jobs, with the status expected:
+  //    0 keys of 25 bytes                       SORT_KEY_WIDE
+  //    1 four DOUBLE keys                       SORT_KEY_WIDE
+  //    2 STRING key column                      BAD_JOB
+  //    3 spilled, scratch 1 to 128 bytes short  SCRATCH_SMALL
+  //    4 spilled, no scratch                    SCRATCH_SMALL
+  //    5 KEYS 0                                 BAD_JOB
+  //    6 KEYS above 4, first four keys fit      BAD_JOB
+  //    7 key column not below NCOLS             BAD_JOB
+  //    8 keys too wide and scratch short        SORT_KEY_WIDE
+  //    9 scratch short and a STRING key         SCRATCH_SMALL
+  //   10 OUT_ADDR not 128-byte aligned          BAD_JOB
+  function automatic void omq_gen_sort_bad(ref omq_mem_t mem, ref omq_region_t used[$],
+                                           input omq_gen_knobs_t knobs,
+                                           input longint unsigned desc_addr,
+                                           input int unsigned variant,
+                                           output omq_gen_info_t info);
+    omq_gen_sort_spec_t spec;
+    byte unsigned       status = OMQ_ST_BAD_JOB;
+    int unsigned        oper   = OMQ_SEC_OPER * OMQ_SECTION_BYTES;
+    bit                 spill  = variant == 3 || variant == 4 || variant == 8 || variant == 9;
+    omq_gen_sort_plain_spec(spill ? omq_gen_range(OMQ_SORT_RUN_ROWS + 1, 3000)
+                                  : omq_gen_range(1, 100), 3, OMQ_TYPE_INT64, spec);
+    spec.ncols        = 4;
+    spec.type_code[3] = OMQ_TYPE_INT8;
+    spec.nullable[1]  = 1'b1;
+    spec.null_pct[1]  = 20;
+    if (spill) spec.scratch_mode = variant == 4 ? OMQ_SCR_NONE : OMQ_SCR_SHORT;
+    omq_gen_sort_job(mem, used, knobs, desc_addr, spec, info);
+    case (variant)
+      0, 8: begin
+        omq_gen_set_job(mem, info, oper + OMQ_OPER_KEYS, 1, 4);
+        omq_gen_set_job(mem, info, oper + OMQ_OPER_SKEY0 + 3, 1, 8'h03 | ($urandom & 8'h30));
+        status = OMQ_ST_SORT_KEY_WIDE;
+      end
+      1: begin
+        omq_gen_set_job(mem, info, oper + OMQ_OPER_KEYS, 1, 4);
+        for (int k = 0; k < 4; k++) begin
+          omq_gen_set_job(mem, info, OMQ_HDR_COL_TYPE + k, 1, OMQ_TYPE_DOUBLE);
+          omq_gen_set_job(mem, info, oper + OMQ_OPER_SKEY0 + k, 1, k | ($urandom & 8'h30));
+        end
+        status = OMQ_ST_SORT_KEY_WIDE;
+      end
+      2, 9: begin
+        omq_gen_set_job(mem, info, OMQ_HDR_COL_TYPE + $urandom % 3, 1,
+                        OMQ_TYPE_STRING | ($urandom & 8'h10));
+        if (variant == 9) status = OMQ_ST_SCRATCH_SMALL;
+      end
+      3, 4: status = OMQ_ST_SCRATCH_SMALL;
+      5: omq_gen_set_job(mem, info, oper + OMQ_OPER_KEYS, 1, 0);
+      6: begin
+        omq_gen_set_job(mem, info, oper + OMQ_OPER_KEYS, 1, omq_gen_range(5, 255));
+        omq_gen_set_job(mem, info, oper + OMQ_OPER_SKEY0 + 3, 1, 8'h03);
+        omq_gen_set_job(mem, info, OMQ_HDR_COL_TYPE, 1, OMQ_TYPE_INT32);
+      end
+      7: omq_gen_set_job(mem, info, oper + OMQ_OPER_SKEY0 + $urandom % 3, 1,
+                         omq_gen_range(4, 7) | ($urandom & 8'h30));
+      default: omq_gen_set_job(mem, info, OMQ_HDR_OUT_ADDR, 8, info.out_addr + 32 * omq_gen_range(1, 3));
+    endcase
+    omq_gen_mark(info, status, 1 << OMQ_CAPS_SORT);
+  endfunction
+
 endpackage

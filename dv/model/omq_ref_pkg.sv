@@ -490,6 +490,9 @@ package omq_ref_pkg;
           return OMQ_ST_SUM_DOUBLE;
       end
     end
+    if (desc.opcode == OMQ_OP_SORT && omq_ref_sort_spills(desc) &&
+        desc.scratch_size < 2 * omq_ref_sort_half(desc))
+      return OMQ_ST_SCRATCH_SMALL;
 
     return omq_ref_check_fields(desc, job);
   endfunction
@@ -598,6 +601,8 @@ package omq_ref_pkg;
           if (col >= ncols) return OMQ_ST_BAD_JOB;
           if (omq_ref_type(job, col) == OMQ_TYPE_STRING) return OMQ_ST_BAD_JOB;
         end
+        if (omq_ref_sort_spills(desc) && omq_ref_addr_bad(desc.scratch_addr))
+          return OMQ_ST_BAD_JOB;
       end
     endcase
     return OMQ_ST_OK;
@@ -1343,12 +1348,156 @@ package omq_ref_pkg;
   endfunction
 
   // --------------------------------------------------------------------------
+  // SORT
+  // --------------------------------------------------------------------------
+
+  localparam int unsigned OMQ_SORT_RUN_ROWS  = 2048;
+  localparam int unsigned OMQ_SORT_FAN_IN    = 16;
+  localparam int unsigned OMQ_SORT_REC_BYTES = 32;
+
+  // One key slot: null bit above a 64-bit order-preserving value
+  localparam int unsigned OMQ_SORT_SLOT_W  = 65;
+  localparam int unsigned OMQ_SORT_ORDER_W = OMQ_MAX_KEY_COLS * OMQ_SORT_SLOT_W + OMQ_ROW_W;
+
+  typedef bit [OMQ_SORT_ORDER_W-1:0] omq_sort_order_t;
+
+  function automatic bit omq_ref_sort_spills(input omq_desc_t desc);
+    return desc.rows_a > OMQ_SORT_RUN_ROWS;
+  endfunction
+
+  // One scratch half: 32 x ROWS_A rounded up to a multiple of 128
+  function automatic longint unsigned omq_ref_sort_half(input omq_desc_t desc);
+    return (longint'(OMQ_SORT_REC_BYTES) * desc.rows_a + OMQ_BURST_BYTES - 1) &
+           ~longint'(OMQ_BURST_BYTES - 1);
+  endfunction
+
+  function automatic int unsigned omq_ref_sort_col(input omq_job_t job, input int unsigned k);
+    return job.oper[OMQ_OPER_SKEY0+k] & 8'h7;
+  endfunction
+
+  function automatic bit omq_ref_sort_descending(input omq_job_t job, input int unsigned k);
+    return job.oper[OMQ_OPER_SKEY0+k][4];
+  endfunction
+
+  function automatic bit omq_ref_sort_nulls_first(input omq_job_t job, input int unsigned k);
+    return job.oper[OMQ_OPER_SKEY0+k][5];
+  endfunction
+
+  function automatic int unsigned omq_ref_sort_topn(input omq_job_t job);
+    int unsigned topn = 0;
+    for (int b = 3; b >= 0; b--) topn = (topn << 8) | job.oper[OMQ_OPER_TOPN+b];
+    return topn;
+  endfunction
+
+  // Value in unsigned order: the signed key of 6.4 with its sign bit
+  // flipped, inverted for a descending key
+  function automatic bit [63:0] omq_ref_sort_value(input byte unsigned type_code,
+                                                   input longint unsigned raw,
+                                                   input bit descending);
+    bit [63:0] value = omq_ref_key(type_code, raw) ^ 64'h8000_0000_0000_0000;
+    return descending ? ~value : value;
+  endfunction
+
+  // Order word of one row. A null slot keeps its value at zero, so two
+  // nulls tie and the next key or the row id decides.
+  function automatic omq_sort_order_t omq_ref_sort_order(input omq_job_t job,
+                                                         input longint unsigned rows,
+                                                         input longint unsigned row,
+                                                         ref longint unsigned values[],
+                                                         ref bit valid[]);
+    omq_sort_order_t order = '0;
+    int unsigned     keys  = job.oper[OMQ_OPER_KEYS];
+    for (int k = 0; k < keys; k++) begin
+      int unsigned col      = omq_ref_sort_col(job, k);
+      bit          null_row = !valid[col*rows+row];
+      bit          null_bit = null_row ^ omq_ref_sort_nulls_first(job, k);
+      bit [63:0]   value    = '0;
+      int unsigned top      = OMQ_SORT_ORDER_W - k * OMQ_SORT_SLOT_W;
+      if (!null_row)
+        value = omq_ref_sort_value(omq_ref_type(job, col), values[col*rows+row],
+                                   omq_ref_sort_descending(job, k));
+      order[top-1-:OMQ_SORT_SLOT_W] = {null_bit, value};
+    end
+    order[OMQ_ROW_W-1:0] = row;
+    return order;
+  endfunction
+
+  // Selected row ids in sorted order, before TOPN and CAPACITY
+  function automatic void omq_ref_sort_ids(ref omq_mem_t mem, input omq_desc_t desc,
+                                           input omq_job_t job, ref int unsigned ids[$]);
+    longint unsigned rows = desc.rows_a;
+    longint unsigned values[];
+    bit              valid[];
+    longint unsigned offsets[];
+    byte unsigned    strings[];
+    bit              selected[];
+    omq_sort_order_t orders[$];
+    omq_ref_read_columns(mem, job, rows, values, valid, offsets, strings);
+    omq_ref_eval(job, rows, values, valid, offsets, strings, selected);
+    for (longint unsigned r = 0; r < rows; r++)
+      if (selected[r]) orders.push_back(omq_ref_sort_order(job, rows, r, values, valid));
+    orders.sort();
+    ids.delete();
+    foreach (orders[i]) ids.push_back(orders[i][OMQ_ROW_W-1:0]);
+  endfunction
+
+  // Row ids the job writes when it completes: every selected row, or the
+  // first TOPN of them
+  function automatic longint unsigned omq_ref_sort_count(input omq_job_t job,
+                                                         input longint unsigned selected);
+    int unsigned topn = omq_ref_sort_topn(job);
+    if (topn > 0 && topn < selected) return topn;
+    return selected;
+  endfunction
+
+  // Expected SORT output, status OK or CAPACITY
+  function automatic void omq_ref_sort(ref omq_mem_t mem, input omq_desc_t desc,
+                                       input omq_job_t job, ref omq_mem_t exp_data,
+                                       ref omq_mask_t exp_mask, output byte unsigned status,
+                                       output longint unsigned rows_out);
+    int unsigned  ids[$];
+    byte unsigned out[];
+    omq_ref_sort_ids(mem, desc, job, ids);
+    rows_out = omq_ref_sort_count(job, ids.size());
+    if (rows_out > job.capacity) begin
+      status   = OMQ_ST_CAPACITY;
+      rows_out = 0;
+      return;
+    end
+    status = OMQ_ST_OK;
+    out    = new[4 * rows_out];
+    for (longint unsigned i = 0; i < rows_out; i++)
+      for (int b = 0; b < 4; b++) out[4*i+b] = 8'(ids[i] >> (8 * b));
+    omq_exp_put_bytes(exp_data, exp_mask, job.out_addr, out.size(), out);
+  endfunction
+
+  // Scratch bytes a spilled SORT may write even when it completes: both
+  // halves and nothing past them
+  function automatic void omq_ref_sort_scratch(input omq_desc_t desc,
+                                               ref omq_region_t regions[$]);
+    if (desc.opcode != OMQ_OP_SORT || !omq_ref_sort_spills(desc)) return;
+    omq_ref_add_region(regions, desc.scratch_addr, 2 * omq_ref_sort_half(desc));
+  endfunction
+
+  // Merge passes after run generation for n selected rows
+  function automatic int unsigned omq_ref_sort_passes(input longint unsigned selected);
+    longint unsigned runs   = (selected + OMQ_SORT_RUN_ROWS - 1) / OMQ_SORT_RUN_ROWS;
+    int unsigned     passes = 1;
+    while (runs > OMQ_SORT_FAN_IN) begin
+      runs = (runs + OMQ_SORT_FAN_IN - 1) / OMQ_SORT_FAN_IN;
+      passes++;
+    end
+    return passes;
+  endfunction
+
+  // --------------------------------------------------------------------------
   // Job
   // --------------------------------------------------------------------------
 
   // Expected bytes of one job: outputs and record for OK, only the record
-  // otherwise, with the output regions added to dontcare. The record goes to
-  // cmpl_addr + 32 x index, cmpl_addr being the ring's CMPL base.
+  // otherwise, with the output regions added to dontcare. A spilled SORT
+  // that completes adds its two scratch halves to dontcare. The record goes
+  // to cmpl_addr + 32 x index, cmpl_addr being the ring's CMPL base.
   function automatic void omq_ref_run(ref omq_mem_t mem, input longint unsigned desc_addr,
                                       input int unsigned ring, input int unsigned index,
                                       input longint unsigned cmpl_addr, input int unsigned caps,
@@ -1368,11 +1517,12 @@ package omq_ref_pkg;
         OMQ_OP_FILTER: omq_ref_filter(mem, desc, job, exp_data, exp_mask, status, rows_out);
         OMQ_OP_JOIN:   omq_ref_join(mem, desc, job, exp_data, exp_mask, status, rows_out);
         OMQ_OP_GROUPBY: omq_ref_groupby(mem, desc, job, exp_data, exp_mask, status, rows_out);
-        default: $fatal(1, "omq_ref_run: no model for opcode %0d", desc.opcode);
+        default:       omq_ref_sort(mem, desc, job, exp_data, exp_mask, status, rows_out);
       endcase
     end
 
     if (status != OMQ_ST_OK) omq_ref_regions(desc, job, dontcare);
+    else omq_ref_sort_scratch(desc, dontcare);
     omq_ref_record(mem, desc_addr, ring, index, cmpl_addr, status, rows_out, 1'b1, exp_data,
                    exp_mask);
   endfunction

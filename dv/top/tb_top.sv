@@ -13,7 +13,7 @@ module tb_top;
 `include "omq_stream.vh"
 
   // Build constants
-  localparam bit [31:0] CAPS = 32'h0000_0007;
+  localparam bit [31:0] CAPS = 32'h0000_000F;
   localparam longint unsigned WIN_BASE = 64'h0000_1000_0000;
   localparam longint unsigned WIN_BYTES = 64'h0000_4000_0000;
   localparam real BW_TARGET = 90.0;
@@ -531,6 +531,7 @@ module tb_top;
     int              first    = tb_errors;
     longint unsigned expected = 0;
     int unsigned     ok_jobs  = 0;
+    srt_mutate();
     foreach (jobs[i]) begin
       check_record(jobs[i]);
       if (jobs[i].status == OMQ_ST_OK) ok_jobs++;
@@ -561,6 +562,7 @@ module tb_top;
   endtask
 
   `include "tb_top_tests.svh"
+  `include "tb_top_sort_tests.svh"
 
   // ==========================================================================
   // Test selection
@@ -631,7 +633,7 @@ module tb_top;
       "groupby_rate_one":     test_groupby_rate("one", 1);
       "groupby_rate_1k":      test_groupby_rate("1k", 1000);
       "groupby_rate_8k":      test_groupby_rate("8k", 8000);
-      default:           tb_error($sformatf("unknown test %s", test_name));
+      default:           test_sort_named(test_name);
     endcase
 
     repeat (10) @(posedge clk);

@@ -1466,6 +1466,474 @@ module tb_model;
   endtask
 
   // ==========================================================================
+  // SORT
+  // ==========================================================================
+
+  localparam int unsigned CAPS_SORT = OMQ_CAPS_BUILD | (1 << OMQ_CAPS_SORT);
+
+  // Job over explicit values, c x rows + r, on a layout from spec
+  function automatic void sort_job(ref run_t run, input omq_gen_sort_spec_t spec,
+                                   input longint unsigned values[], input bit valid[]);
+    longint unsigned v[];
+    bit              ok[];
+    fresh(run);
+    v  = values;
+    ok = valid;
+    spec.rows = spec.ncols == 0 ? 0 : v.size() / spec.ncols;
+    omq_gen_sort_build(run.mem, run.used, knobs, DESC, spec, v, ok, run.info);
+  endfunction
+
+  function automatic void sort_set(ref run_t run, input int unsigned pos, input int unsigned bytes,
+                                   input longint unsigned value);
+    omq_mem_wr(run.mem, run.info.job_addr + pos, bytes, value);
+  endfunction
+
+  function automatic void sort_topn(ref run_t run, input int unsigned topn);
+    sort_set(run, OMQ_SEC_OPER * OMQ_SECTION_BYTES + OMQ_OPER_TOPN, 4, topn);
+  endfunction
+
+  // The row ids in order, the record and nothing else
+  function automatic void expect_ids(ref run_t run, input int unsigned ids[], input string text);
+    expect_sel(run, ids, text);
+    expect_record(run, OMQ_ST_OK, run.info.rows, ids.size(), text);
+    check(exp_bytes(run) == 4 * ids.size() + 32,
+          $sformatf("%s: %0d bytes expected", text, exp_bytes(run)));
+  endfunction
+
+  function automatic void expect_fault(ref run_t run, input byte unsigned status,
+                                       input string text);
+    check(run.status == status && run.rows_out == 0,
+          $sformatf("%s: status %02h rows %0d, expected %02h", text, run.status, run.rows_out,
+                    status));
+    expect_record(run, status, 0, 0, text);
+    check(exp_bytes(run) == 32, {text, ": only the record"});
+  endfunction
+
+  task automatic test_sort_cases();
+    omq_gen_sort_spec_t spec;
+    run_t               run;
+    int unsigned        exp[];
+    longint unsigned    vals[];
+    bit                 oks[];
+    longint unsigned    neg3 = 32'hFFFF_FFFD;
+
+    // Sizes and pass counts
+    begin
+      omq_desc_t desc;
+      desc.rows_a = 2049;
+      check(omq_ref_sort_half(desc) == 65664, "half of 2,049 rows");
+      desc.rows_a = 34817;
+      check(omq_ref_sort_half(desc) == 1114240, "half of 34,817 rows");
+      desc.rows_a = 4;
+      check(omq_ref_sort_half(desc) == 128, "half of 4 rows");
+      check(omq_ref_sort_passes(0) == 1 && omq_ref_sort_passes(2048) == 1, "one pass for one run");
+      check(omq_ref_sort_passes(32768) == 1, "one pass for 16 runs");
+      check(omq_ref_sort_passes(32769) == 2 && omq_ref_sort_passes(34817) == 2,
+            "two passes for 17 runs");
+      check(omq_ref_sort_passes(524289) == 3, "three passes past 256 runs");
+    end
+
+    // INT32 ascending and descending, equal keys in row order
+    omq_gen_sort_plain_spec(0, 1, OMQ_TYPE_INT32, spec);
+    sort_job(run, spec, '{5, neg3, 5, 0, neg3, 7}, '{1, 1, 1, 1, 1, 1});
+    run_job(run, CAPS_SORT);
+    expect_ids(run, '{1, 4, 3, 0, 2, 5}, "int32 ascending");
+    run_job(run, OMQ_CAPS_BUILD);
+    check(run.status == OMQ_ST_UNSUPPORTED, "sort without CAPS bit 3");
+    spec.descending[0] = 1'b1;
+    sort_job(run, spec, '{5, neg3, 5, 0, neg3, 7}, '{1, 1, 1, 1, 1, 1});
+    run_job(run, CAPS_SORT);
+    expect_ids(run, '{5, 0, 2, 3, 1, 4}, "int32 descending");
+
+    // TOPN and CAPACITY on the descending job
+    sort_topn(run, 1);
+    run_job(run, CAPS_SORT);
+    expect_ids(run, '{5}, "top 1");
+    sort_topn(run, 6);
+    run_job(run, CAPS_SORT);
+    expect_ids(run, '{5, 0, 2, 3, 1, 4}, "top 6 of 6");
+    sort_topn(run, 100);
+    run_job(run, CAPS_SORT);
+    expect_ids(run, '{5, 0, 2, 3, 1, 4}, "top 100 of 6");
+    sort_topn(run, 3);
+    sort_set(run, OMQ_HDR_CAPACITY, 4, 3);
+    run_job(run, CAPS_SORT);
+    expect_ids(run, '{5, 0, 2}, "top 3 at capacity 3");
+    sort_set(run, OMQ_HDR_CAPACITY, 4, 2);
+    run_job(run, CAPS_SORT);
+    expect_fault(run, OMQ_ST_CAPACITY, "top 3 at capacity 2");
+    check(run.dontcare.size() >= 1 && run.dontcare[0].base == run.info.out_addr &&
+          run.dontcare[0].bytes == 8, "capacity region of 2 ids");
+    sort_topn(run, 0);
+    sort_set(run, OMQ_HDR_CAPACITY, 4, 5);
+    run_job(run, CAPS_SORT);
+    expect_fault(run, OMQ_ST_CAPACITY, "6 ids at capacity 5");
+
+    // Nullable INT16, every null placement, different junk under the nulls
+    omq_gen_sort_plain_spec(0, 1, OMQ_TYPE_INT16, spec);
+    spec.nullable[0] = 1'b1;
+    vals = '{10, 16'h8000, 3, 16'h7FFF, 10, 16'hFFFF};
+    oks  = '{1, 0, 1, 0, 1, 1};
+    for (int mode = 0; mode < 4; mode++) begin
+      spec.descending[0]  = mode[1];
+      spec.nulls_first[0] = mode[0];
+      sort_job(run, spec, vals, oks);
+      run_job(run, CAPS_SORT);
+      case (mode)
+        0:       exp = '{5, 2, 0, 4, 1, 3};
+        1:       exp = '{1, 3, 5, 2, 0, 4};
+        2:       exp = '{0, 4, 2, 5, 1, 3};
+        default: exp = '{1, 3, 0, 4, 2, 5};
+      endcase
+      expect_ids(run, exp, $sformatf("int16 nulls, mode %0d", mode));
+    end
+
+    // Doubles: -0 ties +0, NaNs of any bits tie above +inf
+    omq_gen_sort_plain_spec(0, 1, OMQ_TYPE_DOUBLE, spec);
+    vals = '{64'h0, 64'h7FF8_0000_0000_0000, 64'hFFF0_0000_0000_0000, 64'h8000_0000_0000_0000,
+             64'h7FF0_0000_0000_0000, 64'hFFF8_0000_0000_0001, 64'h3FF0_0000_0000_0000,
+             64'hBFF0_0000_0000_0000, 64'h7FF0_0000_0000_0001, 64'h8000_0000_0000_0001};
+    oks  = '{1, 1, 1, 1, 1, 1, 1, 1, 1, 1};
+    sort_job(run, spec, vals, oks);
+    run_job(run, CAPS_SORT);
+    expect_ids(run, '{2, 7, 9, 0, 3, 6, 4, 1, 5, 8}, "doubles ascending");
+    spec.descending[0] = 1'b1;
+    sort_job(run, spec, vals, oks);
+    run_job(run, CAPS_SORT);
+    expect_ids(run, '{1, 5, 8, 4, 6, 0, 3, 9, 7, 2}, "doubles descending");
+
+    // INT8 ascending then DATE descending
+    omq_gen_sort_plain_spec(0, 2, OMQ_TYPE_INT8, spec);
+    spec.type_code[1]  = OMQ_TYPE_DATE;
+    spec.descending[1] = 1'b1;
+    sort_job(run, spec, '{1, 8'h80, 1, 8'h7F, 8'h80, 1, 5, 9, 7, 32'hFFFF_FFFF, 2, 7},
+             '{1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1});
+    run_job(run, CAPS_SORT);
+    expect_ids(run, '{1, 4, 2, 5, 0, 3}, "int8 then date descending");
+
+    // Keys in the other column order, bits the section leaves undefined set
+    spec.key_col[0] = 1;
+    spec.key_col[1] = 0;
+    sort_job(run, spec, '{1, 8'h80, 1, 8'h7F, 8'h80, 1, 5, 9, 7, 32'hFFFF_FFFF, 2, 7},
+             '{1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1});
+    sort_set(run, OMQ_SEC_OPER * OMQ_SECTION_BYTES + OMQ_OPER_SKEY0, 1, 8'hD9);
+    sort_set(run, OMQ_SEC_OPER * OMQ_SECTION_BYTES + OMQ_OPER_SKEY0 + 1, 1, 8'h48);
+    run_job(run, CAPS_SORT);
+    expect_ids(run, '{1, 2, 5, 0, 4, 3}, "date descending then int8, junk bits");
+
+    // Predicate on a second column: col1 > 0 keeps rows 0, 2, 3, 4
+    omq_gen_sort_plain_spec(0, 1, OMQ_TYPE_INT32, spec);
+    spec.ncols        = 2;
+    spec.type_code[1] = OMQ_TYPE_INT64;
+    sort_job(run, spec, '{5, neg3, 5, 0, neg3, 7, 1, -64'sd1, 2, 3, 4, -64'sd5},
+             '{1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1});
+    grp_leaf(run, 1, OMQ_CMP_GT, 0);
+    run_job(run, CAPS_SORT);
+    expect_ids(run, '{4, 3, 0, 2}, "predicate");
+    grp_leaf(run, 1, OMQ_CMP_GT, 100);
+    run_job(run, CAPS_SORT);
+    exp = '{};
+    expect_ids(run, exp, "predicate selects nothing");
+
+    // No rows
+    omq_gen_sort_plain_spec(0, 1, OMQ_TYPE_INT64, spec);
+    sort_job(run, spec, '{}, '{});
+    run_job(run, CAPS_SORT);
+    exp = '{};
+    expect_ids(run, exp, "no rows");
+
+    // Spill at 2,049 rows: the scratch halves may be written, a short
+    // scratch area is SCRATCH_SMALL
+    omq_gen_sort_plain_spec(2049, 1, OMQ_TYPE_INT64, spec);
+    fresh(run);
+    omq_gen_sort_job(run.mem, run.used, knobs, DESC, spec, run.info);
+    run_job(run, CAPS_SORT);
+    begin
+      longint unsigned scratch = omq_mem_rd(run.mem, DESC + OMQ_DESC_SCR_ADDR, 8);
+      check(run.status == OMQ_ST_OK && run.rows_out == 2049, "2,049 rows sorted");
+      check(run.dontcare.size() == 1 && run.dontcare[0].base == scratch &&
+            run.dontcare[0].bytes == 2 * 65664, "scratch halves of 2,049 rows");
+      omq_mem_wr(run.mem, DESC + OMQ_DESC_SCR_SIZE, 8, 2 * 65664 - 1);
+      run_job(run, CAPS_SORT);
+      expect_fault(run, OMQ_ST_SCRATCH_SMALL, "scratch one byte short");
+      omq_mem_wr(run.mem, DESC + OMQ_DESC_SCR_SIZE, 8, 2 * 65664);
+      omq_mem_wr(run.mem, DESC + OMQ_DESC_SCR_ADDR, 8, scratch + 32);
+      run_job(run, CAPS_SORT);
+      expect_fault(run, OMQ_ST_BAD_JOB, "scratch address not 128-byte aligned");
+      omq_mem_wr(run.mem, DESC + OMQ_DESC_SCR_ADDR, 8, 64'h1 << 48);
+      omq_mem_wr(run.mem, DESC + OMQ_DESC_SCR_SIZE, 8, 0);
+      run_job(run, CAPS_SORT);
+      expect_fault(run, OMQ_ST_BAD_JOB, "scratch address at 2^48 before SCRATCH_SMALL");
+    end
+    omq_gen_sort_plain_spec(2048, 1, OMQ_TYPE_INT64, spec);
+    spec.scratch_mode = OMQ_SCR_NONE;
+    fresh(run);
+    omq_gen_sort_job(run.mem, run.used, knobs, DESC, spec, run.info);
+    run_job(run, CAPS_SORT);
+    check(run.status == OMQ_ST_OK && run.rows_out == 2048, "2,048 rows without scratch");
+    check(run.dontcare.size() == 0, "no scratch bytes at 2,048 rows");
+    check(omq_mem_rd(run.mem, DESC + OMQ_DESC_SCR_SIZE, 8) == 0, "no scratch given");
+  endtask
+
+  task automatic test_sort_malformed();
+    run_t run;
+    for (int rep = 0; rep < 10; rep++)
+      for (int v = 0; v < OMQ_GEN_SORT_BAD; v++) begin
+        fresh(run);
+        omq_gen_sort_bad(run.mem, run.used, knobs, DESC, v, run.info);
+        run_job(run, CAPS_SORT);
+        check(run.status == run.info.intended,
+              $sformatf("sort bad %0d: status %02h, expected %02h", v, run.status,
+                        run.info.intended));
+        expect_fault(run, run.info.intended, $sformatf("sort bad %0d", v));
+        run_job(run, OMQ_CAPS_BUILD);
+        check(run.status == OMQ_ST_UNSUPPORTED,
+              $sformatf("sort bad %0d without SORT: status %02h", v, run.status));
+      end
+  endtask
+
+  task automatic test_sort();
+    test_sort_cases();
+    test_sort_malformed();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Second ordering: a stable merge sort that compares rows key by key,
+  // doubles as reals
+  // --------------------------------------------------------------------------
+
+  function automatic int plain_compare_values(input byte unsigned type_code,
+                                              input longint unsigned a,
+                                              input longint unsigned b);
+    if (type_code == OMQ_TYPE_DOUBLE) begin
+      bit  a_nan = a[62:52] == 11'h7FF && a[51:0] != 0;
+      bit  b_nan = b[62:52] == 11'h7FF && b[51:0] != 0;
+      real x;
+      real y;
+      if (a_nan || b_nan) return a_nan == b_nan ? 0 : a_nan ? 1 : -1;
+      x = $bitstoreal(a);
+      y = $bitstoreal(b);
+      return x < y ? -1 : x > y ? 1 : 0;
+    end
+    begin
+      int unsigned shift = 64 - 8 * omq_ref_width(type_code);
+      longint      x = longint'(a << shift) >>> shift;
+      longint      y = longint'(b << shift) >>> shift;
+      return x < y ? -1 : x > y ? 1 : 0;
+    end
+  endfunction
+
+  function automatic int plain_compare(input omq_gen_sort_spec_t spec,
+                                       ref longint unsigned values[], ref bit valid[],
+                                       input int unsigned a, input int unsigned b);
+    for (int k = 0; k < spec.keys; k++) begin
+      int unsigned c      = spec.key_col[k];
+      bit          a_null = !valid[c*spec.rows+a];
+      bit          b_null = !valid[c*spec.rows+b];
+      int          result;
+      if (a_null && b_null) continue;
+      if (a_null) return spec.nulls_first[k] ? -1 : 1;
+      if (b_null) return spec.nulls_first[k] ? 1 : -1;
+      result = plain_compare_values(spec.type_code[c], values[c*spec.rows+a],
+                                    values[c*spec.rows+b]);
+      if (spec.descending[k]) result = -result;
+      if (result != 0) return result;
+    end
+    return 0;
+  endfunction
+
+  // Bottom-up merge sort, the left run winning ties
+  function automatic void plain_sort(input omq_gen_sort_spec_t spec, ref longint unsigned values[],
+                                     ref bit valid[], ref int unsigned ids[]);
+    int unsigned other[];
+    other = new[ids.size()];
+    for (int width = 1; width < ids.size(); width *= 2) begin
+      for (int low = 0; low < ids.size(); low += 2 * width) begin
+        int mid  = low + width < ids.size() ? low + width : ids.size();
+        int high = low + 2 * width < ids.size() ? low + 2 * width : ids.size();
+        int i    = low;
+        int j    = mid;
+        for (int out = low; out < high; out++) begin
+          if (i < mid && (j >= high || plain_compare(spec, values, valid, ids[i], ids[j]) <= 0))
+            other[out] = ids[i++];
+          else other[out] = ids[j++];
+        end
+      end
+      ids = other;
+    end
+  endfunction
+
+  // Random jobs against the second ordering
+  task automatic test_sort_random();
+    int unsigned jobs = 300;
+    int unsigned by_status[int];
+    int unsigned spilled = 0;
+    int unsigned tied = 0;
+    void'($value$plusargs("JOBS=%d", jobs));
+    knobs.max_rows = 3000;
+    for (int unsigned n = 0; n < jobs; n++) begin
+      omq_gen_sort_spec_t spec;
+      run_t               run;
+      longint unsigned    values[];
+      bit                 valid[];
+      bit                 selected[];
+      longint unsigned    offsets[];
+      byte unsigned       strings[];
+      omq_desc_t          desc;
+      omq_job_t           job;
+      int unsigned        ids[];
+      int unsigned        count;
+      string              text;
+      fresh(run);
+      omq_gen_sort_random_spec(knobs, spec);
+      omq_gen_sort_values(spec, values, valid);
+      omq_gen_sort_build(run.mem, run.used, knobs, DESC, spec, values, valid, run.info);
+      run_job(run, CAPS_SORT);
+      text = $sformatf("sort %0d: %s", n, run.info.text);
+      by_status[run.status]++;
+      check(run.status == run.info.intended, $sformatf("%s: status %02h", text, run.status));
+      if (spec.rows > OMQ_SORT_RUN_ROWS) spilled++;
+
+      // Selected rows in row order, sorted the second way
+      omq_ref_load(run.mem, DESC, desc, job);
+      omq_ref_eval(job, spec.rows, values, valid, offsets, strings, selected);
+      count = 0;
+      foreach (selected[r]) if (selected[r]) count++;
+      ids   = new[count];
+      count = 0;
+      foreach (selected[r]) if (selected[r]) ids[count++] = r;
+      plain_sort(spec, values, valid, ids);
+      for (int i = 1; i < ids.size(); i++)
+        if (plain_compare(spec, values, valid, ids[i-1], ids[i]) == 0) begin
+          tied++;
+          break;
+        end
+      if (spec.topn > 0 && spec.topn < ids.size()) ids = new[spec.topn](ids);
+      if (run.status != OMQ_ST_OK) begin
+        check(ids.size() > run.info.capacity, {text, ": CAPACITY without cause"});
+        continue;
+      end
+      check(run.rows_out == ids.size(), $sformatf("%s: %0d ids, plain %0d", text, run.rows_out,
+                                                  ids.size()));
+      foreach (ids[i])
+        if (exp_read(run, run.info.out_addr + 4 * i, 4) != ids[i]) begin
+          check(0, $sformatf("%s: position %0d holds %0d, plain %0d", text, i,
+                             exp_read(run, run.info.out_addr + 4 * i, 4), ids[i]));
+          break;
+        end
+      check(exp_bytes(run) == 4 * ids.size() + 32, {text, ": byte count"});
+    end
+    foreach (by_status[s]) $display("sort random: status %02h in %0d jobs", s, by_status[s]);
+    $display("sort random: %0d jobs spilled, %0d with tied keys", spilled, tied);
+    check(spilled > 0 && tied > 0, "random jobs spill and tie");
+  endtask
+
+  // Random jobs and doubles with special values through the NumPy checker,
+  // then corrupted copies that must fail it
+  task automatic test_sort_numpy();
+    int unsigned   jobs = 150;
+    int unsigned   dumped = 0;
+    int unsigned   found = 0;
+    run_t          run;
+    omq_mem_t      mem_out;
+    omq_mem_t      keep_in;
+    omq_mem_t      keep_out;
+    omq_gen_info_t keep_info;
+    string         script = "dv/numpy/check_sort.py";
+    void'($value$plusargs("JOBS=%d", jobs));
+    void'($value$plusargs("SORT_CHECKER=%s", script));
+    void'($system({"rm -rf ", dump_dir, " && mkdir -p ", dump_dir}));
+    knobs.max_rows = 3000;
+    for (int unsigned n = 0; n < jobs; n++) begin
+      fresh(run);
+      if (n % 5 == 4) begin
+        omq_gen_sort_spec_t spec;
+        omq_gen_sort_plain_spec(omq_gen_range(1, 3000), 2, OMQ_TYPE_DOUBLE, spec);
+        for (int c = 0; c < 2; c++) begin
+          spec.spread[c]      = 2;
+          spec.nullable[c]    = 1'b1;
+          spec.null_pct[c]    = 10;
+          spec.descending[c]  = $urandom % 2;
+          spec.nulls_first[c] = $urandom % 2;
+        end
+        omq_gen_sort_job(run.mem, run.used, knobs, DESC, spec, run.info);
+      end else omq_gen_sort(run.mem, run.used, knobs, DESC, run.info);
+      run_job(run, CAPS_SORT);
+      check(run.status == run.info.intended, $sformatf("job %0d: status %02h, intended %02h: %s",
+                                                       n, run.status, run.info.intended,
+                                                       run.info.text));
+      mem_out = run.mem;
+      apply(mem_out, run.exp_data, run.exp_mask);
+      if (omq_dump_job($sformatf("%s/good/case%04d", dump_dir, n), run.mem, mem_out, DESC, 2, 3,
+                       CMPL, CAPS_SORT))
+        dumped++;
+      if (found == 0 && run.status == OMQ_ST_OK && run.rows_out > 2 &&
+          run.info.capacity > run.rows_out && run.info.rows > run.rows_out) begin
+        found     = 1;
+        keep_in   = run.mem;
+        keep_out  = mem_out;
+        keep_info = run.info;
+      end
+    end
+    $display("sort numpy: %0d jobs, %0d dumped", jobs, dumped);
+    check(dumped == jobs, "every random SORT job dumped");
+    check(run_checker_with(script, {dump_dir, "/good"}, "") == 0,
+          "NumPy SORT checker on the model's output");
+
+    // Corruptions: two ids swapped, an id changed, a byte past the output,
+    // ROWS_OUT, STATUS
+    check(found == 1, "a job with room past its output for corruption");
+    if (found == 1) begin
+      longint unsigned base  = keep_info.out_addr;
+      longint unsigned count = omq_mem_rd(keep_out, CMPL + 96 + 24, 8);
+      for (int k = 0; k < 5; k++) begin
+        omq_mem_t bad;
+        string    path = $sformatf("%s/bad%0d", dump_dir, k);
+        bad = keep_out;
+        case (k)
+          0: begin
+            omq_mem_wr(bad, base, 4, omq_mem_rd(keep_out, base + 4, 4));
+            omq_mem_wr(bad, base + 4, 4, omq_mem_rd(keep_out, base, 4));
+          end
+          1: omq_mem_wr8(bad, base + 4 * (count - 1), omq_mem_rd8(bad, base + 4 * (count - 1)) ^ 1);
+          2: omq_mem_wr8(bad, base + 4 * count, omq_mem_rd8(bad, base + 4 * count) ^ 8'h10);
+          3: omq_mem_wr8(bad, CMPL + 96 + 24, omq_mem_rd8(bad, CMPL + 96 + 24) + 1);
+          default: omq_mem_wr8(bad, CMPL + 96 + 1, OMQ_ST_CAPACITY);
+        endcase
+        void'(omq_dump_job(path, keep_in, bad, DESC, 2, 3, CMPL, CAPS_SORT));
+        check(run_checker_with(script, path, {path, ".log"}) == 1,
+              $sformatf("sort corruption %0d detected", k));
+      end
+
+      // Two tied rows swapped, which only a stable sort tells apart
+      begin
+        omq_gen_sort_spec_t spec;
+        omq_mem_t           bad;
+        omq_gen_sort_plain_spec(50, 1, OMQ_TYPE_INT16, spec);
+        spec.distinct[0] = 1;
+        fresh(run);
+        omq_gen_sort_job(run.mem, run.used, knobs, DESC, spec, run.info);
+        run_job(run, CAPS_SORT);
+        bad = run.mem;
+        apply(bad, run.exp_data, run.exp_mask);
+        omq_mem_wr(bad, run.info.out_addr + 12, 4, 4);
+        omq_mem_wr(bad, run.info.out_addr + 16, 4, 3);
+        void'(omq_dump_job({dump_dir, "/bad5"}, run.mem, bad, DESC, 2, 3, CMPL, CAPS_SORT));
+        check(run_checker_with(script, {dump_dir, "/bad5"}, {dump_dir, "/bad5.log"}) == 1,
+              "sort corruption 5 (tied rows swapped) detected");
+      end
+      void'(omq_dump_job({dump_dir, "/missing"}, keep_in, keep_out, DESC, 2, 3, CMPL, CAPS_SORT));
+      void'($system({"rm ", dump_dir, "/missing/out_ids.bin"}));
+      check(run_checker_with(script, {dump_dir, "/missing"}, {dump_dir, "/missing.log"}) == 2,
+            "missing SORT file detected");
+      void'(omq_dump_job({dump_dir, "/garbled"}, keep_in, keep_out, DESC, 2, 3, CMPL, CAPS_SORT));
+      void'($system({"echo '{\"opcode\": 4,' > ", dump_dir, "/garbled/job.json"}));
+      check(run_checker_with(script, {dump_dir, "/garbled"}, {dump_dir, "/garbled.log"}) == 2,
+            "unparsable SORT job detected");
+    end
+  endtask
+
+  // ==========================================================================
   // Test selection
   // ==========================================================================
 
@@ -1487,6 +1955,9 @@ module tb_model;
       "groupby":        test_groupby();
       "groupby_random": test_groupby_random();
       "groupby_numpy":  test_groupby_numpy();
+      "sort":           test_sort();
+      "sort_random":    test_sort_random();
+      "sort_numpy":     test_sort_numpy();
       default:     check(0, {"unknown test ", test_name});
     endcase
     $display("%0d checks, %0d failed", checks, errors);
