@@ -48,24 +48,43 @@ elab:
 # Tests
 # ----------------------------------------------------------------------------
 
-TEST_LIST ?= dv/tests.list
+TEST_LIST  ?= dv/tests.list
+SIM_DIR    ?= $(BUILD)/sim
 
 # Benches and mutant copies share one compiler cache, which make clean removes
 CCACHE_DIR ?= $(abspath $(BUILD)/ccache)
 
+# The longest tests, as bench/test and longest first by CPU time, start
+# ahead of the list order so that none of them is left to run alone at the
+# end. Their bench is built first.
+TEST_FIRST ?= top/acceptance top/sort_64k top/groupby_collide top/groupby_full top/join_directed \
+              top/capacity_sweep top/groupby_abort top/sort_equal top/sort_wrerr top/join_abort \
+              top/filter_directed top/sort_runs_17 top/sort_reset top/join_left \
+              top/groupby_overflow top/groupby_random top/groupby_wrerr top/filter_random \
+              top/groupby_rate_8k
+
+# Benches whose tests simulate for a few seconds in all are compiled at -O0,
+# which saves more build time than their tests lose
+QUICK_BENCHES ?= checkers srt_bnet srt_run
+
 test:
 	python3 dv/header/check_header.py
-	CCACHE_DIR=$(CCACHE_DIR) dv/run_tests.sh $(TEST_LIST)
+	CCACHE_DIR=$(CCACHE_DIR) SIM_DIR=$(SIM_DIR) TEST_FIRST="$(TEST_FIRST)" \
+	  QUICK_BENCHES="$(QUICK_BENCHES)" dv/run_tests.sh $(TEST_LIST)
 
 # ----------------------------------------------------------------------------
 # Mutants
 # ----------------------------------------------------------------------------
 
 # Units whose share of the mutant table runs in CI
-MUTANT_UNITS ?= cmd rd flt wr tbl join hsh agg
+MUTANT_UNITS ?= cmd rd flt wr tbl join hsh agg srt
+MUTANT_DIR   ?= $(BUILD)/mutants
 
+# Mutant copies are built with the flags of the test benches, so that the
+# files a mutant leaves unchanged come from the compiler cache
 mutants:
-	CCACHE_DIR=$(CCACHE_DIR) dv/mutants/run.sh $(MUTANT_UNITS)
+	CCACHE_DIR=$(CCACHE_DIR) MUTANT_DIR=$(MUTANT_DIR) QUICK_BENCHES="$(QUICK_BENCHES)" \
+	  dv/mutants/run.sh $(MUTANT_UNITS)
 
 # Equivalence proof of a mutant row that is waived as equivalent
 .PHONY: formal-m12

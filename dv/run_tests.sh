@@ -7,9 +7,12 @@
 # limits the run to lines that match, TEST_TIMEOUT sets the seconds per test,
 # KNOWN_ISSUES the file that must name every xfail test and SIM_DIR the
 # build folder. JOBS sets how many tests run at once (default nproc) and
-# BUILD_JOBS the Verilator -j of each bench build. OBJCACHE names the
-# compiler cache for the C++ builds: ccache when found if unset, none if
-# empty, and a run that names one it cannot find fails.
+# BUILD_JOBS the Verilator -j of each bench build. TEST_FIRST names tests
+# as bench/test, longest first, that start ahead of the list order, and
+# QUICK_BENCHES the benches compiled at -O0. OBJCACHE names the compiler
+# cache for the C++ builds: ccache when found if unset, none if empty, and a
+# run that names one it cannot find fails. Every build and test reports its
+# wall and CPU seconds.
 
 set -u
 cd "$(dirname "$0")/.."
@@ -21,11 +24,18 @@ known=${KNOWN_ISSUES:-doc/known_issues.rst}
 sim=${SIM_DIR:-build/sim}
 jobs=${JOBS:-$(nproc)}
 build_jobs=${BUILD_JOBS:-$jobs}
+first=" ${TEST_FIRST:-} "
+quick=" ${QUICK_BENCHES:-} "
 
 # Verilator groups the C++ files by -j unless told not to, and a mutant copy
-# built with another -j would then miss every object in the compiler cache
-verilator_flags=(--binary --timing --assert --x-assign unique --x-initial unique
-  -Irtl/include -Wno-fatal -j "$build_jobs" --output-groups 0)
+# built with another -j would then miss every object in the compiler cache.
+# The C++ is compiled by make below rather than by --build.
+verilator_flags=(--cc --exe --main --timing --assert --x-assign unique --x-initial unique
+  -Irtl/include -Wno-fatal --output-groups 0)
+
+# A testbench initial block longer than this many lines of C++ is compiled
+# at -O0
+process_lines=50000
 
 [[ -f $list ]] || { echo "run_tests: $list not found"; exit 1; }
 command -v verilator >/dev/null || { echo "run_tests: verilator not found"; exit 1; }
@@ -57,7 +67,6 @@ export OBJCACHE
 
 declare -A seen
 declare -A bench_state
-benches=()
 test_bench=()
 test_name=()
 test_args=()
@@ -91,10 +100,7 @@ while read -r line || [[ -n $line ]]; do
   fi
   seen[$bench/$name]=1
 
-  if [[ -z ${bench_state[$bench]:-} ]]; then
-    bench_state[$bench]=pending
-    benches+=("$bench")
-  fi
+  bench_state[$bench]=pending
 
   # Fixed seed from the line itself
   test_seed+=($(( $(printf '%s' "$bench ${words[*]:1}" | cksum | cut -d' ' -f1) % 1000000 + 1 )))
@@ -105,15 +111,90 @@ while read -r line || [[ -n $line ]]; do
 done <"$list"
 
 # ----------------------------------------------------------------------------
+# Start order
+# ----------------------------------------------------------------------------
+
+# Tests named in TEST_FIRST go ahead in that order, the rest keep the list
+# order. Benches build in the order of their first test.
+declare -A ahead
+waiting=()
+for entry in $first; do
+  for index in "${!test_name[@]}"; do
+    [[ ${test_bench[index]}/${test_name[index]} == "$entry" && -z ${ahead[$index]:-} ]] || continue
+    ahead[$index]=1
+    waiting+=("$index")
+  done
+done
+for index in "${!test_name[@]}"; do
+  [[ -n ${ahead[$index]:-} ]] || waiting+=("$index")
+done
+
+declare -A queued
+build_order=()
+for index in "${waiting[@]}"; do
+  bench=${test_bench[index]}
+  [[ -n ${queued[$bench]:-} ]] && continue
+  queued[$bench]=1
+  build_order+=("$bench")
+done
+
+# ----------------------------------------------------------------------------
 # Bench builds and test runs
 # ----------------------------------------------------------------------------
 
+# times writes the CPU seconds of the subshell's children, so it runs in the
+# subshell of the build or test itself and never in a pipe
+cpu_seconds() {
+  [[ -f $1 ]] || { echo 0; return; }
+  awk 'NR == 2 { split($1, user, /[ms]/); split($2, sys, /[ms]/)
+    printf "%d", user[1] * 60 + user[2] + sys[1] * 60 + sys[2] }' "$1"
+}
+
+# Files holding a long testbench initial block. Verilator inlines every task
+# that a test calls into the block, and gcc takes tens of minutes to optimize
+# the one function that results.
+long_processes() {
+  awk -v limit="$process_lines" '
+    /^[A-Za-z].*___eval_initial__.*\{$/ { start = FNR }
+    start && /^}$/ {
+      if (FNR - start > limit) {
+        name = FILENAME
+        sub(/^.*\//, "", name)
+        sub(/\.cpp$/, ".o", name)
+        print name
+        nextfile
+      }
+      start = 0
+    }' "$1"/*.cpp
+}
+
+# Files of long initial blocks are compiled at -O0 first, and then the rest
+# at the bench's own flags. The precompiled-header option is the last one on
+# the compile line, so setting it to -O0 both overrides any -O in the bench's
+# file list and drops the header, whose flags would no longer match. The
+# headers are built first so that they keep the bench's flags. A bench in
+# QUICK_BENCHES is compiled at -O0 whole, because its tests simulate for less
+# time than the optimizer takes.
 build_bench() {
-  local bench=$1 dir=$sim/$1
+  local bench=$1 dir=$sim/$1 model=Vtb_$1 code=1 opt=() long=()
   mkdir -p "$dir"
-  [[ -f dv/$bench/$bench.f ]] &&
-    verilator "${verilator_flags[@]}" -f "dv/$bench/$bench.f" --top-module "tb_$bench" \
-      --Mdir "$dir" -o "tb_$bench" >"$dir/build.log" 2>&1
+  [[ $quick == *" $bench "* ]] && opt=(OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0)
+  if [[ -f dv/$bench/$bench.f ]] &&
+    verilator "${verilator_flags[@]}" -j "$build_jobs" -f "dv/$bench/$bench.f" \
+      --top-module "tb_$bench" --Mdir "$dir" -o "tb_$bench" >"$dir/build.log" 2>&1; then
+    read -ra long <<<"$(long_processes "$dir" | tr '\n' ' ')"
+    {
+      make -C "$dir" -f "$model.mk" -j "$build_jobs" "${opt[@]}" \
+        "${model}__pch.h.fast.gch" "${model}__pch.h.slow.gch" &&
+        { [[ ${#long[@]} -eq 0 ]] ||
+          make -C "$dir" -f "$model.mk" -j "$build_jobs" VK_PCH_I_FAST=-O0 VK_PCH_I_SLOW=-O0 \
+            "${long[@]}"; } &&
+        make -C "$dir" -f "$model.mk" -j "$build_jobs" "${opt[@]}"
+    } >>"$dir/build.log" 2>&1
+    code=$?
+  fi
+  times >"$dir/build.times"
+  return $code
 }
 
 # Pass needs exit code 0, TEST PASSED on the last line of the bench's own
@@ -132,6 +213,7 @@ run_test() {
   timeout "$limit" "$sim/$bench/tb_$bench" +verilator+rand+reset+2 +verilator+seed+$seed \
     "${args[@]}" >"$log" 2>&1
   code=$?
+  times >"$log.times"
   [[ $code -eq 124 ]] && echo "Timed out after $limit s" >>"$log"
   check_log "$log" $code
 }
@@ -139,7 +221,7 @@ run_test() {
 # Result of one test from its pass flag, printed as it comes in
 declare -a rows
 finish_test() {
-  local index=$1 passed=$2 time=$3 name=${test_name[$1]} result
+  local index=$1 passed=$2 time=$3 name=${test_name[$1]} result cpu
   if [[ ${test_xfail[$index]} -eq 1 ]]; then
     if ! grep -qw -- "$name" "$known" 2>/dev/null; then
       result="FAIL (xfail not in $known)"
@@ -156,30 +238,43 @@ finish_test() {
     result=FAIL
     failed=1
   fi
-  rows[index]=$(printf '%-14s %-32s %8s %6ss  %s' "${test_bench[index]}" "$name" \
-    "${test_seed[index]}" "$time" "$result")
+  cpu=$(cpu_seconds "$sim/${test_bench[index]}/$name.log.times")
+  rows[index]=$(printf '%-14s %-32s %8s %6ss %6ss  %s' "${test_bench[index]}" "$name" \
+    "${test_seed[index]}" "$time" "${cpu:-0}" "$result")
   echo "${rows[index]}"
 }
 
-# Every bench builds at once. A test starts once its bench is built and one
-# of the JOBS slots is free, taking the earliest such line of the list.
+# Builds and tests share the JOBS slots. Builds take a free slot ahead of
+# tests, in the order of the benches' first tests, so that the bench of the
+# longest tests is built first. A test starts once its bench is built and a
+# slot is free, taking the earliest such entry of the start order.
 declare -A job_bench
 declare -A job_test
 declare -A job_start
-for bench in "${benches[@]}"; do
-  build_bench "$bench" &
-  job_bench[$!]=$bench
-done
+mkdir -p "$sim"
+rm -f "$sim/benches.done"
+build_queue=("${build_order[@]}")
+builds_left=${#build_order[@]}
 
 # Stop the builds and tests still running when interrupted
 trap 'kill $(jobs -p) 2>/dev/null; exit 1' INT TERM
 
-waiting=("${!test_name[@]}")
 running=0
+building=0
 
-while [[ ${#waiting[@]} -gt 0 || $running -gt 0 ]]; do
+while [[ ${#waiting[@]} -gt 0 || $running -gt 0 || $building -gt 0 ]]; do
+  if [[ ${#build_queue[@]} -gt 0 && $((running + building)) -lt $jobs ]]; then
+    bench=${build_queue[0]}
+    build_queue=("${build_queue[@]:1}")
+    build_bench "$bench" &
+    job_bench[$!]=$bench
+    job_start[$!]=$SECONDS
+    building=$((building + 1))
+    continue
+  fi
+
   started=0
-  if [[ $running -lt $jobs ]]; then
+  if [[ $((running + building)) -lt $jobs ]]; then
     for slot in "${!waiting[@]}"; do
       index=${waiting[slot]}
       bench=${test_bench[index]}
@@ -215,12 +310,19 @@ while [[ ${#waiting[@]} -gt 0 || $running -gt 0 ]]; do
   fi
   if [[ -n ${job_bench[$pid]:-} ]]; then
     bench=${job_bench[$pid]}
+    building=$((building - 1))
     if [[ $code -eq 0 ]]; then
       bench_state[$bench]=ok
+      printf 'run_tests: bench %s built in %d s, %s CPU-s\n' "$bench" \
+        $((SECONDS - job_start[$pid])) "$(cpu_seconds "$sim/$bench/build.times")"
     else
       bench_state[$bench]=fail
       echo "run_tests: bench $bench failed to build, see $sim/$bench/build.log"
     fi
+
+    # Mutant runs wait for this file before they build their copies
+    builds_left=$((builds_left - 1))
+    [[ $builds_left -eq 0 ]] && : >"$sim/benches.done"
   else
     running=$((running - 1))
     finish_test "${job_test[$pid]}" $((code == 0)) $((SECONDS - job_start[$pid]))
@@ -233,7 +335,7 @@ done
 # ----------------------------------------------------------------------------
 
 echo
-printf '%-14s %-32s %8s %7s  %s\n' Bench Test Seed Time Result
+printf '%-14s %-32s %8s %7s %7s  %s\n' Bench Test Seed Wall CPU Result
 printf '%s\n' "${rows[@]}"
 total=${#rows[@]}
 npass=$(printf '%s\n' "${rows[@]}" | grep -c ' PASS$')

@@ -9,8 +9,12 @@
 # counts as not killed. Exits non-zero if any selected mutant is not killed,
 # unless its waiver column gives the reason it is equivalent, or starts with
 # "known:" and the known-issues list names it. MUTANT_JOBS sets how many
-# copies build and run at once and MUTANT_BUILD_JOBS the Verilator -j of
-# each (defaults from nproc).
+# copies build and run at once (default nproc over MUTANT_BUILD_JOBS) and
+# MUTANT_BUILD_JOBS the Verilator -j of each (default 1, because most of a
+# copy's time goes to verilation and one test, which use one core).
+# MUTANT_TIMEOUT sets the seconds of each test run (default 900). Rows on the
+# benches in MUTANT_FIRST (default top) start first, in table order. Every
+# mutant reports its wall and CPU seconds.
 
 set -u
 cd "$(dirname "$0")/../.."
@@ -18,9 +22,11 @@ cd "$(dirname "$0")/../.."
 table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 work=${MUTANT_DIR:-build/mutants}
 cores=$(nproc)
-build_jobs=${MUTANT_BUILD_JOBS:-2}
+build_jobs=${MUTANT_BUILD_JOBS:-1}
 jobs=${MUTANT_JOBS:-$(( cores / build_jobs > 0 ? cores / build_jobs : 1 ))}
 units=" $* "
+first=${MUTANT_FIRST-top}
+limit=${MUTANT_TIMEOUT:-900}
 
 [[ -f $table ]] || { echo "mutants: $table not found"; exit 1; }
 command -v verilator >/dev/null || { echo "mutants: verilator not found"; exit 1; }
@@ -38,7 +44,16 @@ if [[ -n $OBJCACHE ]]; then
 fi
 export OBJCACHE
 
-run_one() {
+# times writes the CPU seconds of the subshell's children, so it runs in the
+# subshell of the mutant itself and never in a pipe
+cpu_seconds() {
+  [[ -f $1 ]] || { echo 0; return; }
+  awk 'NR == 2 { split($1, user, /[ms]/); split($2, sys, /[ms]/)
+    printf "%d", user[1] * 60 + user[2] + sys[1] * 60 + sys[2] }' "$1"
+}
+
+# Result of one mutant, one word
+apply_and_run() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 bench=$6 test=$7
   local copy=$work/$id
   rm -rf "$copy"
@@ -51,27 +66,35 @@ run_one() {
       if (best == "" || gap < best) { best = gap; at = NR } }
     END { print at }' "$copy/$file")
   if [[ -z $line ]]; then
-    echo "$id stale"
+    echo stale
     return
   fi
   awk -v n="$line" -v text="$new" 'NR == n { print text; next } { print }' \
     "$copy/$file" >"$copy/$file.new" && mv "$copy/$file.new" "$copy/$file"
 
-  (cd "$copy" && SIM_DIR=build/sim TESTS="^$bench $test( |\$)" TEST_TIMEOUT=900 \
+  (cd "$copy" && SIM_DIR=build/sim TESTS="^$bench $test( |\$)" TEST_TIMEOUT=$limit \
     JOBS=1 BUILD_JOBS=$build_jobs dv/run_tests.sh >run.log 2>&1)
   local log=$copy/build/sim/$bench/$test.log
   if grep -q 'Bench did not build' "$log" 2>/dev/null; then
-    echo "$id build-error"
+    echo build-error
   elif grep -q 'Timed out' "$log" 2>/dev/null; then
-    echo "$id timeout"
+    echo timeout
   elif grep -qE ' PASS$' "$copy/run.log"; then
-    echo "$id survived"
+    echo survived
   elif grep -qE ' FAIL$' "$copy/run.log"; then
-    echo "$id killed"
+    echo killed
     rm -rf "$copy"
   else
-    echo "$id no-result"
+    echo no-result
   fi
+}
+
+# Result, wall seconds and CPU seconds of one mutant
+run_one() {
+  local id=$1 start=$SECONDS result
+  result=$(apply_and_run "$@")
+  times >"$work/$id.times"
+  echo "$id $result $((SECONDS - start)) $(cpu_seconds "$work/$id.times")"
 }
 
 # Rows: id unit kind file line old new bench test waiver
@@ -84,10 +107,23 @@ done <"$table"
 
 [[ ${#rows[@]} -gt 0 ]] || { echo "mutants: no rows selected"; exit 1; }
 
+# Start order
+order=()
+for bench in $first; do
+  for row in "${rows[@]}"; do
+    IFS=$'\t' read -r id file line old new row_bench test waiver <<<"$row"
+    [[ $row_bench == "$bench" ]] && order+=("$row")
+  done
+done
+for row in "${rows[@]}"; do
+  IFS=$'\t' read -r id file line old new row_bench test waiver <<<"$row"
+  [[ " $first " == *" $row_bench "* ]] || order+=("$row")
+done
+
 results=$work/results.txt
 : >"$results"
 running=0
-for row in "${rows[@]}"; do
+for row in "${order[@]}"; do
   IFS=$'\t' read -r id file line old new bench test waiver <<<"$row"
   run_one "$id" "$file" "$line" "$old" "$new" "$bench" "$test" >>"$results" &
   running=$((running + 1))
@@ -99,9 +135,14 @@ done
 wait
 
 failed=0
+total_wall=0
+total_cpu=0
+printf '%-6s %-40s %7s %7s  %s\n' Mutant Line Wall CPU Result
 for row in "${rows[@]}"; do
   IFS=$'\t' read -r id file line old new bench test waiver <<<"$row"
-  result=$(awk -v id="$id" '$1 == id { print $2 }' "$results")
+  read -r result wall cpu <<<"$(awk -v id="$id" '$1 == id { print $2, $3, $4 }' "$results")"
+  total_wall=$((total_wall + ${wall:-0}))
+  total_cpu=$((total_cpu + ${cpu:-0}))
   if [[ $result != killed && $waiver == known:* ]]; then
     if grep -qw -- "mutant $id" doc/known_issues.rst; then
       result="$result (known issue)"
@@ -114,6 +155,8 @@ for row in "${rows[@]}"; do
   elif [[ $result != killed ]]; then
     failed=1
   fi
-  printf '%-6s %-40s %s\n' "$id" "$file:$line" "${result:-no-result}"
+  printf '%-6s %-40s %6ss %6ss  %s\n' "$id" "$file:$line" "${wall:-0}" "${cpu:-0}" \
+    "${result:-no-result}"
 done
+echo "${#rows[@]} mutants: $total_wall s of builds and runs, $total_cpu CPU-s"
 exit $failed
