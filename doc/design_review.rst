@@ -30,7 +30,10 @@ the finding in this repository, or states that the part is not built yet.
        bandwidth runs showed bitmap contexts holding reserved tags for
        hundreds of cycles, so bitmap contexts hold no reserve and request
        only at the lowest row (Microarchitecture, section 4.2).
-     - rd bw_int64_null, rd reserve_x8, rd bw_null_x8, top bw_int64_null, top bw_eight_null
+     - rd bw_int64_null, rd reserve_x8, rd bw_null_x8, top bw_int64_null, top bw_eight_null.
+       Merges of equal keys: rd merge_rate_equal and top sort_rate_equal,
+       which measure 0.978 and 0.986 records a cycle against one (known
+       issue).
    * - 2
      - Reorder buffer in single-port banks: a scan of eight int32 columns reads
        the bank being written one time in four and caps near 83 percent.
@@ -141,7 +144,10 @@ A second reading of the plan and the requirements gave the cases below.
      - high
      - The value of a null key column is forced to zero after encoding
        (Microarchitecture, section 8.5).
-     - Not built yet (omq_srt). Random data under nulls is in the test plan.
+     - top sort_nulls (one to three nullable keys at null rates of 1 to
+       100 percent with random values stored under the nulls), top
+       sort_equal (null keys with other values under them that must tie),
+       srt nulls.
    * - 13
      - Table entries of a job cut off by reset carry a valid epoch for the
        next job, which then matches stale keys.

@@ -14,9 +14,45 @@ target, with its reason.
 
    * - Item
      - Reason
-   * - SORT jobs
-     - omq_srt is not built yet. SORT jobs end with UNSUPPORTED and CAPS
-       bit 3 reads zero.
+   * - Run generation rate
+     - The target is one record a cycle. top sort_rate_runs measures 0.985
+       records a cycle, srt rate_run 0.993 and 0.990 (random and sorted
+       keys) and srt_run run_rate_full 0.995 and 0.984 (make test), and the
+       three are listed as expected failures. A drained leaf of the 16-way
+       tree loses a buffer read to a bank conflict or to a waiting block
+       write, because the eight single-port banks serve three reads and two
+       writers, and some blocks still miss the five cycles in which
+       omq_srt_bnet can hand its array over.
+   * - Final merge rate
+     - The target is one record a cycle with a 200-cycle memory. top
+       sort_rate_merge measures 0.919 with random keys and top
+       sort_rate_equal 0.986 with all-equal keys, and rd merge_rate,
+       merge_rate_mix, merge_rate_runs and merge_rate_equal measure 0.961,
+       0.963, 0.977 and 0.978 on omq_rd alone (make test). All are listed as
+       expected failures. One record a cycle takes the whole read port, and
+       the 64 read tags less the tags in the address queue, in arrival and
+       draining and the one tag kept free leave about 50 reads in flight,
+       which covers a 200-cycle memory with little margin. The top-level
+       figure for random keys is below the omq_rd figure for a reason not
+       yet found.
+   * - Surviving mutant m33 (omq_srt_buf read-return reset value)
+     - The fault sets the sort buffer's read-return valid at reset, and no
+       test looks for a read return in the first cycle after reset.
+   * - Surviving mutants m42, m44 and m45 (omq_srt_cfg reset values)
+     - Each changes the reset value of a register that every job loads
+       before any phase reads it (mutant m42, mutant m44 and mutant m45), so
+       they are equivalent by this reasoning but not proved.
+   * - Surviving mutant m46 (omq_srt_mrg pass address after a stop)
+     - The fault changes the pass address left after a flush, and no test
+       starts a merge pass that would show it.
+   * - Outstanding reads after a sort read error
+     - top sort_rderr and sort_wrerr check the status and the next job, but
+       only sort_abort checks that no read is outstanding when the
+       completion record is written.
+   * - Expected-value mutation of the sort tests
+     - The bench's +MUTATE option, which corrupts one expected row id or
+       status, was run on 16 of the top sort tests. It was not run on
+       sort_reset, on the row ids of sort_small or on the rate tests.
    * - GROUPBY with more than 8,192 groups
      - omq_part is not built yet, so such a job ends with PART_OVERFLOW
        instead of restarting partitioned (Interface Specification, section
@@ -55,9 +91,10 @@ target, with its reason.
        bytes or less move at about one row a cycle, and it reads string bytes
        only as far ahead as about 24 buffered offsets allow, so a long memory
        latency limits the stream. Both matter once omq_like is built.
-   * - Record stream and run or partition contexts of omq_rd
-     - The record stream to omq_srt and to omq_hsh (second pass of a spilled
-       job) comes with omq_srt and omq_part.
+   * - Record stream of omq_rd for partitions
+     - The record stream feeds omq_srt only. The partition contexts and the
+       record stream to omq_hsh for the second pass of a spilled job come
+       with omq_part.
    * - Surviving mutant m15 (omq_rd string-bytes pool eligibility)
      - The fault changes only when the string-bytes walker may take pool
        tags, which affects throughput alone. No string-stream throughput test
@@ -74,6 +111,12 @@ target, with its reason.
        development copies gave -247 ps and +1,022 ps). The block is
        synthesized unit by unit, because one run of it takes over 100
        minutes, and no layout exists.
+   * - CI time
+     - CI aims at ten minutes. On eight cores the stages run side by side
+       and take about an hour, and the test and mutant stages need about
+       9,000 CPU seconds in all, which is 75 to 90 minutes on two cores.
+       Most of it is C++ compilation of the top-level testbench and of its
+       mutant copies.
    * - make coverage, make formal, make pnr
      - Not yet set up. make formal-m12 proves one mutant equivalent and
        runs outside CI. CI runs make lint, make test, make elab and make

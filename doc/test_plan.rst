@@ -8,7 +8,7 @@ Omey-QPE Test Plan
 Every test is self-checking and runs in Verilator with assertions on, from
 random initial state, on a fixed seed derived from its line in dv/tests.list.
 Expected values come from the transaction-level reference model (omq_ref_pkg)
-or from NumPy (dv/numpy/check_filter.py), never from the design. The bound
+or from NumPy (the checkers in dv/numpy), never from the design. The bound
 checkers of dv/checkers watch the AXI4 and AXI4-Lite ports, every FIFO and the
 internal streams of each unit in every test. ``make test`` runs the list.
 
@@ -43,6 +43,18 @@ agg       omq_tbl and omq_agg driven directly with hash values chosen
           -2^63, flush in each phase, reset in mid-aggregation, other
           modes, random jobs across the epoch wrap, and the rate, with the
           update-order checker bound
+srt_bnet  omq_srt_cfg, omq_srt_rec and omq_srt_bnet: record encoding of
+          every type and order against the bench's own encoder, doubles,
+          null bits, zero rows, mixed light and heavy batches, blocks of
+          random, short and tied records, back-pressure and the rate
+srt_run   omq_srt_tree and run generation driven by sorted blocks: 16-way
+          and 8-way trees with ties and separators, bank arbitration, one
+          to several runs, all-equal keys, top-N cut, flush, a full page
+          pool and the rate
+srt       omq_srt with a model of the omq_rd record stream: one run, 16
+          and 17 runs, top-N, equal keys, nulls, types, zero rows, flush,
+          reset and random jobs against the model's order, and the rate of
+          run generation and of the final pass, with the sort checker bound
 top       omq_top with the AXI4 memory, host and Q-channel models
 ========= =============================================================
 
@@ -128,6 +140,30 @@ groupby_abort    Abort in AGGREGATE and in GROUP_OUT, and in groupby_rderr,
                  a job that must match the model
 groupby_rate_*   Rows a cycle into omq_agg for one, 1,000 and 8,000 groups
                  (65,536 rows), failing below 0.99
+sort_64k         65,536 rows on two keys and its top 100, against the model
+                 and NumPy's stable lexsort
+sort_equal       All-equal keys (one value, -0 and +0, NaNs, nulls with
+                 other values under them) over one run and two merge passes
+sort_nulls       Nullable keys at null rates of 1 to 100 percent with random
+                 values under the nulls
+sort_order       Every combination of ascending or descending and nulls
+                 first or last
+sort_doubles     Doubles with -0, +0, infinities, NaN and subnormals
+sort_keys        One to four keys of mixed widths up to 24 bytes
+sort_predicate   A predicate selecting the rows that are sorted
+sort_small       Zero rows, one row and exactly one run
+sort_runs_16,    16 runs (one merge pass) and 17 runs (a second pass)
+sort_runs_17
+sort_topn        Top-N with N of 1, of the row count and above it
+sort_malformed   SORT_KEY_WIDE, SCRATCH_SMALL and malformed sort jobs, and
+                 in sort_capacity: CAPACITY on the output
+sort_abort       Abort in run generation and in a merge pass, and in
+                 sort_rderr, sort_wrerr and sort_reset: read and write
+                 errors in both phases and reset in mid-merge, each followed
+                 by a sort that must match the model
+sort_rate_*      Records a cycle in run generation, in the final merge pass
+                 and in the final pass with all-equal keys, against a
+                 200-cycle memory, failing below 0.99
 ================ ==========================================================
 
 4. Planned cases
@@ -142,11 +178,7 @@ Case                                        Unit
 Strided int64 keys and a two-column key     omq_part
 with a constant low column spread over
 the 64 partitions
-Sort by two nullable keys with random data  omq_srt
-under the nulls: nulls tie and the next
-key decides
 Q-channel request with an aborted ring      omq_pwr
 holding descriptors, and accept around
 register writes and job starts
-Merge of 16 runs with all-equal keys        omq_srt, omq_rd
 =========================================== ================================

@@ -23,6 +23,10 @@ module-based SystemVerilog.
                                                                 16 contexts)
                                                                   ^ v
                                                                omq_tbl (8 banks, 512 KiB)
+
+ omq_flt --selected batch--> omq_srt --row ids, scratch runs--> omq_wr
+ omq_rd --run records------> (bitonic network, runs of 2,048 records
+                              in 128 KiB, 16-way merge tree)
  Q-channel <--> omq_qch
 ```
 
@@ -41,9 +45,10 @@ The table below lists what this release contains.
 | JOIN: inner, left outer, semi and anti joins of up to 16,384 build rows, one to four key columns, null keys, duplicate chains | built |
 | Hash table: eight banks of 2,048 x 256, four request ports, in-flight locks, epoch with sweep, allocator and parked walk | built |
 | GROUPBY: up to 8,192 groups, one to four key columns with null bits, COUNT(*), COUNT, SUM (96 bits, exact overflow flag), MIN and MAX on INT64 and DECIMAL64, 16-entry group cache and read-modify-write engine | built |
+| SORT: one to four keys of up to 24 bytes in all, ascending or descending, nulls first or last, stable, top-N, runs of 2,048 records in a 128 KiB sort buffer and 16-way merge passes through the scratch area | built |
 | GROUPBY with more than 8,192 groups (partitioned) | not built (PART_OVERFLOW status) |
 | Partitioned JOIN (more than 16,384 build rows, or forced) | not built (UNSUPPORTED status) |
-| LIKE and ILIKE, SORT, radix partitioning | not built (UNSUPPORTED status) |
+| LIKE and ILIKE, radix partitioning | not built (UNSUPPORTED status) |
 | Q-channel power control | not built (every request is denied) |
 
 The open items are listed in the known-issues document
@@ -71,7 +76,7 @@ make lint test elab mutants
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator -Wall and slang on the shipped build (rtl/omq_top.f) |
-| `make test` | Header check, checker self-tests, leaf-module, reference-model, omq_rd, omq_hsh, omq_tbl, omq_join and omq_agg unit tests and top-level tests with assertions on |
+| `make test` | Header check, checker self-tests, leaf-module, reference-model, omq_rd, omq_hsh, omq_tbl, omq_join, omq_agg and omq_srt unit tests and top-level tests with assertions on |
 | `make elab` | Yosys reads the whole design and fails on a latch, multiple drivers, an undriven net or a combinational loop |
 | `make mutants` | Deliberate test bugs: one-line RTL faults from dv/mutants/mutants.tsv, each applied to a copy and run against its test |
 | `make synth` | Outside CI: synthesis in the OpenROAD flow scripts for ASAP7 and OpenSTA at the slow corner before placement (syn/) |
@@ -103,10 +108,17 @@ selectivity, against the requirement of 90 percent of the read port.
 | The same with 1,000 groups | 1 row a cycle | 0.980 (known issue) | top groupby_rate_1k |
 | The same with 8,000 groups | 1 row a cycle | 0.710 (known issue) | top groupby_rate_8k |
 | omq_tbl and omq_agg alone, one, 1,000 and 8,000 groups, two rows offered a cycle | 1 row a cycle | 1.000, 0.993, 0.745 | agg rate |
+| Sort run generation, 32,768 rows of one INT64 key | 1 record a cycle | 0.985 (known issue) | top sort_rate_runs |
+| Sort final merge pass of 16 runs, random keys | 1 record a cycle | 0.919 (known issue) | top sort_rate_merge |
+| The same with all-equal keys | 1 record a cycle | 0.986 (known issue) | top sort_rate_equal |
+| omq_rd alone, merge of 16 runs, random and all-equal keys | 1 record a cycle | 0.961, 0.978 (known issue) | rd merge_rate, rd merge_rate_equal |
 
 Probe rows a cycle are counted over the key-stream transfers into omq_join
 from the first to the last row of PROBE, and group-by rows a cycle over the
-transfers into omq_agg from the first to the last row of AGGREGATE.
+transfers into omq_agg from the first to the last row of AGGREGATE. Sort
+records a cycle are counted from the first to the last write burst of the
+phase (scratch runs for run generation, row ids for the final pass), less
+the records of the first burst.
 
 ## Synthesis
 
