@@ -103,14 +103,13 @@ target, with its reason.
      - The register is loaded from the operator section of every job before
        any phase reads it, so its reset value is never seen. The fault is
        equivalent by this reasoning but not proved.
-   * - Timing at 2.5 ns
-     - make synth leaves omq_tbl 229 ps short before placement at the slow
-       corner, on the path from the lock table's entry compare through the
-       count of free places to tbl_req_ready. omq_agg changed after the
-       last run and its released version has not been synthesized (two
-       development copies gave -247 ps and +1,022 ps). The block is
-       synthesized unit by unit, because one run of it takes over 100
-       minutes, and no layout exists.
+   * - Layout and size
+     - make synth meets 2.5 ns in every unit before placement, omq_tbl by
+       51 ps, but no layout exists, so the figures hold no wire delay. The
+       block is synthesized unit by unit, because one run of the whole
+       block takes over 100 minutes, and its units add up to about 2.0
+       million cells. omq_srt is the largest at 555,000, of which run
+       generation takes 284,000 cells and 42,000 flops.
    * - CI time
      - CI aims at ten minutes. On eight cores the stages run side by side
        and take about an hour, and the test and mutant stages need about

@@ -126,16 +126,19 @@ the records of the first burst.
 scripts for ASAP7, with the top-level glue and its units as black boxes, and
 times each netlist with OpenSTA at the slow corner before placement, with
 500 ps taken by the ports. The table below gives the figures of one such
-run. omq_agg changed after that run, so its row is missing, and no layout
-exists yet.
+run of this release, except the omq_tbl row, which comes from
+`make synth SYNTH_TOP=omq_tbl` after its last change. Every unit meets
+2.5 ns before placement, and no layout exists yet.
 
 | Unit | Cells | Flops | Macros | Worst slack at 2.5 ns |
 |---|---|---|---|---|
-| omq_cmd | 14,777 | 2,703 | 1 | +1,373 ps |
-| omq_rd | 217,738 | 32,901 | 8 | +1,033 ps |
-| omq_flt | 173,511 | 12,045 | 10 | +1,093 ps |
+| omq_cmd | 15,420 | 2,741 | 1 | +1,361 ps |
+| omq_rd | 232,284 | 33,961 | 8 | +945 ps |
+| omq_flt | 169,515 | 12,045 | 10 | +1,121 ps |
 | omq_hsh | 188,560 | 19,924 | 0 | +1,069 ps |
-| omq_tbl | 94,133 | 8,968 | 68 | -229 ps (known issue) |
+| omq_tbl | 96,231 | 8,980 | 68 | +51 ps |
 | omq_join | 229,860 | 29,262 | 0 | +1,032 ps |
-| omq_wr | 178,820 | 23,954 | 12 | +536 ps |
-| Top-level glue | 2,496 | 7 | 0 | +1,890 ps |
+| omq_agg | 339,687 | 34,083 | 0 | +529 ps |
+| omq_srt | 554,901 | 80,401 | 24 | +498 ps |
+| omq_wr | 178,326 | 23,983 | 12 | +443 ps |
+| Top-level glue | 2,524 | 7 | 0 | +1,890 ps |
