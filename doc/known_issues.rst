@@ -111,11 +111,11 @@ target, with its reason.
        million cells. omq_srt is the largest at 555,000, of which run
        generation takes 284,000 cells and 42,000 flops.
    * - CI time
-     - CI aims at ten minutes. On eight cores the stages run side by side
-       and take about an hour, and the test and mutant stages need about
-       9,000 CPU seconds in all, which is 75 to 90 minutes on two cores.
-       Most of it is C++ compilation of the top-level testbench and of its
-       mutant copies.
+     - CI aims at ten minutes. A clean-clone run of .ci/run on eight cores
+       took 1,687 s, with lint, elab, test and mutants side by side (92 s,
+       104 s, 1,110 s and 1,071 s) and about 9,900 CPU seconds in all,
+       which comes to about 85 minutes on two cores. Most of it is C++
+       compilation of the top-level testbench and of the mutant copies.
    * - make coverage, make formal, make pnr
      - Not yet set up. make formal-m12 proves one mutant equivalent and
        runs outside CI. CI runs make lint, make test, make elab and make
