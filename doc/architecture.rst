@@ -414,6 +414,236 @@ Signal              Width Description
 flt_sel_mask        8     Lanes selected (subset of lanes)
 =================== ===== =================================================
 
+5.3 LIKE matcher
+----------------
+
+omq_like matches the string stream (4.5) against the job's one LIKE or ILIKE
+pattern and returns one verdict per row on the leaf stream (5.1). It takes
+one 16-slot transfer a cycle. The matcher is a nondeterministic automaton
+with one state bit per literal or _ position of the pattern, where a % is not
+a position but a self-loop on the state before it. The transition of a whole
+transfer is built feed-forward in a pipeline, and only its application to
+the state of the row in progress is in the one-cycle loop.
+
+5.3.1 Pattern tables
+--------------------
+
+omq_like latches sections 27 to 29 from the configuration bus into a raw
+pattern store. After section 29 it walks the raw bytes, one a cycle, and
+shifts every literal and every _ into an element table from the top, so that
+the m elements of the pattern (m at most 64) end at entries 64 - m + 1 to 64.
+A % sets the loop bit of the state that is at the top at that moment, so a
+run of % gives one loop bit. For ILIKE, literals A to Z are folded to a to z
+as they are shifted in. The tables are listed below.
+
+================= ======= ===================================================
+Table             Bits    Content
+================= ======= ===================================================
+Raw pattern       640     Sections 27 and 28, class bits of section 29
+Element literal   64 x 8  Byte of element k, at entry k (k = 1 to 64)
+Element any       64      Element k is _
+Loop              65      State k absorbs any byte (a % follows element k,
+                          or leads the pattern for k = 64 - m)
+Start             65      One-hot, bit 64 - m
+ILIKE             1       Fold string bytes
+================= ======= ===================================================
+
+The walk takes 64 cycles. rd_str_ready stays low until it ends, which costs
+nothing because the first string bytes arrive one memory latency after the
+phase start.
+
+5.3.2 State and byte step
+-------------------------
+
+The state D has 65 bits. Bit k is set when the bytes of the row so far can be
+matched by elements 1 to k together with the % runs around them. A row
+starts with D equal to Start, and it matches when bit 64 is set after its
+last byte. Because the elements are right-aligned, the accept bit is always
+bit 64 and states below 64 - m are never set.
+
+A byte c (folded for ILIKE) gives the match vector M(c), where M[k] is set
+when element k is _ or its literal equals c. One byte moves the state as
+follows.
+
+::
+
+  D'[k] = (D[k-1] and M[k]) or (D[k] and Loop[k]), for k = 1 to 64
+
+  D'[0] = D[0] and Loop[0]
+
+This is a bidiagonal boolean matrix. A pattern of only % has m = 0 and
+Loop[64] set, so D stays at bit 64 and every string matches, the empty string
+included. An empty pattern has m = 0 and no loop, so only the empty string
+matches. An empty row matches exactly when m is zero.
+
+5.3.3 Transfer pipeline
+-----------------------
+
+The slots of a transfer are classified as below. A row's bytes fill
+consecutive slots and may continue over any number of transfers.
+
+============= ================================================================
+Slot          Step
+============= ================================================================
+byte          One byte step
+byte, end     One byte step, then the verdict of the row
+end, no byte  Verdict of an empty row (match when m = 0) or of a null row
+              (unknown), then a new row
+unused        Identity (M = 0, Loop = 1)
+============= ================================================================
+
+The row open at slot 0 is the carried row. The register D always
+holds the state of the carried row, and when a transfer ends on an end
+slot D is loaded with Start, so a row that begins at slot 0 needs no special
+case. Rows that start after the first end slot of a transfer (fresh rows)
+depend on the bytes alone.
+
+Each transfer is therefore reduced to two results, both built feed-forward:
+
+* T, the product of the byte matrices of slots 0 up to the first end slot,
+  with every later slot taken as identity. T is a band matrix of 65 rows
+  and 17 diagonals (entry k, k - d for d = 0 to 16), 1,105 bits.
+* The fresh-row states, by a ripple of the byte step over the slots that
+  restarts at Start after every end slot. It gives the verdict bit 64 at
+  each end slot and the state V of the row open after slot 15.
+
+The slots are taken in four groups of four. Stage S1 folds all 16 bytes and
+compares group 0 against the 64 literals. Each of stages S2 to S5 ripples
+its group, builds the band-4 product of its group and multiplies it into
+the running product (band 4, 8, 12, then 16), while it compares the next
+group for the following stage. A group's match vectors are therefore
+computed once and used by both the ripple and the product.
+
+The pipeline is listed below. Depths are gate levels of the slowest path.
+
+====== ============================================ ======= ===============
+Stage  Work                                         Levels  Flops out
+====== ============================================ ======= ===============
+I      Input register of rd_str                     0       176
+S1     Fold, slot classes, first end, compare       10      432
+       group 0
+S2     Group 0 ripple and product, compare group 1  10      780
+S3     Group 1 ripple and product (band 8)          10      995
+S4     Group 2 ripple and product (band 12)         10      1,210
+S5     Group 3 ripple and product (band 16)         10      1,212
+L      Loop                                         6       67
+P1     Verdict compaction                           8       42
+P2     Batch assembly                               10      50
+====== ============================================ ======= ===============
+
+A ripple step is one AND-OR and one restart mux, two levels, so a group
+takes eight. A product step is an AND and an OR of at most 13 terms.
+
+5.3.4 Loop
+----------
+
+Stage L computes, for each bit k, the OR over d = 0 to 16 of T[k][k - d]
+and D[k - d]. Its bit 64 is the verdict of the carried row when that row
+ends in the transfer. D is then loaded as follows.
+
+================================== ===========================================
+Transfer                           Next D
+================================== ===========================================
+No end slot                        T applied to D
+Last used slot is an end           Start
+Otherwise                          V, the fresh row open at the end
+================================== ===========================================
+
+The select comes from S5 registers. The loop path is the fan-out buffer of D
+(18 loads), an AND, a 17-input OR in three levels and a 2:1 mux, six levels
+in all. Every other part of the pipeline is feed-forward and can be
+retimed. The pipeline never stalls. rd_str_ready is asserted only while the
+verdict FIFO has room for two batches per transfer in flight, so a transfer
+accepted always completes.
+
+5.3.5 Verdicts and leaf stream
+------------------------------
+
+A transfer ends up to 16 rows. P1 compacts the verdicts of the end slots in
+slot order (a prefix count and a four-level compaction network). P2 appends
+them to the rows held from earlier transfers and pushes every completed
+batch of eight rows into a 32-entry FIFO, two batches a cycle at most. A
+row counter loaded with the row count of the phase closes the last batch,
+which can be partial, and its unused lanes are zero. A null row gives
+lk_null set and lk_true clear.
+
+Batches leave on the leaf stream in batch order, one a transfer. omq_like
+takes part in every reading phase whose omq_flt has a LIKE leaf, pulses done
+once the last batch is accepted, and clears its pipeline, FIFO and D on
+cmd_phase_flush, acknowledging in the next cycle.
+
+omq_flt evaluates the numeric leaves of a batch as its beats arrive, with
+three copies of the tree (LIKE true, false and unknown), and queues the
+three masks. The beats wait in the batch buffer and the batch is issued only
+when its LIKE result is held, which then selects the mask. Later batches
+keep flowing into the buffer and the tree meanwhile. The batch buffer is
+deepened from 32 to 128 beats, which uses the same ten register-file macros,
+and the mask queue moves into one 128 x 24 register file. 128 beats cover a
+LIKE result that lags its batch by 128 cycles at one row a cycle, or by 512
+cycles at two rows a cycle with one-beat batches. The expected lag is about
+30 cycles.
+
+5.3.6 String stream at full rate
+--------------------------------
+
+The string stream of 4.5 keeps its signals, and omq_rd changes in three
+ways to fill every transfer.
+
+Rows share transfers. The row setup takes one offsets beat (eight rows) a
+cycle. The start of a row is the running maximum of the offsets, so the
+bytes of all rows form one contiguous range and each row is reduced to its
+end and its null bit. The maximum within a beat is a three-stage prefix
+tree, and only the compare with the running cursor is in a loop. Row
+records enter a 16-entry shifting queue, and the emitter places up to four
+rows in a transfer, taking 16 consecutive bytes from a two-beat window. A
+null row still skips its bytes.
+
+String bytes are read ahead. At the phase start the string-bytes context
+reads the offsets block that holds offset[ROWS_A], and the byte range ends at
+the larger of that offset and every row end seen so far. With ascending
+offsets the whole range is therefore known after one memory latency, and the
+context reads ahead while it holds fewer than 32 tags (4 KiB, 256 cycles at
+16 bytes a cycle). Offsets that go down fall back to the row ends as they are
+set up, which is slower but correct.
+
+The batch side skips the offsets of the streamed column. Its lanes carry
+zero, because no consumer reads the start offset of a string row, and the
+offsets tags are popped by the string side alone. This keeps the
+reorder-buffer read port at 0.75 beats a cycle for 8-byte strings (0.5 for
+bytes, 0.25 for offsets).
+
+The read load of a LIKE scan over one nullable string column is given below
+for a 200-cycle memory at 16 string bytes a cycle.
+
+================= =========== ============ =========================
+Strings           Bytes/cycle Tags needed  Reorder reads/cycle
+================= =========== ============ =========================
+8 bytes           24          about 42     0.75
+100 bytes         16.7        about 29     0.52
+================= =========== ============ =========================
+
+The target is at least 90 percent of 16 string bytes a cycle for both cases,
+measured on that job with random memory stalls, and checked by make test.
+Other columns in the same scan share the 32-byte port, so such a job runs at
+most at the port rate less their bytes.
+
+5.3.7 Area
+----------
+
+The area of omq_like is listed below. Flop counts are estimates from the
+widths above, rounded.
+
+===================== ========== ============================================
+Part                  Flops      Logic
+===================== ========== ============================================
+Pattern tables, walk  1,370
+Pipeline I to S5      4,805      1,024 byte comparators, about 11,500 AND-OR
+                                 terms in products, 1,040 ripple cells
+Loop                  67         65 AND-OR trees of 17 terms
+Verdicts, FIFO        650        32 x 16 FIFO in flops
+Total                 6,900
+===================== ========== ============================================
+
 6. Write engine
 ===============
 
