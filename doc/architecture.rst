@@ -375,8 +375,11 @@ rd_str_end          16    Slot s ends a row (its byte, if any, is the row's
 rd_str_null         16    The row ending at slot s is null
 =================== ===== =================================================
 
-Used slots are contiguous from slot 0. A null row is one end slot with no
-byte, whatever its offsets say.
+Used slots are contiguous from slot 0, and a row starts in the slot after the
+end slot of the row before it. At most four slots of a transfer end a row.
+A null row is one end slot with no byte, whatever its offsets say, and a
+non-empty row ends on its last byte. rd_str_null is zero in slots that do
+not end a row. Exactly ROWS_A rows are sent in a phase.
 
 The stream is sent only when one of the first NLEAVES leaves is LIKE or
 ILIKE, and it carries the column that leaf names. Data bits of slots without
@@ -390,7 +393,7 @@ empty row, and the next row starts at the larger of the two offsets.
 ---------------
 
 omq_like returns one three-valued result per row, eight rows (one batch) a
-transfer, in batch order.
+transfer, in batch order. Lanes of the last batch that hold no row are zero.
 
 =================== ===== =================================================
 Signal              Width Description
@@ -418,48 +421,69 @@ flt_sel_mask        8     Lanes selected (subset of lanes)
 ----------------
 
 omq_like matches the string stream (4.5) against the job's one LIKE or ILIKE
-pattern and returns one verdict per row on the leaf stream (5.1). It takes
-one 16-slot transfer a cycle. The matcher is a nondeterministic automaton
-with one state bit per literal or _ position of the pattern, where a % is not
-a position but a self-loop on the state before it. The transition of a whole
-transfer is built feed-forward in a pipeline, and only its application to
-the state of the row in progress is in the one-cycle loop.
+pattern and returns one verdict per row on the leaf stream (5.1), in row
+order. It takes one 16-slot transfer a cycle. The matcher is a
+nondeterministic automaton with one state bit per literal or _ position of
+the pattern, where a % is not a position but a self-loop on the state before
+it. The transition of the row in progress over a whole transfer is built
+feed-forward in a pipeline, and only its application to that row's state is
+in the one-cycle loop.
 
-5.3.1 Pattern tables
---------------------
+5.3.1 Configuration and pattern tables
+--------------------------------------
 
-omq_like latches sections 27 to 29 from the configuration bus into a raw
-pattern store. After section 29 it walks the raw bytes, one a cycle, and
-shifts every literal and every _ into an element table from the top, so that
-the m elements of the pattern (m at most 64) end at entries 64 - m + 1 to 64.
-A % sets the loop bit of the state that is at the top at that moment, so a
-run of % gives one loop bit. For ILIKE, literals A to Z are folded to a to z
-as they are shifted in. The tables are listed below.
+omq_like latches the configuration fields below.
+
+=========== ============ =====================================================
+Section     Field        Use
+=========== ============ =====================================================
+0           NLEAVES      Leaves 0 to NLEAVES - 1 are looked at
+9 to 24     OPER         A leaf with OPER 9 (LIKE) or 10 (ILIKE) makes a LIKE
+                         job, and OPER 10 sets ILIKE
+27 to 28    Bytes        Raw pattern store
+29          Length,      Raw pattern store, then the walk starts
+            classes
+64          ROWS_A       Row count of the phase
+=========== ============ =====================================================
+
+After section 29 omq_like walks the raw pattern, one byte a cycle, and builds
+the tables below. At the start of the walk Loop is cleared and Start is set
+to bit 64. A literal (class 0 or 3) or a _ is an element. Each element shifts
+the element tables, Loop and Start down by one entry (entry k - 1 takes entry
+k), enters the element at entry 64 and clears Loop[64]. A % sets Loop[64].
+The m elements (m at most 64) thus end at entries 64 - m + 1 to 64, Start is
+bit 64 - m, a % loops on the state of the elements before it, and a run of %
+sets one loop bit. For ILIKE, literals A to Z are folded to a to z as they
+enter.
 
 ================= ======= ===================================================
 Table             Bits    Content
 ================= ======= ===================================================
-Raw pattern       640     Sections 27 and 28, class bits of section 29
+Raw pattern       648     Bytes of sections 27 and 28, class bits and length
+                          of section 29
 Element literal   64 x 8  Byte of element k, at entry k (k = 1 to 64)
 Element any       64      Element k is _
-Loop              65      State k absorbs any byte (a % follows element k,
-                          or leads the pattern for k = 64 - m)
+Loop              65      State k absorbs any byte
 Start             65      One-hot, bit 64 - m
 ILIKE             1       Fold string bytes
 ================= ======= ===================================================
 
-The walk takes 64 cycles. rd_str_ready stays low until it ends, which costs
-nothing because the first string bytes arrive one memory latency after the
-phase start.
+The walk takes one cycle per pattern byte. rd_str_ready stays low until it
+ends, which costs nothing because the first string bytes arrive two memory
+latencies after the phase start (offset[0] is read first). The state D of
+5.3.2 is loaded with Start in the cycle after the walk ends and at every
+phase start. A flush stops a walk in progress before the ack, and the next
+job's configuration starts a new one.
 
 5.3.2 State and byte step
 -------------------------
 
 The state D has 65 bits. Bit k is set when the bytes of the row so far can be
-matched by elements 1 to k together with the % runs around them. A row
-starts with D equal to Start, and it matches when bit 64 is set after its
-last byte. Because the elements are right-aligned, the accept bit is always
-bit 64 and states below 64 - m are never set.
+matched by elements 1 to k together with the % runs around them. Every row
+starts with D equal to Start, the first row of a phase included, and it
+matches when bit 64 is set after its last byte. Because the elements are
+right-aligned, the accept bit is always bit 64 and states below 64 - m are
+never set.
 
 A byte c (folded for ILIKE) gives the match vector M(c), where M[k] is set
 when element k is _ or its literal equals c. One byte moves the state as
@@ -492,47 +516,44 @@ end, no byte  Verdict of an empty row (match when m = 0) or of a null row
 unused        Identity (M = 0, Loop = 1)
 ============= ================================================================
 
-The row open at slot 0 is the carried row. The register D always
-holds the state of the carried row, and when a transfer ends on an end
-slot D is loaded with Start, so a row that begins at slot 0 needs no special
-case. Rows that start after the first end slot of a transfer (fresh rows)
-depend on the bytes alone.
-
-Each transfer is therefore reduced to two results, both built feed-forward:
+The row open at slot 0 is the carried row, and D holds its state. Rows that
+start after the first end slot of a transfer (fresh rows) depend on the
+bytes alone. Each transfer is reduced to two results, both built
+feed-forward:
 
 * T, the product of the byte matrices of slots 0 up to the first end slot,
   with every later slot taken as identity. T is a band matrix of 65 rows
-  and 17 diagonals (entry k, k - d for d = 0 to 16), 1,105 bits.
-* The fresh-row states, by a ripple of the byte step over the slots that
-  restarts at Start after every end slot. It gives the verdict bit 64 at
-  each end slot and the state V of the row open after slot 15.
+  and 17 diagonals (entry k, k - d for d = 0 to 16), 969 bits because
+  entries with k - d below zero do not exist.
+* The fresh-row states F, by a ripple of the byte step over the slots that
+  starts at Start and restarts at Start after every end slot. It gives the
+  verdict bit 64 at each end slot after the first, and the state V of the
+  row open after slot 15. V equals Start when the last used slot is an end.
 
-The slots are taken in four groups of four. Stage S1 folds all 16 bytes and
-compares group 0 against the 64 literals. Each of stages S2 to S5 ripples
-its group, builds the band-4 product of its group and multiplies it into
-the running product (band 4, 8, 12, then 16), while it compares the next
-group for the following stage. A group's match vectors are therefore
-computed once and used by both the ripple and the product.
+The slots are taken in four groups of four. Stage S1 folds all 16 bytes,
+classifies the slots and compares group 0 against the 64 literals. Each of
+stages S2 to S5 applies the four byte steps of its group in turn, both to the
+running product (band 4, 8, 12, then 16) and to the ripple, while it
+compares the next group for the following stage. A group's match vectors
+are therefore computed once and used by both. A product step is an AND-OR of
+two terms per entry, and a ripple step adds the restart mux.
 
 The pipeline is listed below. Depths are gate levels of the slowest path.
 
 ====== ============================================ ======= ===============
 Stage  Work                                         Levels  Flops out
 ====== ============================================ ======= ===============
-I      Input register of rd_str                     0       176
-S1     Fold, slot classes, first end, compare       10      432
-       group 0
-S2     Group 0 ripple and product, compare group 1  10      780
-S3     Group 1 ripple and product (band 8)          10      995
-S4     Group 2 ripple and product (band 12)         10      1,210
-S5     Group 3 ripple and product (band 16)         10      1,212
-L      Loop                                         6       67
-P1     Verdict compaction                           8       42
-P2     Batch assembly                               10      50
+I      Input register of rd_str                     0       177
+S1     Fold, slot classes, compare group 0          8       433
+S2     Group 0 product (band 4) and ripple,         12      780
+       compare group 1
+S3     Group 1 product (band 8) and ripple          12      975
+S4     Group 2 product (band 12) and ripple         12      1,157
+S5     Group 3 product (band 16) and ripple         12      1,100
+L      Loop and carried verdict                     6       114
+P1     Verdict compaction                           6       12
+P2     Batch assembly, FIFO push                    8       52
 ====== ============================================ ======= ===============
-
-A ripple step is one AND-OR and one restart mux, two levels, so a group
-takes eight. A product step is an AND and an OR of at most 13 terms.
 
 5.3.4 Loop
 ----------
@@ -545,72 +566,95 @@ ends in the transfer. D is then loaded as follows.
 Transfer                           Next D
 ================================== ===========================================
 No end slot                        T applied to D
-Last used slot is an end           Start
-Otherwise                          V, the fresh row open at the end
+One end slot or more               V, the fresh row open at the end (Start
+                                   when the last used slot is an end)
+No transfer (bubble)               D
 ================================== ===========================================
 
 The select comes from S5 registers. The loop path is the fan-out buffer of D
 (18 loads), an AND, a 17-input OR in three levels and a 2:1 mux, six levels
 in all. Every other part of the pipeline is feed-forward and can be
-retimed. The pipeline never stalls. rd_str_ready is asserted only while the
-verdict FIFO has room for two batches per transfer in flight, so a transfer
-accepted always completes.
+retimed.
+
+The pipeline never stalls. rd_str_ready is asserted while omq_like takes part
+in the phase, the walk has ended, no flush is present and the verdict FIFO
+holds at most 22 batches. Because a transfer ends at most four rows and P2
+holds at most seven, a transfer completes at most one batch, so the ten free
+entries cover the eight transfers in registers I to P1, the one being
+accepted and the partial last batch. A transfer accepted therefore always
+completes.
 
 5.3.5 Verdicts and leaf stream
 ------------------------------
 
-A transfer ends up to 16 rows. P1 compacts the verdicts of the end slots in
-slot order (a prefix count and a four-level compaction network). P2 appends
-them to the rows held from earlier transfers and pushes every completed
-batch of eight rows into a 32-entry FIFO, two batches a cycle at most. A
-row counter loaded with the row count of the phase closes the last batch,
-which can be partial, and its unused lanes are zero. A null row gives
+A transfer ends up to four rows (4.5). P1 compacts the verdicts of the end
+slots in slot order, the carried row's from L and the fresh rows' from the
+ripple. P2 appends them to the up to seven rows held from earlier transfers
+and pushes a completed batch of eight rows into a 32-entry FIFO, one push a
+cycle. A row counter loaded with ROWS_A marks the batch that holds the last
+row of the phase. When the last rows complete a batch and leave rows over,
+the partial last batch is pushed in the next cycle, which is free because no
+row follows. Unused lanes of the last batch are zero. A null row gives
 lk_null set and lk_true clear.
 
 Batches leave on the leaf stream in batch order, one a transfer. omq_like
-takes part in every reading phase whose omq_flt has a LIKE leaf, pulses done
-once the last batch is accepted, and clears its pipeline, FIFO and D on
-cmd_phase_flush, acknowledging in the next cycle.
+takes part in the SCAN, AGGREGATE and RUN_GEN phases of a job with a LIKE
+leaf and ROWS_A above zero, and pulses done in the cycle after its last batch
+is accepted. In every other phase, and when ROWS_A is zero, it pulses done in
+the cycle after the start. On cmd_phase_flush it clears its pipeline, held
+rows, FIFO and row counter, loads D with Start and stops a walk in progress,
+and it acknowledges in the next cycle.
 
 omq_flt evaluates the numeric leaves of a batch as its beats arrive, with
 three copies of the tree (LIKE true, false and unknown), and queues the
 three masks. The beats wait in the batch buffer and the batch is issued only
 when its LIKE result is held, which then selects the mask. Later batches
 keep flowing into the buffer and the tree meanwhile. The batch buffer is
-deepened from 32 to 128 beats, which uses the same ten register-file macros,
-and the mask queue moves into one 128 x 24 register file. 128 beats cover a
-LIKE result that lags its batch by 128 cycles at one row a cycle, or by 512
-cycles at two rows a cycle with one-beat batches. The expected lag is about
-30 cycles.
+deepened from 32 to 128 beats, which uses the same ten register-file macros.
+The mask queue grows to 128 x 24 bits (3,072), which is below the 4,096-bit
+limit of the RAM wrapper, so it stays in flops (about 2,300 more) with a
+128:1 read mux. omq_flt must read it through a head register that is refilled
+in the cycle after each pop, so that one-beat batches issue back to back.
+128 beats cover a LIKE result that lags its batch by 128 cycles at one row a
+cycle, or by 512 cycles at two rows a cycle with one-beat batches. The
+expected lag is about 30 cycles.
 
 5.3.6 String stream at full rate
 --------------------------------
 
 The string stream of 4.5 keeps its signals, and omq_rd changes in three
-ways to fill every transfer.
+ways to fill every transfer. omq_like is built for this stream already.
 
 Rows share transfers. The row setup takes one offsets beat (eight rows) a
-cycle. The start of a row is the running maximum of the offsets, so the
-bytes of all rows form one contiguous range and each row is reduced to its
-end and its null bit. The maximum within a beat is a three-stage prefix
-tree, and only the compare with the running cursor is in a loop. Row
-records enter a 16-entry shifting queue, and the emitter places up to four
-rows in a transfer, taking 16 consecutive bytes from a two-beat window. A
-null row still skips its bytes.
+cycle. The start of a row is the running maximum of the offsets, and each
+row is reduced to its start, its end and its null bit. The maximum within a
+beat is a three-stage prefix tree, and only the compare with the running
+cursor is in a loop. Row records enter a 16-entry shifting queue, and the
+emitter places up to four rows in a transfer from a two-beat window. Each row
+in a transfer has a shift of its own (its start less its first slot),
+because an empty or null row takes an end slot without a byte and a null row
+skips its bytes, so the bytes of a transfer are not one contiguous range. A
+transfer closes early only when the next row's bytes fall outside the
+two-beat window or four rows have ended in it.
 
 String bytes are read ahead. At the phase start the string-bytes context
 reads the offsets block that holds offset[ROWS_A], and the byte range ends at
 the larger of that offset and every row end seen so far. With ascending
-offsets the whole range is therefore known after one memory latency, and the
-context reads ahead while it holds fewer than 32 tags (4 KiB, 256 cycles at
-16 bytes a cycle). Offsets that go down fall back to the row ends as they are
-set up, which is slower but correct.
+offsets the whole range is therefore known after one memory latency. The
+read-ahead stays under the pool ranking of 4.2. The string-bytes context
+ranks by the row of its next unrequested byte and takes tags beyond its
+reserve only from the pool, because a flat read-ahead of 32 tags would starve
+the other columns (three int64 columns beside 8-byte strings would reach
+about 79 percent of the port). Offsets that go down fall back to the row
+ends as they are set up, which is slower but correct.
 
 The batch side skips the offsets of the streamed column. Its lanes carry
 zero, because no consumer reads the start offset of a string row, and the
 offsets tags are popped by the string side alone. This keeps the
 reorder-buffer read port at 0.75 beats a cycle for 8-byte strings (0.5 for
-bytes, 0.25 for offsets).
+bytes, 0.25 for offsets). With this change the ranges of 4.3 gain the read
+of the offsets block that holds offset[ROWS_A], and the slot of the streamed
+column in the beats of 4.4 carries zero.
 
 The read load of a LIKE scan over one nullable string column is given below
 for a 200-cycle memory at 16 string bytes a cycle.
@@ -622,26 +666,47 @@ Strings           Bytes/cycle Tags needed  Reorder reads/cycle
 100 bytes         16.7        about 29     0.52
 ================= =========== ============ =========================
 
-The target is at least 90 percent of 16 string bytes a cycle for both cases,
-measured on that job with random memory stalls, and checked by make test.
-Other columns in the same scan share the 32-byte port, so such a job runs at
-most at the port rate less their bytes.
+The rate counts the bytes of rows that are not null. The target is at least
+90 percent of 16 such bytes a cycle on a scan of one string column of
+constant 8-byte strings and on one of constant 100-byte strings, both without
+nulls, with random memory stalls, checked by make test. Other columns in the
+same scan share the 32-byte port, so such a job runs at most at the port rate
+less their bytes.
+
+The cap of four row ends a transfer keeps P1 to four outputs and P2 to one
+batch a cycle. Short strings and null rows lose rate, because every empty or
+null row takes a slot of its own and at most four rows end in a transfer. A
+slot-packing count over 200,000 rows gives the fractions of 16 bytes a cycle
+below, which are expectations and not targets.
+
+=================================== ==========
+Lengths                             Rate
+=================================== ==========
+Constant 8                          1.00
+Uniform 0 to 16                     0.99
+Geometric, mean 8                   0.97
+Uniform 0 to 16, 25 percent null    0.92
+Geometric, mean 8, 25 percent null  0.89
+Constant 100                        1.00
+=================================== ==========
 
 5.3.7 Area
 ----------
 
-The area of omq_like is listed below. Flop counts are estimates from the
-widths above, rounded.
+The area of omq_like and of the changes it needs in omq_rd and omq_flt is
+listed below. Flop counts are estimates from the widths above, rounded.
 
 ===================== ========== ============================================
 Part                  Flops      Logic
 ===================== ========== ============================================
-Pattern tables, walk  1,370
-Pipeline I to S5      4,805      1,024 byte comparators, about 11,500 AND-OR
-                                 terms in products, 1,040 ripple cells
-Loop                  67         65 AND-OR trees of 17 terms
-Verdicts, FIFO        650        32 x 16 FIFO in flops
-Total                 6,900
+Configuration, walk   1,400      Raw store shift, 64-entry table shift
+Pipeline I to S5      4,620      1,024 byte comparators, about 8,500 AND-OR
+                                 cells in products, 1,040 ripple cells
+Loop                  115        65 AND-OR trees of up to 17 terms
+Verdicts, FIFO        630        32 x 17 FIFO in flops
+omq_like total        6,770
+omq_flt mask queue    2,300      128:1 read mux of 24 bits, head register
+omq_rd string side    not sized  Row setup, 16-entry row queue, emitter
 ===================== ========== ============================================
 
 6. Write engine

@@ -203,3 +203,111 @@ architecture was changed.
        section 8.3.3).
      - join probe_rate, join probe_rate_mix, top join_probe_rate, top
        join_probe_half
+
+5. LIKE matcher
+===============
+
+The plan of the LIKE matcher (Microarchitecture, section 5.3) was reviewed in
+the same way, and the cases below were found. Parts of omq_rd and omq_flt
+that the matcher needs are specified as rules for their later change and are
+not built yet.
+
+.. list-table:: LIKE matcher
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 29
+     - The match state is zero after reset or a flush, so the first row of
+       every phase is wrong (pattern "%" against "ab" gives false).
+     - high
+     - D is loaded with Start when the pattern walk ends, at every phase
+       start and on a flush (Microarchitecture, section 5.3.1).
+     - like first_row_after_reset, like first_row_after_flush
+   * - 30
+     - ROWS_A = 0 sends no string transfer and no batch, so done never
+       pulses and the job hangs.
+     - high
+     - With no rows, omq_like pulses done in the cycle after the start
+       (Microarchitecture, section 5.3.5).
+     - like zero_rows. Top-level like_zero_rows: not built yet.
+   * - 31
+     - The plan latches only sections 27 to 29, which hold neither ILIKE (the
+       leaf's OPER) nor whether the job has a LIKE leaf (NLEAVES).
+     - medium
+     - omq_like also latches NLEAVES from section 0 and the OPER bytes of
+       sections 9 to 24 (Microarchitecture, section 5.3.1).
+     - like ilike_case_bytes, like ilike_random
+   * - 32
+     - The walk neither shifts nor clears Loop, so "a%b" behaves as "ab%",
+       and a job with the empty pattern after a job with "%" matches
+       everything.
+     - medium
+     - At walk start Loop is cleared and Start set to bit 64. Each element
+       shifts Loop and Start with the element tables and clears Loop[64],
+       and each % sets Loop[64].
+     - like pct_positions, like empty_after_pct
+   * - 33
+     - "16 consecutive bytes" fails when an empty or null row sits inside a
+       transfer (offsets 0, 3, 1, 5).
+     - medium
+     - Each row in a transfer has its own shift, and a transfer closes early
+       only when the next row's bytes fall outside the two-beat window
+       (Microarchitecture, section 5.3.6).
+     - omq_like: like empty_null_mix, like random_1 to random_4. omq_rd
+       str_pack_empty_null: not built yet.
+   * - 34
+     - Sixteen empty rows in one transfer complete two batches, and the row
+       counter closes a third, but P2 pushes at most two a cycle.
+     - medium
+     - At most four rows end in a transfer (Microarchitecture, section 4.5).
+       P2 then completes at most one batch a transfer and pushes a partial
+       last batch in the next cycle. The checker asserts the cap.
+     - like sixteen_empty_rows_last, omq_like_chk
+   * - 35
+     - The rate target names no length distribution, null fraction or byte
+       count, and the cap of four rows a transfer is not justified.
+     - medium
+     - The target counts bytes of rows that are not null, on constant 8-byte
+       and 100-byte strings without nulls. The cap is kept for the width of
+       P1 and P2, and the expected loss for short strings and nulls is
+       listed (Microarchitecture, section 5.3.6).
+     - like rate_8, like rate_100 (omq_like alone). Top-level like_rate_8,
+       like_rate_8_null25 and like_rate_100: not built yet.
+   * - 36
+     - A flat read-ahead of 32 tags starves the other columns: LIKE on
+       8-byte strings with three int64 columns reaches about 79 percent of
+       the port.
+     - medium
+     - The string-bytes context ranks in the pool by the row of its next
+       unrequested byte (Microarchitecture, section 5.3.6).
+     - Top-level bw_like_three_int64: not built yet.
+   * - 37
+     - Pattern class 3 is undefined.
+     - medium
+     - Class 3 is a literal byte (Interface Specification, section 5.5).
+     - like class3. Top-level like_class3: not built yet.
+   * - 38
+     - The 128 x 24 mask queue of omq_flt is below the 4,096-bit limit of
+       the RAM wrapper, so it stays in flops, and a registered read needs a
+       head prefetch.
+     - medium
+     - The queue is counted as flops with a head register refilled after
+       each pop (Microarchitecture, sections 5.3.5 and 5.3.7).
+     - flt like_lag_one_beat: not built yet.
+   * - 39
+     - Figures and gaps: T has 969 entries, not 1,105; the area table omits
+       the omq_rd and omq_flt changes and the length of the raw store; the
+       first string bytes arrive two memory latencies after the start; the
+       walk's end against a flush, the new read and zeroed slot of the
+       omq_rd tables, and D in cycles without a transfer are not stated.
+     - low
+     - Figures and the area table corrected, D holds in bubbles, a flush
+       stops the walk before the ack, and the omq_rd table changes are
+       stated (Microarchitecture, sections 5.3.1 to 5.3.7).
+     - like bubbles (random stalls in every test), like flush_mid_row, like
+       flush_mid_walk. omq_rd parts: not built yet.

@@ -423,8 +423,14 @@ A job has at most one LIKE or ILIKE leaf, on a string column. Sections 27 and
 length (0 to 64), and bytes 16 to 31 hold the class of each pattern byte, two
 bits each, byte i in bits 2 x (i mod 4) + 1 : 2 x (i mod 4) of section byte
 16 + i / 4. Class 0 is a literal byte, 1 matches any one byte (_) and 2 any
-sequence of bytes (%). Software resolves escapes. ILIKE folds ASCII A to Z to
-a to z on both sides.
+sequence of bytes (%). Class 3 is matched as a literal byte, like class 0.
+Software resolves escapes. ILIKE folds ASCII A to Z (0x41 to 0x5A) to a to z
+on both sides, and no other byte. Classes and bytes past the pattern length
+are ignored.
+
+A LIKE or ILIKE leaf on a null string is unknown. The empty pattern matches
+only the empty string, and a pattern of only % matches every string that is
+not null, the empty string included.
 
 5.6 Operator section
 --------------------
