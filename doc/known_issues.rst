@@ -80,9 +80,22 @@ target, with its reason.
        or with FLAGS bit 2 set ends with UNSUPPORTED (Interface
        Specification, section 6.3).
    * - LIKE and ILIKE leaves
-     - omq_like is not built yet. A FILTER job with such a leaf ends with
-       UNSUPPORTED, CAPS bit 4 reads zero, and the string stream of omq_rd is
-       tested only in the omq_rd unit testbench.
+     - omq_like is built and passes its unit testbench (like), but it is
+       not yet part of omq_top, and omq_rd and omq_flt do not yet have the
+       changes of Microarchitecture, sections 5.3.5 and 5.3.6. A FILTER job
+       with such a leaf therefore still ends with UNSUPPORTED and CAPS bit
+       4 reads zero. make lint and make elab do not cover omq_like, which
+       was linted alone with Verilator -Wall and slang.
+   * - Synthesis of omq_like alone
+     - make synth reads its sources from the file list of omq_top, which
+       does not hold omq_like yet, so make synth SYNTH_TOP=omq_like needs
+       SYNTH_RTL pointed at a copy of rtl whose list names the files of
+       rtl/like.
+   * - Surviving mutant m54 (omq_like row count reset value)
+     - The fault changes the reset value of the row count, which every
+       job rewrites from the descriptor before a phase starts and which is
+       read only for a job with a LIKE leaf, so it is equivalent by this
+       reasoning but not proved (mutant m54).
    * - Q-channel power control
      - omq_pwr and the clock gates in front of the units are not built yet.
        Every Q-channel request is denied (CAPS bit 5 reads zero).

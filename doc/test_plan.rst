@@ -55,6 +55,17 @@ srt       omq_srt with a model of the omq_rd record stream: one run, 16
           and 17 runs, top-N, equal keys, nulls, types, zero rows, flush,
           reset and random jobs against the model's order, and the rate of
           run generation and of the final pass, with the sort checker bound
+like      omq_like driven directly with jobs and rows from a Python
+          generator, whose verdicts come from the re module: pattern
+          walk cases (% positions, % runs, _ at either end, 64-byte
+          patterns, class 3, the empty pattern after %), ILIKE folding
+          at 0x40, 0x5B, 0x60, 0x7B and 0x80 to 0xFF, matches that
+          start or end on a transfer boundary, 1 KiB, empty and null
+          strings, four row ends a transfer, zero rows and phases
+          without work, flush in mid-row and in mid-walk, reset in
+          mid-traffic, a full verdict FIFO, random jobs with stalls and
+          backpressure, and the rate of one transfer a cycle for 8-byte
+          and 100-byte strings, with the LIKE checker bound
 top       omq_top with the AXI4 memory, host and Q-channel models
 ========= =============================================================
 
@@ -181,4 +192,12 @@ the 64 partitions
 Q-channel request with an aborted ring      omq_pwr
 holding descriptors, and accept around
 register writes and job starts
+LIKE jobs at the top level: like_zero_rows, omq_like in omq_top,
+like_class3, like_rate_8,                   omq_rd string stream
+like_rate_8_null25, like_rate_100,
+bw_like_three_int64
+Offsets 0, 3, 1, 5 packed into one          omq_rd string stream
+transfer (str_pack_empty_null)
+A LIKE result one beat behind its batch     omq_flt mask queue
+(like_lag_one_beat)
 =========================================== ================================
