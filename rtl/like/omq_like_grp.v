@@ -66,7 +66,9 @@ module omq_like_grp #(
   reg     [  STATES-1:0] grp_stay;
   reg     [  STATES-1:0] grp_advance;
   reg     [ MATCH_W-1:0] grp_match_next;
-  integer                slot;
+  integer                product_slot;
+  integer                ripple_slot;
+  integer                compare_slot;
   integer                elem;
   integer                diag;
 
@@ -74,21 +76,21 @@ module omq_like_grp #(
   // Running product
   // ==========================================================================
 
-  // Diagonal d holds entry (k, k - d) at bit k. A slot outside the carried
+  // Diagonal d holds entry (k, k - d) at bit k. A product_slot outside the carried
   // row is the identity, which keeps the entry and takes nothing from the
   // state below. Entries with k below d do not exist and are masked, so that
   // their flops are removed.
   always @(*) begin
     grp_prod[0]              = {PROD_OUT{1'b0}};
     grp_prod[0][PROD_IN-1:0] = grp_prod_i;
-    for (slot = 0; slot < GROUP; slot = slot + 1) begin
-      grp_stay = grp_loop_i | {STATES{~grp_step_i[slot]}};
-      grp_advance = {grp_match_i[slot*ELEMS+:ELEMS], 1'b0} & {STATES{grp_step_i[slot]}};
-      grp_prod[slot+1][STATES-1:0] = grp_prod[slot][STATES-1:0] & grp_stay;
+    for (product_slot = 0; product_slot < GROUP; product_slot = product_slot + 1) begin
+      grp_stay = grp_loop_i | {STATES{~grp_step_i[product_slot]}};
+      grp_advance = {grp_match_i[product_slot*ELEMS+:ELEMS], 1'b0} & {STATES{grp_step_i[product_slot]}};
+      grp_prod[product_slot+1][STATES-1:0] = grp_prod[product_slot][STATES-1:0] & grp_stay;
       for (diag = 1; diag < DIAGS_OUT; diag = diag + 1) begin
-        grp_prod[slot+1][diag*STATES+:STATES] =
-            ((grp_prod[slot][diag*STATES+:STATES] & grp_stay) |
-             ({grp_prod[slot][(diag-1)*STATES+:ELEMS], 1'b0} & grp_advance)) &
+        grp_prod[product_slot+1][diag*STATES+:STATES] =
+            ((grp_prod[product_slot][diag*STATES+:STATES] & grp_stay) |
+             ({grp_prod[product_slot][(diag-1)*STATES+:ELEMS], 1'b0} & grp_advance)) &
             ({STATES{1'b1}} << diag);
       end
     end
@@ -100,12 +102,12 @@ module omq_like_grp #(
 
   always @(*) begin
     grp_fresh[0] = grp_fresh_i;
-    for (slot = 0; slot < GROUP; slot = slot + 1) begin
-      grp_stepped[slot] = (grp_fresh[slot] & (grp_loop_i | {STATES{~grp_byte_i[slot]}})) |
-                          ({grp_fresh[slot][ELEMS-1:0], 1'b0} &
-                           {grp_match_i[slot*ELEMS+:ELEMS], 1'b0} &
-                           {STATES{grp_byte_i[slot]}});
-      grp_fresh[slot+1] = grp_end_i[slot] ? grp_start_i : grp_stepped[slot];
+    for (ripple_slot = 0; ripple_slot < GROUP; ripple_slot = ripple_slot + 1) begin
+      grp_stepped[ripple_slot] = (grp_fresh[ripple_slot] & (grp_loop_i | {STATES{~grp_byte_i[ripple_slot]}})) |
+                          ({grp_fresh[ripple_slot][ELEMS-1:0], 1'b0} &
+                           {grp_match_i[ripple_slot*ELEMS+:ELEMS], 1'b0} &
+                           {STATES{grp_byte_i[ripple_slot]}});
+      grp_fresh[ripple_slot+1] = grp_end_i[ripple_slot] ? grp_start_i : grp_stepped[ripple_slot];
     end
   end
 
@@ -116,10 +118,10 @@ module omq_like_grp #(
   always @(*) begin
     grp_match_next = {MATCH_W{1'b0}};
     if (NEXT != 0) begin
-      for (slot = 0; slot < GROUP; slot = slot + 1) begin
+      for (compare_slot = 0; compare_slot < GROUP; compare_slot = compare_slot + 1) begin
         for (elem = 0; elem < ELEMS; elem = elem + 1) begin
-          grp_match_next[slot*ELEMS+elem] = grp_any_i[elem] |
-                                           (grp_lit_i[elem*8+:8] == grp_next_i[slot*8+:8]);
+          grp_match_next[compare_slot*ELEMS+elem] = grp_any_i[elem] |
+                                           (grp_lit_i[elem*8+:8] == grp_next_i[compare_slot*8+:8]);
         end
       end
     end
