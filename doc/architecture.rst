@@ -709,6 +709,11 @@ omq_flt mask queue    2,300      128:1 read mux of 24 bits, head register
 omq_rd string side    not sized  Row setup, 16-entry row queue, emitter
 ===================== ========== ============================================
 
+Synthesized alone on ASAP7, omq_like takes 49,952 cells and 6,751 flops and
+meets 2.5 ns before placement with 1,298 ps of setup slack. The worst path
+runs from cmd_phase_flush to rd_str_ready, and the transfer pipeline has
+1,575 ps of slack.
+
 6. Write engine
 ===============
 

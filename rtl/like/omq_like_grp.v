@@ -76,7 +76,7 @@ module omq_like_grp #(
   // Running product
   // ==========================================================================
 
-  // Diagonal d holds entry (k, k - d) at bit k. A product_slot outside the carried
+  // Diagonal d holds entry (k, k - d) at bit k. A slot outside the carried
   // row is the identity, which keeps the entry and takes nothing from the
   // state below. Entries with k below d do not exist and are masked, so that
   // their flops are removed.
