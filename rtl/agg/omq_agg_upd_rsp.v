@@ -46,6 +46,7 @@ module omq_agg_upd_rsp (
   localparam integer ACC_W = OMQ_AGG_ACC_W;
   localparam integer VAL_W = OMQ_AGG_W;
   localparam integer GRD_W = OMQ_AGG_GUARD_W;
+  localparam integer POS_W = OMQ_GRP_POS_W;
   localparam integer CTXS = OMQ_AGG_CTX;
   localparam integer CTX_W = $clog2(CTXS);
   localparam integer TAG_LOCK = CTX_W;
@@ -85,29 +86,6 @@ module omq_agg_upd_rsp (
   wire [ CTX_W-1:0] wk_ctx;
   wire [PAIR_W-1:0] wk_data;
 
-  // Slot position of aggregate a
-  function automatic integer agg_lo;
-    input integer index;
-    begin
-      case (index)
-        0:       agg_lo = OMQ_GRP_AGG0_LO;
-        1:       agg_lo = OMQ_GRP_AGG1_LO;
-        default: agg_lo = OMQ_GRP_AGG2_LO;
-      endcase
-    end
-  endfunction
-
-  function automatic integer guard_lo;
-    input integer index;
-    begin
-      case (index)
-        0:       guard_lo = OMQ_GRP_GUARD0_LO;
-        1:       guard_lo = OMQ_GRP_GUARD1_LO;
-        default: guard_lo = OMQ_GRP_GUARD2_LO;
-      endcase
-    end
-  endfunction
-
   // ==========================================================================
   // Locking reads
   // ==========================================================================
@@ -131,7 +109,10 @@ module omq_agg_upd_rsp (
                      data[OMQ_GRP_NULL_LO+:NULL_W] == ctx_null_i[ctx*NULL_W+:NULL_W];
 
       for (agg = 0; agg < AGGS; agg = agg + 1) begin : g_base
-        assign base[agg*ACC_W+:ACC_W] = {data[guard_lo(agg)+:GRD_W], data[agg_lo(agg)+:VAL_W]};
+        localparam integer AGG_LO = OMQ_GRP_AGG_LOS[agg*POS_W+:POS_W];
+        localparam integer GUARD_LO = OMQ_GRP_GUARD_LOS[agg*POS_W+:POS_W];
+
+        assign base[agg*ACC_W+:ACC_W] = {data[GUARD_LO+:GRD_W], data[AGG_LO+:VAL_W]};
       end
 
       assign raw_valid_o[port]            = valid;

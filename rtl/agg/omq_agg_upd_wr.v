@@ -33,6 +33,7 @@ module omq_agg_upd_wr (
   localparam integer ACC_W = OMQ_AGG_ACC_W;
   localparam integer VAL_W = OMQ_AGG_W;
   localparam integer GRD_W = OMQ_AGG_GUARD_W;
+  localparam integer POS_W = OMQ_GRP_POS_W;
   localparam integer EXT_W = ACC_W - VAL_W;
 
   input wire [AGGS*FUNC_W-1:0] cfg_func_i;
@@ -53,29 +54,6 @@ module omq_agg_upd_wr (
   reg     [FUNC_W-1:0] grp_func;
   reg     [ ACC_W-1:0] grp_init;
   integer              agg;
-
-  // Slot position of aggregate a
-  function automatic integer agg_lo;
-    input integer index;
-    begin
-      case (index)
-        0:       agg_lo = OMQ_GRP_AGG0_LO;
-        1:       agg_lo = OMQ_GRP_AGG1_LO;
-        default: agg_lo = OMQ_GRP_AGG2_LO;
-      endcase
-    end
-  endfunction
-
-  function automatic integer guard_lo;
-    input integer index;
-    begin
-      case (index)
-        0:       guard_lo = OMQ_GRP_GUARD0_LO;
-        1:       guard_lo = OMQ_GRP_GUARD1_LO;
-        default: guard_lo = OMQ_GRP_GUARD2_LO;
-      endcase
-    end
-  endfunction
 
   // ==========================================================================
   // Group write
@@ -107,8 +85,8 @@ module omq_agg_upd_wr (
         if (!cfg_used_i[agg]) begin
           grp_init = {ACC_W{1'b0}};
         end
-        grp_data_o[agg_lo(agg)+:VAL_W]   = grp_init[VAL_W-1:0];
-        grp_data_o[guard_lo(agg)+:GRD_W] = grp_init[VAL_W+:GRD_W];
+        grp_data_o[OMQ_GRP_AGG_LOS[agg*POS_W+:POS_W]+:VAL_W]   = grp_init[VAL_W-1:0];
+        grp_data_o[OMQ_GRP_GUARD_LOS[agg*POS_W+:POS_W]+:GRD_W] = grp_init[VAL_W+:GRD_W];
       end
     end else begin
       grp_data_o = grp_slot_i;

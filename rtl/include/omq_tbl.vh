@@ -59,3 +59,13 @@ localparam integer OMQ_GRP_GUARD1_LO  = 452;
 localparam integer OMQ_GRP_NULL_LO    = 484;
 localparam integer OMQ_GRP_SEEN_LO    = 488;
 localparam integer OMQ_GRP_MORE       = 491;
+
+// Aggregate fields by index, one integer position each
+localparam integer OMQ_GRP_POS_W = 32;
+
+localparam [3*OMQ_GRP_POS_W-1:0] OMQ_GRP_AGG_LOS = {
+  OMQ_GRP_AGG2_LO, OMQ_GRP_AGG1_LO, OMQ_GRP_AGG0_LO
+};
+localparam [3*OMQ_GRP_POS_W-1:0] OMQ_GRP_GUARD_LOS = {
+  OMQ_GRP_GUARD2_LO, OMQ_GRP_GUARD1_LO, OMQ_GRP_GUARD0_LO
+};
