@@ -3,6 +3,7 @@
 // ============================================================================
 
 +incdir+rtl/include
++incdir+dv/common
 +incdir+dv/agg
 
 rtl/macros/fakeram7_256x256.v

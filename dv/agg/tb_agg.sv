@@ -19,50 +19,12 @@ module tb_agg;
   localparam int REC_W = 2 * OMQ_DATA_W;
   localparam real RATE_TARGET = 0.99;
 
-  // Reset starts high and falls at time zero, so the asynchronous reset sees
-  // an edge before the first clock
-  logic clk = 1'b0;
-  logic rst_n = 1'b1;
-
-  always #1.25 clk = ~clk;
-
-  int              errors = 0;
-  int              prints = 0;
-  longint unsigned cycle = 0;
-
-  always @(posedge clk) cycle <= cycle + 1;
-
-  task automatic step(input int cycles = 1);
-    repeat (cycles) @(negedge clk);
-  endtask
-
-  // With expect_failures set, a failure is counted as expected and printed
-  // without the error word, for the bench's own negative test
-  bit expect_failures = 1'b0;
-  int expected_failures = 0;
-
-  task automatic fail(input string what);
-    if (expect_failures) begin
-      expected_failures++;
-      $display("expected failure: [%0t] %s", $time, what);
-      return;
-    end
-    errors++;
-    prints++;
-    if (prints <= MAX_PRINTS) $display("ERROR: [%0t] %s", $time, what);
-  endtask
-
-  function automatic bit chance(input int pct);
-    return $urandom_range(99) < pct;
-  endfunction
+  `include "tb_unit.svh"
 
   // ==========================================================================
   // Design
   // ==========================================================================
 
-  logic          cfg_valid = 1'b0;
-  logic [   6:0] cfg_index = '0;
-  logic [ 255:0] cfg_data = '0;
   logic          phase_start = 1'b0;
   logic [   3:0] phase_mode = OMQ_MODE_SCAN;
   logic          phase_flush = 1'b0;
@@ -594,45 +556,42 @@ module tb_agg;
   // Configuration and phases
   // ==========================================================================
 
-  // Every section and both descriptor halves, in index order. Key columns
-  // come first, then one INT64 column per aggregate.
-  task automatic send_config(input int unsigned rows_a);
-    logic [255:0] section;
+  int unsigned job_rows_a;
+
+  // Key columns come first, then one INT64 column per aggregate
+  function automatic logic [255:0] section(input int index);
+    logic [255:0] data;
     int           ncols;
     ncols = job_keys + job_naggs;
-    for (int index = 0; index < OMQ_SECTIONS + 2; index++) begin
-      if (index >= 32 && index < OMQ_SECTIONS) continue;
-      section = '0;
-      if (index == OMQ_SEC_HEADER) begin
-        section[OMQ_HDR_NCOLS*8+:8]     = 8'(ncols);
-        section[OMQ_HDR_CAPACITY*8+:32] = 32'hFFFF_FFFF;
-        section[OMQ_HDR_OUT_ADDR*8+:64] = 64'h1_0000;
-        for (int c = 0; c < ncols; c++) begin
-          logic [3:0] kind;
-          kind = c >= job_keys || job_width == 8 ? OMQ_TYPE_INT64 : OMQ_TYPE_INT32;
-          section[(OMQ_HDR_COL_TYPE+c)*8+:8] = {3'd0, 1'b1, kind};
-        end
+    data  = '0;
+    if (index == OMQ_SEC_HEADER) begin
+      data[OMQ_HDR_NCOLS*8+:8]     = 8'(ncols);
+      data[OMQ_HDR_CAPACITY*8+:32] = 32'hFFFF_FFFF;
+      data[OMQ_HDR_OUT_ADDR*8+:64] = 64'h1_0000;
+      for (int c = 0; c < ncols; c++) begin
+        logic [3:0] kind;
+        kind = c >= job_keys || job_width == 8 ? OMQ_TYPE_INT64 : OMQ_TYPE_INT32;
+        data[(OMQ_HDR_COL_TYPE+c)*8+:8] = {3'd0, 1'b1, kind};
       end
-      if (index == OMQ_SEC_OPER) begin
-        section[OMQ_OPER_KEYS*8+:8]  = 8'(job_keys);
-        section[OMQ_OPER_NAGGS*8+:8] = 8'(job_naggs);
-        for (int agg = 0; agg < job_naggs; agg++)
-        section[(OMQ_OPER_AGG0+agg)*8+:8] = {1'b0, 3'(job_keys + agg), 1'b0, job_func[agg]};
-      end
-      if (index == int'(OMQ_CFG_DESC_LO)) begin
-        section[OMQ_DESC_OPCODE*8+:8]    = OMQ_OP_GROUPBY;
-        section[OMQ_DESC_JOB_LEN*8+:32]  = 32'd1024;
-        section[OMQ_DESC_JOB_ADDR*8+:64] = 64'h8000;
-        section[OMQ_DESC_ROWS_A*8+:32]   = rows_a;
-      end
-      cfg_valid = 1'b1;
-      cfg_index = 7'(index);
-      cfg_data  = section;
-      step();
     end
-    cfg_valid = 1'b0;
-    cfg_index = '0;
-    cfg_data  = '0;
+    if (index == OMQ_SEC_OPER) begin
+      data[OMQ_OPER_KEYS*8+:8]  = 8'(job_keys);
+      data[OMQ_OPER_NAGGS*8+:8] = 8'(job_naggs);
+      for (int agg = 0; agg < job_naggs; agg++)
+      data[(OMQ_OPER_AGG0+agg)*8+:8] = {1'b0, 3'(job_keys + agg), 1'b0, job_func[agg]};
+    end
+    if (index == int'(OMQ_CFG_DESC_LO)) begin
+      data[OMQ_DESC_OPCODE*8+:8]    = OMQ_OP_GROUPBY;
+      data[OMQ_DESC_JOB_LEN*8+:32]  = 32'd1024;
+      data[OMQ_DESC_JOB_ADDR*8+:64] = 64'h8000;
+      data[OMQ_DESC_ROWS_A*8+:32]   = job_rows_a;
+    end
+    return data;
+  endfunction
+
+  task automatic send_config(input int unsigned rows_a);
+    job_rows_a = rows_a;
+    send_sections(0);
   endtask
 
   // Ways a phase can end
@@ -653,10 +612,8 @@ module tb_agg;
   endtask
 
   task automatic reset_release();
-    rst_n    = 1'b0;
     key_kill = 1'b1;
-    step(4);
-    rst_n = 1'b1;
+    reset_pulse();
   endtask
 
   // Error expected from the next AGGREGATE, zero for none
@@ -950,12 +907,8 @@ module tb_agg;
 
   initial begin
     string test;
-    int    seed;
-    if (!$value$plusargs("TEST=%s", test)) test = "";
-    if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
-    rst_n = 1'b0;
-    step(4);
-    rst_n = 1'b1;
+    test = test_plusargs();
+    reset_pulse();
     wait_sweep("reset");
     run_test(test);
     step(20);
@@ -967,13 +920,7 @@ module tb_agg;
     if (g_req_chk[0].u_req_chk.fail_count + g_req_chk[1].u_req_chk.fail_count +
         g_req_chk[2].u_req_chk.fail_count + g_req_chk[3].u_req_chk.fail_count != 0)
       fail("table port handshake failures");
-    if (errors == 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end else begin
-      $display("ERROR TEST FAILED: %0d errors", errors);
-      $fatal(1);
-    end
+    test_verdict();
   end
 
 endmodule

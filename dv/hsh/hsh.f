@@ -3,6 +3,7 @@
 // ============================================================================
 
 +incdir+rtl/include
++incdir+dv/common
 
 // Bench tasks stay out of line, inlining them at every call site makes the
 // bench too large to compile

@@ -19,19 +19,12 @@ module tb_hsh;
   localparam int MAX_PRINTS = 30;
   localparam real RATE_TARGET = 1.9;
 
-  // Clock and reset
-  logic clk = 1'b0;
-  logic rst_n = 1'b1;
-
-  always #1.25 clk = ~clk;
+  `include "tb_unit.svh"
 
   // ==========================================================================
   // Design
   // ==========================================================================
 
-  logic         cfg_valid = 1'b0;
-  logic [  6:0] cfg_index = '0;
-  logic [255:0] cfg_data = '0;
   logic         phase_start = 1'b0;
   logic [  3:0] phase_mode = '0;
   logic         phase_flush = 1'b0;
@@ -133,40 +126,24 @@ module tb_hsh;
 
   // Phase tracking, shared by the drivers and the monitor
   exp_row_t               exp_q              [$];
-  int                     cycle = 0;
-  int                     errors = 0;
   bit                     phase_part = 1'b0;
   bit                     key_allowed = 1'b0;
   bit                     input_done = 1'b0;
   bit                     stop_input = 1'b0;
   bit                     last_seen = 1'b0;
-  int                     start_cycle;
+  longint                 start_cycle;
   int                     done_count = 0;
-  int                     done_cycle;
+  longint                 done_cycle;
   int                     ack_count = 0;
-  int                     ack_cycle;
-  int                     last_cycle;
-  int                     first_out_cycle;
-  int                     first_take_cycle;
+  longint                 ack_cycle;
+  longint                 last_cycle;
+  longint                 first_out_cycle;
+  longint                 first_take_cycle;
   int                     sel_taken = 0;
   int                     rows_out = 0;
   int                     rows_checked = 0;
   int                     transfers = 0;
   int                     phases_run = 0;
-
-  function automatic void fail(input string msg);
-    errors++;
-    if (errors <= MAX_PRINTS) $display("ERROR [cycle %0d] %s", cycle, msg);
-  endfunction
-
-  function automatic bit chance(input int pct);
-    return $urandom_range(99) < pct;
-  endfunction
-
-  task automatic step(input int count = 1);
-    repeat (count) @(posedge clk);
-    #0.01;
-  endtask
 
   // ==========================================================================
   // Reference model
@@ -338,7 +315,6 @@ module tb_hsh;
 
   // Handshakes are sampled at the edge, before the drivers move
   always @(posedge clk) begin
-    cycle <= cycle + 1;
     if (rst_n) begin
       if (sel_valid && sel_ready) begin
         if (sel_taken == 0) first_take_cycle = cycle;
@@ -369,19 +345,6 @@ module tb_hsh;
   // ==========================================================================
   // Drivers
   // ==========================================================================
-
-  task automatic reset_release();
-    #0.1 rst_n = 1'b0;
-    step(5);
-    rst_n = 1'b1;
-    step(5);
-  endtask
-
-  function automatic bit [255:0] rand256();
-    bit [255:0] value;
-    for (int i = 0; i < 8; i++) value[i*32+:32] = $urandom;
-    return value;
-  endfunction
 
   function automatic bit [511:0] rand512();
     return {rand256(), rand256()};
@@ -417,26 +380,6 @@ module tb_hsh;
     endcase
     return data;
   endfunction
-
-  // Every section and both descriptor halves, with idle cycles between
-  task automatic send_config();
-    for (int i = 0; i < 34; i++) begin
-      int index;
-      index     = (i < 32) ? i : (i == 32 ? int'(OMQ_CFG_DESC_LO) : int'(OMQ_CFG_DESC_HI));
-      cfg_valid = 1'b1;
-      cfg_index = 7'(index);
-      cfg_data  = section(index);
-      step(1);
-      if (chance(10)) begin
-        cfg_valid = 1'b0;
-        cfg_data  = rand256();
-        step($urandom_range(1, 3));
-      end
-    end
-    cfg_valid = 1'b0;
-    cfg_index = '0;
-    cfg_data  = '0;
-  endtask
 
   function automatic bit [7:0] pick_mask(input bit [7:0] lanes);
     case (mask_mode)
@@ -606,7 +549,7 @@ module tb_hsh;
       OMQ_OP_SORT:    modes = '{OMQ_MODE_RUN_GEN, OMQ_MODE_MERGE};
       default:        modes = '{OMQ_MODE_SCAN};
     endcase
-    send_config();
+    send_sections(10);
     foreach (modes[i]) do_phase(modes[i]);
   endtask
 
@@ -792,7 +735,7 @@ module tb_hsh;
       job_rows_a = $urandom_range(1, 30);
       job_rows_b = $urandom_range(1, 30);
       mask_mode  = 1;
-      send_config();
+      send_sections(10);
       for (int mode = 0; mode <= 10; mode++) do_phase(4'(mode));
     end
   endtask
@@ -826,7 +769,7 @@ module tb_hsh;
       ready_pct = 100;
       gap_pct   = 0;
       mask_mode = 0;
-      send_config();
+      send_sections(10);
       do_phase(OMQ_MODE_BUILD_A);
       rate = real'(rows_out) / real'(last_cycle - first_out_cycle + 1);
       $display("rate: shape %0d, %0d rows in %0d cycles, %0.3f rows a cycle", shape, rows_out,
@@ -845,10 +788,10 @@ module tb_hsh;
   // Flush at a random point of a phase, then a checked job
   task automatic run_flush();
     for (int round = 0; round < 16; round++) begin
-      bit [3:0] mode;
-      int       done_before;
-      int       flush_cycle;
-      int       waited;
+      bit     [3:0] mode;
+      int           done_before;
+      longint       flush_cycle;
+      int           waited;
       gen_job(chance(50) ? OMQ_OP_JOIN : OMQ_OP_GROUPBY, 300);
       job_rows_a = $urandom_range(16, 300);
       job_rows_b = $urandom_range(16, 300);
@@ -856,7 +799,7 @@ module tb_hsh;
       gap_pct    = $urandom_range(0, 40);
       mask_mode  = $urandom_range(0, 3);
       mode       = (job_opcode == OMQ_OP_JOIN) ? OMQ_MODE_PROBE : OMQ_MODE_AGGREGATE;
-      send_config();
+      send_sections(10);
       phase_mode = mode;
       step(4);
       exp_q.delete();
@@ -926,10 +869,9 @@ module tb_hsh;
 
   initial begin
     string test;
-    int    seed;
-    if (!$value$plusargs("TEST=%s", test)) test = "";
-    if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
-    reset_release();
+    test = test_plusargs();
+    reset_pulse(5);
+    step(5);
     case (test)
       "fixed_keys":   run_fixed_keys();
       "join":         run_random(40, OMQ_OP_JOIN, 200);
@@ -952,13 +894,7 @@ module tb_hsh;
     step(10);
     if (rows_checked == 0 && test != "other_phases") fail("no rows checked");
     $display("%0d phases, %0d rows checked", phases_run, rows_checked);
-    if (errors == 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end else begin
-      $display("ERROR TEST FAILED: %0d errors", errors);
-      $fatal(1);
-    end
+    test_verdict();
   end
 
 endmodule

@@ -18,50 +18,12 @@ module tb_join;
   localparam real RATE_TARGET = 1.6;
   localparam real READS_TARGET = 1.25;
 
-  // Clock and reset. Reset starts high and falls at time zero so that the
-  // asynchronous reset sees an edge before the first clock.
-  logic clk = 1'b0;
-  logic rst_n = 1'b1;
-
-  always #1.25 clk = ~clk;
-
-  int              errors = 0;
-  int              prints = 0;
-  longint unsigned cycle = 0;
-
-  always @(posedge clk) cycle <= cycle + 1;
-
-  task automatic step(input int cycles = 1);
-    repeat (cycles) @(negedge clk);
-  endtask
-
-  // With expect_failures set, a failure is counted as expected and printed
-  // without the error word, for the bench's own negative test.
-  bit expect_failures = 1'b0;
-  int expected_failures = 0;
-
-  task automatic fail(input string what);
-    if (expect_failures) begin
-      expected_failures++;
-      $display("expected failure: [%0t] %s", $time, what);
-      return;
-    end
-    errors++;
-    prints++;
-    if (prints <= MAX_PRINTS) $display("ERROR: [%0t] %s", $time, what);
-  endtask
-
-  function automatic bit chance(input int pct);
-    return $urandom_range(99) < pct;
-  endfunction
+  `include "tb_unit.svh"
 
   // ==========================================================================
   // Design
   // ==========================================================================
 
-  logic          cfg_valid = 1'b0;
-  logic [   6:0] cfg_index = '0;
-  logic [ 255:0] cfg_data = '0;
   logic          phase_start = 1'b0;
   logic [   3:0] phase_mode = OMQ_MODE_SCAN;
   logic          phase_flush = 1'b0;
@@ -421,8 +383,8 @@ module tb_join;
       int unsigned        hits  [$];
       logic        [31:0] probe;
       bit                 first;
-      probe = probe_rows[i].row;
-      first = !probe_seen.exists(probe);
+      probe             = probe_rows[i].row;
+      first             = !probe_seen.exists(probe);
       probe_seen[probe] = 1'b1;
       if (probe_rows[i].nulls == '0 && chain_of.exists(probe_rows[i].key))
         hits = chains[chain_of[probe_rows[i].key]];
@@ -585,35 +547,32 @@ module tb_join;
   // Configuration and phases
   // ==========================================================================
 
-  // Every section and both descriptor halves, in index order
-  task automatic send_config(input int unsigned rows_a, input int unsigned rows_b);
-    logic [255:0] section;
-    for (int index = 0; index < OMQ_SECTIONS + 2; index++) begin
-      if (index >= 32 && index < OMQ_SECTIONS) continue;
-      section = '0;
-      if (index == OMQ_SEC_HEADER) begin
-        section[OMQ_HDR_NCOLS*8+:8] = 8'(4 + job_keys);
-        for (int c = 0; c < 4 + job_keys; c++)
-        section[(OMQ_HDR_COL_TYPE+c)*8+:8] = {
-          4'd0, job_width == 8 ? OMQ_TYPE_INT64 : OMQ_TYPE_INT32
-        };
-      end
-      if (index == OMQ_SEC_OPER) section[OMQ_OPER_KEYS*8+:8] = 8'(job_keys);
-      if (index == int'(OMQ_CFG_DESC_LO)) begin
-        section[OMQ_DESC_OPCODE*8+:8]   = job_opcode;
-        section[OMQ_DESC_FLAGS*8+:8]    = {6'd0, job_type};
-        section[OMQ_DESC_JOB_LEN*8+:32] = 32'd1024;
-        section[OMQ_DESC_ROWS_A*8+:32]  = rows_a;
-        section[OMQ_DESC_ROWS_B*8+:32]  = rows_b;
-      end
-      cfg_valid = 1'b1;
-      cfg_index = 7'(index);
-      cfg_data  = section;
-      step();
+  int unsigned job_rows_a;
+  int unsigned job_rows_b;
+
+  function automatic logic [255:0] section(input int index);
+    logic [255:0] data;
+    data = '0;
+    if (index == OMQ_SEC_HEADER) begin
+      data[OMQ_HDR_NCOLS*8+:8] = 8'(4 + job_keys);
+      for (int c = 0; c < 4 + job_keys; c++)
+      data[(OMQ_HDR_COL_TYPE+c)*8+:8] = {4'd0, job_width == 8 ? OMQ_TYPE_INT64 : OMQ_TYPE_INT32};
     end
-    cfg_valid = 1'b0;
-    cfg_index = '0;
-    cfg_data  = '0;
+    if (index == OMQ_SEC_OPER) data[OMQ_OPER_KEYS*8+:8] = 8'(job_keys);
+    if (index == int'(OMQ_CFG_DESC_LO)) begin
+      data[OMQ_DESC_OPCODE*8+:8]   = job_opcode;
+      data[OMQ_DESC_FLAGS*8+:8]    = {6'd0, job_type};
+      data[OMQ_DESC_JOB_LEN*8+:32] = 32'd1024;
+      data[OMQ_DESC_ROWS_A*8+:32]  = job_rows_a;
+      data[OMQ_DESC_ROWS_B*8+:32]  = job_rows_b;
+    end
+    return data;
+  endfunction
+
+  task automatic send_config(input int unsigned rows_a, input int unsigned rows_b);
+    job_rows_a = rows_a;
+    job_rows_b = rows_b;
+    send_sections(0);
   endtask
 
   // Ways a phase can end
@@ -637,10 +596,8 @@ module tb_join;
   endtask
 
   task automatic reset_release();
-    rst_n    = 1'b0;
     key_kill = 1'b1;
-    step(4);
-    rst_n = 1'b1;
+    reset_pulse();
   endtask
 
   // Run one phase: mode at least four cycles ahead of the start, rows on the
@@ -917,12 +874,8 @@ module tb_join;
 
   initial begin
     string test;
-    int    seed;
-    if (!$value$plusargs("TEST=%s", test)) test = "";
-    if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
-    rst_n = 1'b0;
-    step(4);
-    rst_n = 1'b1;
+    test = test_plusargs();
+    reset_pulse();
     wait_sweep("reset");
     run_test(test);
     step(20);
@@ -932,13 +885,7 @@ module tb_join;
     if (g_req_chk[0].u_req_chk.fail_count + g_req_chk[1].u_req_chk.fail_count +
         g_req_chk[2].u_req_chk.fail_count + g_req_chk[3].u_req_chk.fail_count != 0)
       fail("table port handshake failures");
-    if (errors == 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end else begin
-      $display("ERROR TEST FAILED: %0d errors", errors);
-      $fatal(1);
-    end
+    test_verdict();
   end
 
 endmodule

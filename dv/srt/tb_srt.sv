@@ -27,40 +27,12 @@ module tb_srt;
   // tree register and no other.
   localparam longint FILL_CYCLES = OMQ_SRT_WAYS * CREDITS + OMQ_SRT_WAYS - 1;
 
-  // Reset starts high and falls at time zero, so the asynchronous reset sees
-  // an edge before the first clock
-  logic clk = 1'b0;
-  logic rst_n = 1'b1;
-
-  always #1.25 clk = ~clk;
-
-  int              errors = 0;
-  int              prints = 0;
-  longint unsigned cycle = 0;
-
-  always @(posedge clk) cycle <= cycle + 1;
-
-  task automatic step(input int cycles = 1);
-    repeat (cycles) @(negedge clk);
-  endtask
-
-  task automatic fail(input string what);
-    errors++;
-    prints++;
-    if (prints <= MAX_PRINTS) $display("ERROR: [%0t] %s", $time, what);
-  endtask
-
-  function automatic bit chance(input int pct);
-    return $urandom_range(99) < pct;
-  endfunction
+  `include "tb_unit.svh"
 
   // ==========================================================================
   // Design
   // ==========================================================================
 
-  logic                       cfg_valid = 1'b0;
-  logic [OMQ_CFG_INDEX_W-1:0] cfg_index = '0;
-  logic [     OMQ_DATA_W-1:0] cfg_data = '0;
   logic                       phase_start = 1'b0;
   logic [     OMQ_MODE_W-1:0] phase_mode = OMQ_MODE_SCAN;
   logic                       phase_flush = 1'b0;
@@ -309,12 +281,6 @@ module tb_srt;
       OMQ_TYPE_STRING: return 4;
       default:         return 8;
     endcase
-  endfunction
-
-  function automatic bit [255:0] rand256();
-    bit [255:0] value;
-    for (int i = 0; i < 8; i++) value[i*32+:32] = $urandom;
-    return value;
   endfunction
 
   // Defaults of every test
@@ -595,26 +561,6 @@ module tb_srt;
     endcase
     return data;
   endfunction
-
-  // Every section and both descriptor halves, with idle cycles between
-  task automatic send_config();
-    for (int i = 0; i < 34; i++) begin
-      int index;
-      index     = (i < 32) ? i : (i == 32 ? int'(OMQ_CFG_DESC_LO) : int'(OMQ_CFG_DESC_HI));
-      cfg_valid = 1'b1;
-      cfg_index = 7'(index);
-      cfg_data  = section(index);
-      step(1);
-      if (chance(10)) begin
-        cfg_valid = 1'b0;
-        cfg_data  = rand256();
-        step($urandom_range(1, 3));
-      end
-    end
-    cfg_valid = 1'b0;
-    cfg_index = '0;
-    cfg_data  = '0;
-  endtask
 
   // Beat and slot of every phase column (Microarchitecture, section 4.4)
   function automatic void build_plan(output int beat[8], output int slot[8], output int beats);
@@ -1051,7 +997,7 @@ module tb_srt;
     reference_sort();
     plan_run_gen(selected);
 
-    send_config();
+    send_sections(10);
     step(2);
     scr_mem.delete();
     got_ids.delete();
@@ -1189,14 +1135,10 @@ module tb_srt;
 
   initial begin
     string test;
-    int    seed;
-    if (!$value$plusargs("TEST=%s", test)) test = "";
-    if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
+    test = test_plusargs();
     job_defaults();
     rdm_reset();
-    rst_n = 1'b0;
-    step(4);
-    rst_n = 1'b1;
+    reset_pulse();
     step(4);
     run_test(test);
     step(20);
@@ -1207,13 +1149,7 @@ module tb_srt;
              omq_srt_chk_pkg::leaf_pushes);
     if (omq_srt_chk_pkg::caught.size() != 0) fail("sort checker failures");
     if (omq_srt_chk_pkg::phases == 0) fail("sort checker saw no phase end");
-    if (errors == 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end else begin
-      $display("ERROR TEST FAILED: %0d errors", errors);
-      $fatal(1);
-    end
+    test_verdict();
   end
 
 endmodule

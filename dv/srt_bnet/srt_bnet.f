@@ -3,6 +3,7 @@
 // ============================================================================
 
 +incdir+rtl/include
++incdir+dv/common
 +incdir+dv/srt_bnet
 
 // Functions stay out of line, as in the top-level bench

@@ -22,47 +22,15 @@ module tb_srt_bnet;
   typedef bit [REC_W-1:0] rec_t;
   typedef bit [63:0] u64_t;
 
-  // Reset starts high and falls at time zero, so the asynchronous reset sees
-  // an edge before the first clock
-  logic clk = 1'b0;
-  logic rst_n = 1'b1;
-
-  always #1.25 clk = ~clk;
-
-  int              errors = 0;
-  int              prints = 0;
-  longint unsigned cycle = 0;
-
-  always @(posedge clk) cycle <= cycle + 1;
-
-  task automatic step(input int cycles = 1);
-    repeat (cycles) @(negedge clk);
-  endtask
-
-  task automatic fail(input string what);
-    errors++;
-    prints++;
-    if (prints <= MAX_PRINTS) $display("ERROR: [%0t] %s", $time, what);
-  endtask
+  `include "tb_unit.svh"
 
   task automatic report(input string name, input string faults[$]);
     foreach (faults[index]) fail({name, ": ", faults[index]});
   endtask
 
-  // Bench functions that touch no module state are kept out of line with
-  // no_inline_task, so Verilator compiles them once instead of at every call
-  function automatic bit chance(input int pct);
-    /*verilator no_inline_task*/
-    return $urandom_range(99) < pct;
-  endfunction
-
   // ==========================================================================
   // Design
   // ==========================================================================
-
-  logic                        cfg_valid = 1'b0;
-  logic [ OMQ_CFG_INDEX_W-1:0] cfg_index = '0;
-  logic [      OMQ_DATA_W-1:0] cfg_data = '0;
 
   wire  [                 2:0] cfg_keys;
   wire  [            KEYS-1:0] cfg_key_used;
@@ -684,27 +652,24 @@ module tb_srt_bnet;
 
   endclass
 
-  sort_job model = new();
+  sort_job         model = new();
 
   // ==========================================================================
   // Configuration bus
   // ==========================================================================
 
-  task automatic send_section(input int index, input bit [255:0] data);
-    cfg_valid = 1'b1;
-    cfg_index = 7'(index);
-    cfg_data  = data;
-    step();
-    cfg_valid = 1'b0;
-    cfg_data  = '0;
-  endtask
+  bit      [255:0] job_sections  [$];
+
+  // Sections 0 to 31, then the descriptor halves
+  function automatic bit [255:0] section(input int index);
+    int position;
+    position = index < CFG_SECTIONS ? index : CFG_SECTIONS + index - int'(OMQ_CFG_DESC_LO);
+    return job_sections[position];
+  endfunction
 
   task automatic configure();
-    bit [255:0] data[$];
-    model.sections(data);
-    foreach (data[index]) begin
-      send_section(index < 32 ? index : int'(OMQ_CFG_DESC_LO) + index - 32, data[index]);
-    end
+    model.sections(job_sections);
+    send_sections(0);
     // The phase mode leads the start by four cycles
     step(4);
   endtask
@@ -956,25 +921,15 @@ module tb_srt_bnet;
 
   initial begin
     string test;
-    int    seed;
-    if (!$value$plusargs("TEST=%s", test)) test = "";
-    if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
-    rst_n = 1'b0;
-    step(4);
-    rst_n = 1'b1;
+    test = test_plusargs();
+    reset_pulse();
     step(2);
     run_test(test);
     step(20);
     if (u_rec_chk.fail_count + u_net_chk.fail_count + u_blk_chk.fail_count +
         u_rec.u_rec_chk.fail_count != 0)
       fail("checker failures");
-    if (errors == 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end else begin
-      $display("ERROR TEST FAILED: %0d errors", errors);
-      $fatal(1);
-    end
+    test_verdict();
   end
 
 endmodule

@@ -27,32 +27,9 @@ module tb_srt_run;
   typedef logic [REC_W-1:0] rec_t;
   typedef rec_t rec_q_t[$];
 
-  // Reset starts high and falls at time zero, so the asynchronous reset sees
-  // an edge before the first clock
-  logic clk = 1'b0;
-  logic rst_n = 1'b1;
-
-  always #1.25 clk = ~clk;
-
-  int              errors = 0;
-  int              prints = 0;
-  longint unsigned cycle = 0;
-
-  always @(posedge clk) cycle <= cycle + 1;
-
-  task automatic step(input int cycles = 1);
-    repeat (cycles) @(negedge clk);
-  endtask
-
-  task automatic fail(input string what);
-    errors++;
-    prints++;
-    if (prints <= MAX_PRINTS) $display("ERROR: [%0t] %s", $time, what);
-  endtask
-
-  function automatic bit chance(input int pct);
-    return $urandom_range(99) < pct;
-  endfunction
+  // No configuration bus
+  `define TB_UNIT_NO_CFG
+  `include "tb_unit.svh"
 
   // ==========================================================================
   // Records
@@ -111,12 +88,8 @@ module tb_srt_run;
 
   initial begin
     string test;
-    int    seed;
-    if (!$value$plusargs("TEST=%s", test)) test = "";
-    if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
-    rst_n = 1'b0;
-    step(4);
-    rst_n = 1'b1;
+    test = test_plusargs();
+    reset_pulse();
     step(2);
     case (test)
       "tree16":      test_tree(0, 2, 40);
@@ -147,13 +120,7 @@ module tb_srt_run;
       default:       fail($sformatf("unknown test '%s'", test));
     endcase
     step(10);
-    if (errors == 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end else begin
-      $display("ERROR TEST FAILED: %0d errors", errors);
-      $fatal(1);
-    end
+    test_verdict();
   end
 
 endmodule
