@@ -2030,6 +2030,83 @@ package omq_gen_pkg;
     endcase
   endfunction
 
+  // Info, columns and predicate of a GROUPBY or SORT job: columns placed in
+  // memory, then random leaves on them with constants from the data and a
+  // random tree
+  function automatic void omq_gen_cols_pred(ref omq_mem_t mem, ref omq_region_t used[$],
+                                            input omq_gen_knobs_t knobs,
+                                            input longint unsigned desc_addr,
+                                            input byte unsigned opcode, input int unsigned rows,
+                                            input int unsigned keys, input int unsigned ncols,
+                                            input byte unsigned type_code[8],
+                                            input bit nullable[8], input int unsigned spread[8],
+                                            input int unsigned nleaves,
+                                            ref longint unsigned values[], ref bit valid[],
+                                            output omq_gen_info_t info, output omq_job_t job,
+                                            output omq_gen_spec_t tree);
+    info.desc_addr = desc_addr;
+    info.opcode    = opcode;
+    info.rows      = rows;
+    info.rows_b    = 0;
+    info.keys      = keys;
+    info.jtype     = 0;
+    info.ncols     = ncols;
+    info.nleaves   = nleaves;
+    info.nnodes    = nleaves == 0 ? 0 : nleaves - 1;
+    info.n_out     = 0;
+    info.intended  = OMQ_ST_OK;
+
+    // Columns
+    for (int c = 0; c < 8; c++) begin
+      info.col_type[c]        = type_code[c];
+      info.nullable[c]        = nullable[c];
+      info.project[c]         = 1'b0;
+      info.values_addr[c]     = knobs.junk ? omq_gen_rand64() & 64'h0000_FFFF_FFFF_FFFF : 0;
+      info.nulls_addr[c]      = knobs.junk ? omq_gen_rand64() & 64'h0000_FFFF_FFFF_FFFF : 0;
+      info.out_values_addr[c] = knobs.junk ? omq_gen_rand64() & 64'h0000_FFFF_FFFF_FFFF : 0;
+      info.out_nulls_addr[c]  = knobs.junk ? omq_gen_rand64() & 64'h0000_FFFF_FFFF_FFFF : 0;
+      if (c < ncols)
+        omq_gen_put_column(mem, used, knobs, c, type_code[c], nullable[c], rows, values, valid,
+                           info.values_addr[c], info.nulls_addr[c]);
+    end
+
+    // Job contents, leaves on random columns with constants from the data.
+    // Spreads past 2 only shape aggregate values, so the constants take them
+    // modulo 3.
+    job.ncols    = ncols;
+    job.nleaves  = nleaves;
+    job.nnodes   = info.nnodes;
+    job.capacity = 0;
+    job.out_addr = 0;
+    job.pat_len  = 0;
+    for (int c = 0; c < 8; c++) begin
+      job.col_type[c]   = type_code[c] | (nullable[c] ? 8'h10 : 8'h00) |
+                          (knobs.junk && omq_gen_chance(20) ? 8'h20 : 8'h00);
+      job.col_scale[c]  = $urandom % 19;
+      job.values[c]     = info.values_addr[c];
+      job.nulls[c]      = info.nulls_addr[c];
+      job.out_values[c] = info.out_values_addr[c];
+      job.out_nulls[c]  = info.out_nulls_addr[c];
+    end
+    tree.nleaves = nleaves;
+    omq_gen_random_tree(tree, knobs.not_pct);
+    job.root = tree.root;
+    for (int l = 0; l < 16; l++) begin
+      int unsigned col = $urandom % ncols;
+      job.leaf_col[l] = col;
+      job.leaf_op[l]  = $urandom % 9;
+      job.const_a[l]  = omq_gen_pick_const(type_code[col], spread[col] % 3, values, col * rows,
+                                           rows);
+      job.const_b[l]  = omq_gen_pick_const(type_code[col], spread[col] % 3, values, col * rows,
+                                           rows);
+    end
+    job.node_op    = tree.node_op;
+    job.node_left  = tree.node_left;
+    job.node_right = tree.node_right;
+    job.pat        = '{default: 0};
+    job.pat_class  = '{default: 0};
+  endfunction
+
   // Column values indexed c x rows + r. Key tuples come from a pool of
   // spec.groups distinct keys, each drawn at least once when spec.every_key is
   // set. A null row holds zero or junk.
@@ -2104,76 +2181,12 @@ package omq_gen_pkg;
     int unsigned     last_section;
     int unsigned     sec = OMQ_SEC_OPER * OMQ_SECTION_BYTES;
 
-    info.desc_addr   = desc_addr;
-    info.opcode      = OMQ_OP_GROUPBY;
-    info.rows        = spec.rows;
-    info.rows_b      = 0;
-    info.keys        = spec.keys;
-    info.jtype       = 0;
-    info.ncols       = spec.ncols;
-    info.nleaves     = spec.nleaves;
-    info.nnodes      = spec.nleaves == 0 ? 0 : spec.nleaves - 1;
-    info.n_out       = 0;
-    info.intended    = OMQ_ST_OK;
+    omq_gen_cols_pred(mem, used, knobs, desc_addr, OMQ_OP_GROUPBY, spec.rows, spec.keys,
+                      spec.ncols, spec.type_code, spec.nullable, spec.spread, spec.nleaves,
+                      values, valid, info, job, tree);
     info.caps_needed = 1 << OMQ_CAPS_GROUPBY;
 
-    // Columns
-    for (int c = 0; c < 8; c++) begin
-      info.col_type[c]        = spec.type_code[c];
-      info.nullable[c]        = spec.nullable[c];
-      info.project[c]         = 1'b0;
-      info.values_addr[c]     = omq_gen_rand64() & 64'h0000_FFFF_FFFF_FFFF;
-      info.nulls_addr[c]      = omq_gen_rand64() & 64'h0000_FFFF_FFFF_FFFF;
-      info.out_values_addr[c] = omq_gen_rand64() & 64'h0000_FFFF_FFFF_FFFF;
-      info.out_nulls_addr[c]  = omq_gen_rand64() & 64'h0000_FFFF_FFFF_FFFF;
-      if (!knobs.junk) begin
-        info.values_addr[c]     = 0;
-        info.nulls_addr[c]      = 0;
-        info.out_values_addr[c] = 0;
-        info.out_nulls_addr[c]  = 0;
-      end
-      if (c < spec.ncols)
-        omq_gen_put_column(mem, used, knobs, c, spec.type_code[c], spec.nullable[c], spec.rows,
-                           values, valid, info.values_addr[c], info.nulls_addr[c]);
-    end
-
-    // Job contents, leaves on random columns with constants from the data
-    job.ncols    = spec.ncols;
-    job.nleaves  = spec.nleaves;
-    job.nnodes   = info.nnodes;
-    job.capacity = 0;
-    job.out_addr = 0;
-    job.pat_len  = 0;
-    for (int c = 0; c < 8; c++) begin
-      job.col_type[c]   = spec.type_code[c] | (spec.nullable[c] ? 8'h10 : 8'h00) |
-                          (knobs.junk && omq_gen_chance(20) ? 8'h20 : 8'h00);
-      job.col_scale[c]  = $urandom % 19;
-      job.values[c]     = info.values_addr[c];
-      job.nulls[c]      = info.nulls_addr[c];
-      job.out_values[c] = info.out_values_addr[c];
-      job.out_nulls[c]  = info.out_nulls_addr[c];
-    end
-    tree.nleaves = spec.nleaves;
-    omq_gen_random_tree(tree, knobs.not_pct);
-    job.root = tree.root;
-    for (int l = 0; l < 16; l++) begin
-      int unsigned col = $urandom % spec.ncols;
-      job.leaf_col[l] = col;
-      job.leaf_op[l]  = $urandom % 9;
-      job.const_a[l]  = omq_gen_pick_const(spec.type_code[col], spec.spread[col] % 3, values,
-                                           col * spec.rows, spec.rows);
-      job.const_b[l]  = omq_gen_pick_const(spec.type_code[col], spec.spread[col] % 3, values,
-                                           col * spec.rows, spec.rows);
-    end
-    for (int i = 0; i < 15; i++) begin
-      job.node_op[i]    = tree.node_op[i];
-      job.node_left[i]  = tree.node_left[i];
-      job.node_right[i] = tree.node_right[i];
-    end
-    for (int i = 0; i < 64; i++) begin
-      job.pat[i]       = 0;
-      job.pat_class[i] = 0;
-    end
+    // Operator section
     for (int i = 0; i < 32; i++) job.oper[i] = 0;
     job.oper[OMQ_OPER_KEYS]  = spec.keys;
     job.oper[OMQ_OPER_NAGGS] = spec.naggs;
@@ -2542,75 +2555,17 @@ package omq_gen_pkg;
     longint unsigned count;
     bit              spills = spec.rows > OMQ_SORT_RUN_ROWS;
 
-    info.desc_addr   = desc_addr;
-    info.opcode      = OMQ_OP_SORT;
-    info.rows        = spec.rows;
-    info.rows_b      = 0;
-    info.keys        = spec.keys;
-    info.jtype       = 0;
-    info.ncols       = spec.ncols;
-    info.nleaves     = spec.nleaves;
-    info.nnodes      = spec.nleaves == 0 ? 0 : spec.nleaves - 1;
-    info.n_out       = 0;
-    info.intended    = OMQ_ST_OK;
+    omq_gen_cols_pred(mem, used, knobs, desc_addr, OMQ_OP_SORT, spec.rows, spec.keys,
+                      spec.ncols, spec.type_code, spec.nullable, spec.spread, spec.nleaves,
+                      values, valid, info, job, tree);
     info.caps_needed = 1 << OMQ_CAPS_SORT;
 
-    // Columns
-    for (int c = 0; c < 8; c++) begin
-      info.col_type[c]        = spec.type_code[c];
-      info.nullable[c]        = spec.nullable[c];
-      info.project[c]         = 1'b0;
-      info.values_addr[c]     = knobs.junk ? omq_gen_rand64() & 64'h0000_FFFF_FFFF_FFFF : 0;
-      info.nulls_addr[c]      = knobs.junk ? omq_gen_rand64() & 64'h0000_FFFF_FFFF_FFFF : 0;
-      info.out_values_addr[c] = knobs.junk ? omq_gen_rand64() & 64'h0000_FFFF_FFFF_FFFF : 0;
-      info.out_nulls_addr[c]  = knobs.junk ? omq_gen_rand64() & 64'h0000_FFFF_FFFF_FFFF : 0;
-      if (c < spec.ncols)
-        omq_gen_put_column(mem, used, knobs, c, spec.type_code[c], spec.nullable[c], spec.rows,
-                           values, valid, info.values_addr[c], info.nulls_addr[c]);
-    end
-
-    // Predicate: one leaf steered to sel_pct, or random leaves and tree
-    job.ncols    = spec.ncols;
-    job.nleaves  = spec.nleaves;
-    job.nnodes   = info.nnodes;
-    job.capacity = 0;
-    job.out_addr = 0;
-    job.pat_len  = 0;
-    for (int c = 0; c < 8; c++) begin
-      job.col_type[c]   = spec.type_code[c] | (spec.nullable[c] ? 8'h10 : 8'h00) |
-                          (knobs.junk && omq_gen_chance(20) ? 8'h20 : 8'h00);
-      job.col_scale[c]  = $urandom % 19;
-      job.values[c]     = info.values_addr[c];
-      job.nulls[c]      = info.nulls_addr[c];
-      job.out_values[c] = info.out_values_addr[c];
-      job.out_nulls[c]  = info.out_nulls_addr[c];
-    end
-    tree.nleaves = spec.nleaves;
-    omq_gen_random_tree(tree, knobs.not_pct);
-    job.root = tree.root;
-    for (int l = 0; l < 16; l++) begin
-      int unsigned col = $urandom % spec.ncols;
-      job.leaf_col[l] = col;
-      job.leaf_op[l]  = $urandom % 9;
-      job.const_a[l]  = omq_gen_pick_const(spec.type_code[col], spec.spread[col], values,
-                                           col * spec.rows, spec.rows);
-      job.const_b[l]  = omq_gen_pick_const(spec.type_code[col], spec.spread[col], values,
-                                           col * spec.rows, spec.rows);
-    end
+    // One leaf steered to sel_pct
     if (spec.nleaves == 1) begin
       job.root       = 0;
       job.leaf_col[0] = spec.pred_col;
       job.leaf_op[0]  = OMQ_CMP_LT;
       job.const_a[0]  = omq_gen_sort_cut(spec, spec.pred_col, values, valid, spec.sel_pct);
-    end
-    for (int i = 0; i < 15; i++) begin
-      job.node_op[i]    = tree.node_op[i];
-      job.node_left[i]  = tree.node_left[i];
-      job.node_right[i] = tree.node_right[i];
-    end
-    for (int i = 0; i < 64; i++) begin
-      job.pat[i]       = 0;
-      job.pat_class[i] = 0;
     end
 
     // Operator section, junk in every bit it does not define
