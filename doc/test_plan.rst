@@ -12,6 +12,25 @@ or from NumPy (the checkers in dv/numpy), never from the design. The bound
 checkers of dv/checkers watch the AXI4 and AXI4-Lite ports, every FIFO and the
 internal streams of each unit in every test. ``make test`` runs the list.
 
+A test's data follows from its seed and from the order of the draws in the
+generators and benches, so a change to that order gives a test other data on
+the same seed. The changes to that order are listed below.
+
+=============================== ============================================
+Change                          Random streams
+=============================== ============================================
+The unit benches share one      The hsh tests. The bench now drives its
+include for clock, stepping,    inputs on the falling edge like the others,
+failures and configuration      so its drivers and its key-stream
+writes                          back-pressure draw in another order. The
+                                agg, join, srt, srt_bnet and srt_run
+                                streams are unchanged.
+GROUPBY and SORT jobs share     None. Column addresses are drawn only when
+one column and predicate        the junk knob is set, which every test
+set-up in omq_gen_pkg           does, so the GROUPBY draws keep their
+                                order.
+=============================== ============================================
+
 2. Benches
 ==========
 
