@@ -13,7 +13,7 @@ dv/checkers/omq_stream_chk.sv
 dv/checkers/omq_agg_chk.sv
 dv/checkers/omq_agg_bind.sv
 dv/checkers/omq_tbl_chk.sv
-dv/checkers/omq_tbl_bind.sv
+dv/agg/agg_binds.sv
 
 // Bench
 dv/agg/tb_agg.sv

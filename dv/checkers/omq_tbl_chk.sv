@@ -16,6 +16,7 @@ module omq_tbl_chk #(
   input logic                    rst_n,
   input logic                    cmd_phase_start_i,
   input logic [      MODE_W-1:0] cmd_phase_mode_i,
+  input logic                    cmd_phase_flush_i,
   input logic                    tbl_busy_o,
   input logic [       PORTS-1:0] tbl_req_valid_i,
   input logic [       PORTS-1:0] tbl_req_write_i,
@@ -76,24 +77,29 @@ module omq_tbl_chk #(
     };
 
     logic                          held_q;
+    logic                          flush_q;
     logic [IDX_W+PAIR_W+TAG_W+3:0] fields_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        held_q <= 1'b0;
+        held_q  <= 1'b0;
+        flush_q <= 1'b0;
       end else begin
-        held_q <= tbl_req_valid_i[port] && !tbl_req_ready_o[port];
+        held_q  <= tbl_req_valid_i[port] && !tbl_req_ready_o[port];
+        flush_q <= cmd_phase_flush_i;
       end
     end
 
-    // A phase flush may withdraw a held request. The table sees no flush,
-    // so a drop of valid is let through here and only a change of fields
-    // under a valid that stays high is an error.
+    // A request left waiting in the cycle of a phase flush may be withdrawn
+    // in the next one, but never changed
     always_ff @(posedge clk) begin
       fields_q <= fields;
-      if (rst_n && held_q && tbl_req_valid_i[port]) begin
+      if (rst_n && held_q) begin
         a_req_hold :
-        assert (fields == fields_q)
+        assert (tbl_req_valid_i[port] || flush_q)
+        else $error("omq_tbl_chk: port %0d request withdrawn before its grant", port);
+        a_req_stable :
+        assert (!tbl_req_valid_i[port] || fields == fields_q)
         else $error("omq_tbl_chk: port %0d request changed before its grant", port);
       end
     end

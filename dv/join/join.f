@@ -13,7 +13,7 @@ dv/checkers/omq_stream_chk.sv
 dv/checkers/omq_join_chk.sv
 dv/checkers/omq_join_bind.sv
 dv/checkers/omq_tbl_chk.sv
-dv/checkers/omq_tbl_bind.sv
+dv/join/join_binds.sv
 
 // Bench
 dv/join/tb_join.sv

@@ -18,7 +18,7 @@ rtl/tbl/omq_tbl.v
 
 // Checker
 dv/checkers/omq_tbl_chk.sv
-dv/checkers/omq_tbl_bind.sv
+dv/tbl/tbl_binds.sv
 
 // Bench
 dv/tbl/tb_tbl.sv
