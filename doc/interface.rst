@@ -716,6 +716,12 @@ byte. Output regions must not overlap each other or any input; where they
 do, the results are undefined. The order of records is ascending row order
 for FILTER and SORT and free for JOIN and GROUPBY.
 
+Every read that a job issued has its last R beat before the completion
+record is written, whatever the job's status. A job that ends with a read or
+write error, a capacity overflow or another fault found while it runs
+therefore completes its issued reads before its record, as an aborted job
+does (section 3.3).
+
 9. Reset and Q-channel
 ======================
 

@@ -23,6 +23,8 @@ dv/checkers/omq_fifo_chk.sv
 dv/checkers/omq_axil_slave_chk.sv
 dv/checkers/omq_axi4_master_chk.sv
 dv/checkers/omq_binds.sv
+dv/checkers/omq_cmpl_chk.sv
+dv/checkers/omq_cmpl_bind.sv
 dv/checkers/omq_cmd_chk.sv
 dv/checkers/omq_cmd_bind.sv
 dv/checkers/omq_rd_chk.sv

@@ -221,6 +221,37 @@ module tb_checkers;
   );
 
   // ==========================================================================
+  // Completion record checker, on the AXI4 signals above
+  // ==========================================================================
+
+  logic [ 5:0] mx_bid = '0;
+  logic        cm_valid = 1'b0;
+  logic        cm_ready = 1'b0;
+  logic [47:0] cm_addr = '0;
+
+  omq_cmpl_chk #(
+    .SELFTEST(1'b1)
+  ) u_cmpl_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .m_axi_awid    (mx_awid),
+    .m_axi_awaddr  (mx_awaddr),
+    .m_axi_awvalid (mx_awvalid),
+    .m_axi_awready (mx_awready),
+    .m_axi_bid     (mx_bid),
+    .m_axi_bvalid  (mx_bvalid),
+    .m_axi_bready  (mx_bready),
+    .m_axi_arvalid (mx_arvalid),
+    .m_axi_arready (mx_arready),
+    .m_axi_rlast   (mx_rlast),
+    .m_axi_rvalid  (mx_rvalid),
+    .m_axi_rready  (mx_rready),
+    .cmd_cmpl_valid(cm_valid),
+    .cmd_cmpl_ready(cm_ready),
+    .cmd_cmpl_addr (cm_addr)
+  );
+
+  // ==========================================================================
   // Group update checker
   // ==========================================================================
 
@@ -301,6 +332,8 @@ module tb_checkers;
     {ag_cfg_valid, ag_start, ag_flush, ag_done}                          = '0;
     {ag_key_valid, ag_key_ready}                                         = '0;
     {ag_req_valid, ag_req_write, ag_req_pair, ag_req_ready}              = '0;
+    {cm_valid, cm_ready}                                                 = '0;
+    mx_bid                                                               = '0;
     step(3);
     rst_n = 1'b1;
     step(3);
@@ -1040,6 +1073,106 @@ module tb_checkers;
 
 
   // ==========================================================================
+  // Completion record scenario
+  // ==========================================================================
+
+  task automatic cmpl_write(input logic [5:0] id, input logic [47:0] addr, input bit answer);
+    axi_aw(id, addr, 0, 1);
+    axi_w(0, 0);
+    if (answer) begin
+      mx_bid = id;
+      axi_b(1);
+    end
+  endtask
+
+  task automatic cmpl_record(input logic [47:0] addr, input logic [47:0] aw_addr);
+    cm_valid = 1'b1;
+    cm_addr  = addr;
+    cm_ready = 1'b1;
+    step();
+    {cm_valid, cm_ready} = '0;
+    step(2);
+    axi_aw(6'h20, aw_addr, 0, 1);
+    axi_w(0, 0);
+  endtask
+
+  task automatic run_cmpl();
+    reset_all();
+    // Two jobs: data writes and reads all answered before each record, the
+    // first record's B after the second job's first read
+    cmpl_write(6'd1, 48'h1000, 1'b1);
+    axi_ar(6'd2, 48'h8000, 3, 1);
+    axi_r(6'd2, 3);
+    cmpl_write(6'd3, 48'h1080, 1'b1);
+    cmpl_record(48'h4024, 48'h4020);
+    axi_ar(6'd4, 48'h8080, 1, 0);
+    mx_bid = 6'h20;
+    axi_b(1);
+    axi_r(6'd4, 1);
+    cmpl_write(6'd5, 48'h1100, 1'b1);
+    cmpl_record(48'h4040, 48'h4040);
+    mx_bid = 6'h20;
+    axi_b(1);
+    step(2);
+    expect_quiet("completion", u_cmpl_chk.fail_count);
+
+    // A data write without its B
+    reset_all();
+    u_cmpl_chk.caught.delete();
+    cmpl_write(6'd1, 48'h1000, 1'b1);
+    cmpl_write(6'd2, 48'h1080, 1'b0);
+    cmpl_record(48'h4020, 48'h4020);
+    step(2);
+    expect_caught("record_writes", u_cmpl_chk.caught);
+
+    // A data B that arrives with the record's AW is still outstanding
+    reset_all();
+    u_cmpl_chk.caught.delete();
+    cmpl_write(6'd1, 48'h1000, 1'b0);
+    cm_valid = 1'b1;
+    cm_addr  = 48'h4020;
+    cm_ready = 1'b1;
+    step();
+    {cm_valid, cm_ready} = '0;
+    mx_awid              = 6'h20;
+    mx_awaddr            = 48'h4020;
+    mx_awlen             = '0;
+    mx_awvalid           = 1'b1;
+    mx_awready           = 1'b1;
+    mx_bid               = 6'd1;
+    mx_bvalid            = 1'b1;
+    step();
+    {mx_awvalid, mx_awready, mx_bvalid} = '0;
+    step(2);
+    expect_caught("record_writes", u_cmpl_chk.caught);
+
+    // A read without its last R
+    reset_all();
+    u_cmpl_chk.caught.delete();
+    axi_ar(6'd3, 48'h8000, 3, 0);
+    axi_r(6'd3, 3);
+    axi_ar(6'd4, 48'h8080, 3, 0);
+    cmpl_record(48'h4020, 48'h4020);
+    step(2);
+    expect_caught("record_reads", u_cmpl_chk.caught);
+
+    // The record's AW at another address, and two records in a row
+    reset_all();
+    u_cmpl_chk.caught.delete();
+    cmpl_record(48'h4020, 48'h4060);
+    step(2);
+    expect_caught("record_addr", u_cmpl_chk.caught);
+    reset_all();
+    u_cmpl_chk.caught.delete();
+    cm_valid = 1'b1;
+    cm_ready = 1'b1;
+    step(2);
+    {cm_valid, cm_ready} = '0;
+    step(2);
+    expect_caught("record_single", u_cmpl_chk.caught);
+  endtask
+
+  // ==========================================================================
   // Test selection
   // ==========================================================================
 
@@ -1052,6 +1185,7 @@ module tb_checkers;
       "axil":   run_axil();
       "axi4":   run_axi4();
       "agg":    run_agg();
+      "cmpl":   run_cmpl();
       default: begin
         $display("ERROR: unknown +check=%s", check);
         errors++;
