@@ -86,11 +86,16 @@ mutants:
 	CCACHE_DIR=$(CCACHE_DIR) MUTANT_DIR=$(MUTANT_DIR) QUICK_BENCHES="$(QUICK_BENCHES)" \
 	  dv/mutants/run.sh $(MUTANT_UNITS)
 
-# Equivalence proof of a mutant row that is waived as equivalent
-.PHONY: formal-m12
+# Equivalence proofs of the mutant rows waived as equivalent, one eqy run
+# each, outside CI. make formal-<id> runs one of them.
+FORMAL_MUTANTS ?= m12 m46
 
-formal-m12:
-	FORMAL_DIR=$(BUILD)/formal dv/formal/eqy_mutant.sh m12
+.PHONY: formal-mutants $(addprefix formal-,$(FORMAL_MUTANTS))
+
+formal-mutants: $(addprefix formal-,$(FORMAL_MUTANTS))
+
+$(addprefix formal-,$(FORMAL_MUTANTS)): formal-%:
+	FORMAL_DIR=$(BUILD)/formal dv/formal/eqy_mutant.sh $*
 
 # ----------------------------------------------------------------------------
 # Synthesis

@@ -155,6 +155,22 @@ task automatic test_flush();
   end
 endtask
 
+// A job of 17 runs cut in each of its merge passes, each followed by a job
+// of two merge passes
+task automatic test_flush_merge();
+  for (int phase = 1; phase <= 2; phase++) begin
+    job_defaults();
+    random_keys($urandom_range(1, 3));
+    job_rows = 16 * RUN_RECS + $urandom_range(1, 3000);
+    run_job($sformatf("flush in MERGE %0d", phase), phase, $urandom_range(20, 4000));
+    job_defaults();
+    random_keys($urandom_range(1, 3));
+    job_rows = 16 * RUN_RECS + $urandom_range(1, 3000);
+    if (phase == 2) noisy();
+    run_job($sformatf("after flush in MERGE %0d", phase));
+  end
+endtask
+
 task automatic test_reset();
   job_defaults();
   random_keys(1);
@@ -232,20 +248,21 @@ endtask
 
 task automatic run_test(input string name);
   case (name)
-    "one_run":    test_one_run();
-    "runs_16":    test_runs_16();
-    "runs_17":    test_runs_17();
-    "topn":       test_topn();
-    "topn_cut":   test_topn_cut();
-    "equal_keys": test_equal_keys();
-    "nulls":      test_nulls();
-    "types":      test_types();
-    "empty":      test_empty();
-    "flush":      test_flush();
-    "reset":      test_reset();
-    "rate_run":   rate_jobs(1'b0);
-    "rate_merge": rate_jobs(1'b1);
-    "random":     test_random();
-    default:      fail($sformatf("unknown test '%s'", name));
+    "one_run":     test_one_run();
+    "runs_16":     test_runs_16();
+    "runs_17":     test_runs_17();
+    "topn":        test_topn();
+    "topn_cut":    test_topn_cut();
+    "equal_keys":  test_equal_keys();
+    "nulls":       test_nulls();
+    "types":       test_types();
+    "empty":       test_empty();
+    "flush":       test_flush();
+    "flush_merge": test_flush_merge();
+    "reset":       test_reset();
+    "rate_run":    rate_jobs(1'b0);
+    "rate_merge":  rate_jobs(1'b1);
+    "random":      test_random();
+    default:       fail($sformatf("unknown test '%s'", name));
   endcase
 endtask

@@ -135,6 +135,7 @@ module tb_srt_run;
         test_tree(1, 2, 20, 3);
       end
       "buf_arb":     test_buf();
+      "buf_reset":   test_buf_reset();
       "run_one":     test_run_one();
       "run_short":   test_run_short();
       "run_several": test_run_several();

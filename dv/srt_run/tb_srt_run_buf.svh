@@ -177,14 +177,8 @@ endfunction
 // Test
 // ============================================================================
 
-// Every row is written once by block writes, then all four requesters run
-// at random. Reads are held until granted and writes until every bank of
-// their mask has been granted, as the sources would.
-task automatic test_buf();
-  bit               got_a[2];
-  logic [BANKS-1:0] left_wra;
-  logic [BANKS-1:0] left_blk;
-  bf_check = 1'b1;
+// Every row is written once by block writes
+task automatic buf_fill();
   for (int page = 0; page < PAGES; page++) begin
     for (int half = 0; half < 2; half++) begin
       bf_blk_mask = '1;
@@ -195,8 +189,15 @@ task automatic test_buf();
     end
   end
   bf_blk_mask = '0;
+endtask
 
-  for (int c = 0; c < 20000; c++) begin
+// All four requesters at random. Reads are held until granted and writes
+// until every bank of their mask has been granted, as the sources would.
+task automatic buf_traffic(input int cycles);
+  bit               got_a[2];
+  logic [BANKS-1:0] left_wra;
+  logic [BANKS-1:0] left_blk;
+  for (int c = 0; c < cycles; c++) begin
     @(posedge clk);
     for (int port = 0; port < 2; port++) got_a[port] = bf_rda_valid[port] && bf_rda_ready[port];
     left_wra = bf_wra_mask & ~bf_wra_grant;
@@ -228,14 +229,28 @@ task automatic test_buf();
       for (int b = 0; b < BANKS; b++) bf_blk_data[b*REC_W+:REC_W] = rand_rec();
     end
   end
+endtask
+
+task automatic buf_quiet();
   bf_rdb_valid = 1'b0;
   bf_rda_valid = '0;
   bf_wra_mask  = '0;
   bf_blk_mask  = '0;
+endtask
+
+task automatic buf_drained();
   step(BUF_LATENCY + 2);
   if (bf_ret_a[0].size() != 0 || bf_ret_a[1].size() != 0 || bf_ret_b.size() != 0)
     fail("read returns outstanding at the end");
   bf_check = 1'b0;
+endtask
+
+task automatic test_buf();
+  bf_check = 1'b1;
+  buf_fill();
+  buf_traffic(20000);
+  buf_quiet();
+  buf_drained();
   $display("buffer: 8-way reads %0d, 16-way reads %0d and %0d, sub-run writes %0d, block writes %0d",
            bf_grants[1], bf_grants[2], bf_grants[4], bf_grants[3], bf_grants[0]);
   $display("buffer: %0d read bank conflicts, %0d cycles with a write waiting", bf_conflicts,
@@ -243,4 +258,42 @@ task automatic test_buf();
   if (bf_conflicts == 0 || bf_write_waits == 0 || bf_grants[0] == 0 || bf_grants[3] == 0 ||
       bf_grants[4] == 0)
     fail("arbitration cases not reached");
+endtask
+
+// Reset in mid-traffic, with returns checked through the reset. The bank
+// contents survive it. Every port reads in the first cycle after the
+// release, and the returns of those reads are checked like any other.
+task automatic test_buf_reset();
+  int resets = 0;
+  int first_reads = 0;
+  bf_check = 1'b1;
+  buf_fill();
+  for (int round = 0; round < 12; round++) begin
+    buf_traffic($urandom_range(50, 1500));
+
+    // Reads granted before the reset never return
+    rst_n = 1'b0;
+    buf_quiet();
+    bf_ret_b.delete();
+    bf_ret_a[0].delete();
+    bf_ret_a[1].delete();
+    resets++;
+    step($urandom_range(1, 4));
+
+    rst_n        = 1'b1;
+    bf_rdb_valid = 1'b1;
+    bf_rdb_slot  = $urandom_range(SLOTS - 1);
+    bf_rdb_tag   = $urandom();
+    for (int port = 0; port < 2; port++) begin
+      bf_rda_valid[port] = 1'b1;
+      bf_rda_slot[port]  = $urandom_range(SLOTS - 1);
+      bf_rda_tag[port]   = $urandom();
+    end
+    first_reads += 3;
+  end
+  buf_traffic(200);
+  buf_quiet();
+  buf_drained();
+  $display("buffer: %0d resets in traffic, %0d reads in the first cycle after a reset", resets,
+           first_reads);
 endtask
