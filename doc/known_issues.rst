@@ -35,20 +35,14 @@ target, with its reason.
        which covers a 200-cycle memory with little margin. The top-level
        figure for random keys is below the omq_rd figure for a reason not
        yet found.
-   * - Surviving mutant m33 (omq_srt_buf read-return reset value)
-     - The fault sets the sort buffer's read-return valid at reset, and no
-       test looks for a read return in the first cycle after reset.
    * - Surviving mutants m42, m44 and m45 (omq_srt_cfg reset values)
      - Each changes the reset value of a register that every job loads
        before any phase reads it (mutant m42, mutant m44 and mutant m45), so
-       they are equivalent by this reasoning but not proved.
-   * - Surviving mutant m46 (omq_srt_mrg pass address after a stop)
-     - The fault changes the pass address left after a flush, and no test
-       starts a merge pass that would show it.
-   * - Outstanding reads after a sort read error
-     - top sort_rderr and sort_wrerr check the status and the next job, but
-       only sort_abort checks that no read is outstanding when the
-       completion record is written.
+       they are equivalent by this reasoning but not proved. eqy fails on
+       omq_srt_cfg alone, because the changed value reaches the module's
+       outputs (for m42 during reset, for m44 and m45 until the next
+       configuration), and no legal stimulus shows it at the top level, so
+       no test can kill them either.
    * - Expected-value mutation of the sort tests
      - The bench's +MUTATE option, which corrupts one expected row id or
        status, was run on 16 of the top sort tests. It was not run on
@@ -70,11 +64,14 @@ target, with its reason.
        groupby_collide 46 groups on one home slot take about 60 cycles a
        row (3,908 rows in about 238,000 cycles, close to the test's limit
        of 250,320), and agg one_home about 91.
-   * - Withdrawn table requests
-     - omq_agg drops a table request that waits for its grant when a flush
-       arrives. omq_tbl has no flush input, so the omq_tbl checker allows
-       any request to be withdrawn and no longer catches a valid dropped
-       outside a flush.
+   * - Lost join records in one omq_join unit-bench run
+     - One run of a random test of the join unit bench reported 212 records
+       missing. It was seen while RTL files were being rewritten during the
+       run, and which of them the bench had read is not known. More than 350 seeded runs since then have not reproduced it. A
+       further sweep outside CI ran rand_inner, rand_left, rand_semi and
+       rand_anti on 100 new seeds each (400 runs of three jobs, with random
+       key-stream gaps and record-port stalls), and all 400 passed. The
+       loss is kept here until its cause is found or ruled out.
    * - Partitioned JOIN
      - omq_part is not built yet, so a JOIN with more than 16,384 build rows
        or with FLAGS bit 2 set ends with UNSUPPORTED (Interface
@@ -102,7 +99,9 @@ target, with its reason.
    * - Surviving mutant m21 (omq_hsh aggregate column reset value)
      - The register is loaded from the operator section of every job before
        any phase reads it, so its reset value is never seen. The fault is
-       equivalent by this reasoning but not proved.
+       equivalent by this reasoning but not proved. As with m42, the value
+       reaches the outputs of omq_hsh_cfg, so eqy cannot prove it on that
+       module alone.
    * - Layout and size
      - make synth meets 2.5 ns in every unit before placement, omq_tbl by
        51 ps, but no layout exists, so the figures hold no wire delay. The
@@ -117,6 +116,6 @@ target, with its reason.
        which comes to about 85 minutes on two cores. Most of it is C++
        compilation of the top-level testbench and of the mutant copies.
    * - make coverage, make formal, make pnr
-     - Not yet set up. make formal-m12 proves one mutant equivalent and
-       runs outside CI. CI runs make lint, make test, make elab and make
-       mutants.
+     - Not yet set up. make formal-mutants proves mutants m12 and m46
+       equivalent and runs outside CI. CI runs make lint, make test, make
+       elab and make mutants.

@@ -48,14 +48,19 @@ srt_bnet  omq_srt_cfg, omq_srt_rec and omq_srt_bnet: record encoding of
           null bits, zero rows, mixed light and heavy batches, blocks of
           random, short and tied records, back-pressure and the rate
 srt_run   omq_srt_tree and run generation driven by sorted blocks: 16-way
-          and 8-way trees with ties and separators, bank arbitration, one
-          to several runs, all-equal keys, top-N cut, flush, a full page
-          pool and the rate
+          and 8-way trees with ties and separators, bank arbitration, reset
+          in mid-traffic with reads on every buffer port in the first cycle
+          after the release, one to several runs, all-equal keys, top-N
+          cut, flush, a full page pool and the rate
 srt       omq_srt with a model of the omq_rd record stream: one run, 16
-          and 17 runs, top-N, equal keys, nulls, types, zero rows, flush,
-          reset and random jobs against the model's order, and the rate of
-          run generation and of the final pass, with the sort checker bound
-top       omq_top with the AXI4 memory, host and Q-channel models
+          and 17 runs, top-N, equal keys, nulls, types, zero rows, flush
+          (in each merge pass, then a job of two merge passes), reset and
+          random jobs against the model's order, and the rate of run
+          generation and of the final pass, with the sort checker bound
+top       omq_top with the AXI4 memory, host and Q-channel models.
+          In every test a bound checker requires every read to have
+          its last R beat and every data write its B response when
+          the AW of a completion record is issued
 ========= =============================================================
 
 3. Top-level tests
