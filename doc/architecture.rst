@@ -31,8 +31,8 @@ the sink consumes the marked rows.
 ========
 
 The units of this release are listed below. Units of later releases
-(omq_like, omq_agg, omq_srt, omq_part, omq_pwr) attach to the same
-configuration and phase interfaces.
+(omq_like, omq_pwr) attach to the same configuration and phase
+interfaces.
 
 ========= ================================================================
 Unit      Function
@@ -50,6 +50,10 @@ omq_hsh   Key normalization and two hash pipelines, key stream
 omq_tbl   Eight banks of 2,048 x 256, four request ports, in-flight locks,
           epoch and sweep, occupancy and parked bitmaps, allocator
 omq_join  Build engine, 32-context probe engine, output stage
+omq_agg   Group cache, update engine, group output
+omq_srt   Record build, bitonic network, run generation, merge tree
+omq_part  Histogram, region table, scatter of partition records, contexts
+          of the second pass
 omq_qch   Q-channel device state machine
 ========= ================================================================
 
@@ -90,6 +94,12 @@ Signal              Width Description
 =================== ===== =================================================
 cmd_phase_start     1     Pulse: start a phase
 cmd_phase_mode      4     Phase mode, valid with the start pulse
+cmd_phase_side      1     HISTOGRAM and SCATTER: 0 for the build side of a
+                          JOIN and the input of a GROUPBY, 1 for the probe
+                          side. Zero in other modes
+cmd_phase_spill     1     The phase belongs to the second pass of a
+                          partitioned job and reads partition records
+cmd_phase_part      6     Partition of a second-pass phase, else zero
 cmd_phase_drain     1     Pulse to omq_wr: every producer is done
 cmd_phase_flush     1     Pulse to every unit except omq_wr: drop state
 cmd_wr_flush        1     Pulse to omq_wr, after every other unit acked
@@ -118,7 +128,8 @@ in progress.
 
 cmd_phase_mode changes only while no phase runs, and it holds the mode of
 the next phase for at least four cycles before the start pulse, so a unit
-can derive its per-phase tables from it in registers.
+can derive its per-phase tables from it in registers. cmd_phase_side,
+cmd_phase_spill and cmd_phase_part change and hold with the mode.
 
 The units that take part in each phase are listed below. Every other unit
 pulses done in the cycle after the start.
@@ -135,7 +146,15 @@ AGGREGATE   omq_rd, omq_flt, omq_hsh, omq_agg     ROWS_A
 GROUP_OUT   omq_agg, omq_wr                       none
 RUN_GEN     omq_rd, omq_flt, omq_srt, omq_wr      ROWS_A
 MERGE       omq_rd, omq_srt, omq_wr               none (runs)
+HISTOGRAM   omq_rd, omq_flt, omq_hsh, omq_part    ROWS_A, ROWS_B on side 1
+SCATTER     omq_rd, omq_flt, omq_hsh, omq_part,   ROWS_A, ROWS_B on side 1
+            omq_wr
 =========== ===================================== =========================
+
+In a second-pass phase (cmd_phase_spill set) omq_flt has no work, and
+omq_rd, omq_hsh and omq_part take part in BUILD_A, PROBE and AGGREGATE,
+which read the records of one partition (8.6.4). BUILD_B and GROUP_OUT
+have the same units as in a job without partitioning.
 
 omq_wr takes part in every phase in the sense that it pulses done after the
 drain pulse once every write of the phase has its B response.
@@ -157,6 +176,8 @@ BUILD_A     c, for c below KEYS                     ROWS_A
 PROBE       4 + c, for c below KEYS                 ROWS_B
 AGGREGATE   c, for c below NCOLS                    ROWS_A
 RUN_GEN     c, for c below NCOLS                    ROWS_A
+HISTOGRAM,  As BUILD_A on side 0 of a JOIN, as PROBE    As the
+SCATTER     on side 1, as AGGREGATE in a GROUPBY        mode named
 =========== ======================================= =========
 
 omq_flt evaluates its tree in every reading phase. A JOIN has no leaves, so
@@ -166,7 +187,7 @@ every row of a batch is selected.
 ----------------
 
 The selected batch stream (5.2) goes to omq_wr, omq_hsh and omq_srt, and
-the key stream (8.2) to omq_join and omq_agg (and later omq_part). Exactly one
+the key stream (8.2) to omq_join, omq_agg and omq_part. Exactly one
 receiver takes part in a phase. The others hold ready low and ignore valid,
 and the top level ORs the readies.
 
@@ -420,8 +441,8 @@ flt_sel_mask        8     Lanes selected (subset of lanes)
 6.1 Write streams
 -----------------
 
-omq_wr has 81 write streams: 64 partition streams, the primary output
-(stream 64), projected values of columns 0 to 7 (65 to 72) and projected
+omq_wr has 81 write streams: 64 partition streams (8.6.3), the primary
+output (stream 64), projected values of columns 0 to 7 (65 to 72) and projected
 validity bitmaps of columns 0 to 7 (73 to 80). A stream has a base address,
 a write pointer and a capacity. Each output column and the selection vector
 first fills a 32-byte packing register, so the combining buffer is written
@@ -453,8 +474,8 @@ response is pending) as qactive.
 8. Operators
 ============
 
-This release contains omq_hsh, omq_tbl, omq_join, omq_agg and omq_srt.
-omq_part is specified here so that the interfaces fit it.
+The operators of this release are omq_hsh, omq_tbl, omq_join, omq_agg,
+omq_srt and omq_part.
 
 8.1 Phases
 ----------
@@ -466,10 +487,12 @@ Opcode    Phases
 ========= ==================================================================
 FILTER    SCAN
 JOIN      BUILD_A, BUILD_B, PROBE. Partitioned: HISTOGRAM and SCATTER of the
-          build side, then of the probe side, then BUILD_A, BUILD_B and
-          PROBE for each of the 64 partition pairs.
-GROUPBY   AGGREGATE, GROUP_OUT. On table overflow: CLEAR, HISTOGRAM,
-          SCATTER, then AGGREGATE and GROUP_OUT for each partition.
+          build side (side 0), HISTOGRAM and SCATTER of the probe side
+          (side 1), then BUILD_A, BUILD_B and PROBE for each of the 64
+          partitions in turn.
+GROUPBY   AGGREGATE, GROUP_OUT. On table overflow: a flush, HISTOGRAM and
+          SCATTER (side 0), then AGGREGATE and GROUP_OUT for each of the 64
+          partitions in turn.
 SORT      RUN_GEN per run, then MERGE passes of up to 16 runs. Top-N stops
           the last pass after N rows.
 ========= ==================================================================
@@ -477,7 +500,7 @@ SORT      RUN_GEN per run, then MERGE passes of up to 16 runs. Top-N stops
 A join is partitioned when the descriptor forces it or when ROWS_A exceeds
 the 16,384 table entries. A group-by finds overflow when the allocator has
 no free slot. No group record has been written at that point, so the job
-restarts partitioned.
+restarts partitioned (8.6.5).
 
 8.2 Keys and hash
 -----------------
@@ -1182,6 +1205,189 @@ omq_srt_mrg    Pass plan and run contexts of the merge passes
 omq_srt_out    Top-N count, row ids and scratch records
 ============== ==========================================================
 
+8.6 Partitioning
+----------------
+
+A partitioned job reads its input twice. HISTOGRAM counts the rows of each
+of the 64 partitions, given by hash bits 63 to 58, and omq_part turns the
+counts into one contiguous region of the scratch area per partition.
+SCATTER reads the input again and writes every row as a partition record
+into its region. The second pass then runs the table phases once per
+partition, reading that partition's records back through omq_rd. omq_hsh
+passes the stored hash through, so the home slot and fingerprint bits are
+the ones the row had in the first pass, and the table sees at most 1/64 of
+the keys of a uniform input.
+
+8.6.1 Records
+-------------
+
+The records below are stored in the scratch area. Their layout is internal.
+A join record is one 32-byte beat and a group-by record two beats.
+
+========== ========= =====================================================
+Record     Bits      Content
+========== ========= =====================================================
+Join       63:0      Hash
+           191:64    16-byte key
+           195:192   Key null bits, zero in a join record
+           227:196   Row id
+           255:228   Zero
+Group-by,  63:0      Hash
+beat 0     191:64    16-byte key
+           195:192   Key null bits
+           198:196   Aggregate null bits
+           255:199   Zero
+Group-by,  63:0      Aggregate input 0
+beat 1     127:64    Aggregate input 1
+           191:128   Aggregate input 2
+           255:192   Zero
+========== ========= =====================================================
+
+Aggregate inputs are the values of the key stream (8.2), zero for COUNT(*)
+and for aggregates at or above NAGGS.
+
+8.6.2 Histogram and regions
+---------------------------
+
+In HISTOGRAM omq_part takes the key stream, two rows a cycle, and counts
+rows in 64 counters of 32 bits. A join row with any key null bit set is
+not counted, because it never matches (8.2). A group-by row is always
+counted.
+
+After the last transfer omq_part walks the 64 counters in 64 cycles and
+gives each partition the next free part of the scratch area. A region
+starts on a 128-byte boundary and holds its count of records, so region p
+takes count x R bytes rounded up to a multiple of 128, where R is 32 for a
+join and 64 for a group-by. Side 0 starts at SCRATCH_ADDR and side 1 right
+after the last region of side 0. The start of each region in 128-byte
+blocks from SCRATCH_ADDR and its count are written to the region table, a
+1R1W register file of 128 entries, one per side and partition.
+
+A build partition of a join with more than 16,384 rows cannot fit the
+table. omq_part reports PART_OVERFLOW at the end of the walk of side 0
+instead of pulsing done. Probe partitions have no limit.
+
+The regions of one side take at most 32 x rows + 64 x 96 bytes for a join
+and 64 x rows + 64 x 64 bytes for a group-by, so the scratch sizes of the
+Interface Specification, section 6.7, always hold every region.
+
+8.6.3 Scatter
+-------------
+
+In SCATTER omq_part first loads the write pointer of each partition of the
+side from the region table, one a cycle for 64 cycles, and only then takes
+the key stream. A pointer holds the block address and the beat within the
+block of the partition's next record beat. Each row becomes a record
+(8.6.1), and its beats go to omq_wr on the partition write port below, one
+beat a cycle, in row order within each partition. The pointer of a
+partition advances by one beat per beat sent, and consecutive beats of one
+partition must see the advanced pointer.
+
+================= ===== =================================================
+Signal            Width Description
+================= ===== =================================================
+prt_wr_valid      1
+prt_wr_ready      1
+prt_wr_stream     6     Write stream, the partition
+prt_wr_block      41    Address bits 47:7 of the beat
+prt_wr_beat       2     Beat within the 128-byte block, address bits 6:5
+prt_wr_data       256   Record beat
+================= ===== =================================================
+
+omq_wr writes the beat into the combining slot of the stream and issues the
+slot as a full burst when beat 3 is written. Beats of a stream arrive at
+consecutive addresses, and every region starts at beat 0 of a block, so
+a slot always fills from beat 0. At the drain of the phase omq_wr issues
+each partly filled slot with WSTRB set for the beats it holds. A stream has
+one slot, so the beat that starts the next block of a stream waits until
+the stream's last slot has been read for its burst.
+
+Null keys are resolved here, so no null-key row of a join reaches a
+partition. A build row with a null key is dropped. A probe row with a null
+key is dropped by inner and semi joins. Left outer and anti joins write its
+output record (Interface Specification, section 6.3) at once on the sink
+record port (8.3.4), with build id 0xFFFFFFFF for a left outer join, up to
+two records a transfer. omq_wr counts them against CAPACITY like every
+other record of the primary output.
+
+omq_part pulses done once every row of the stream has been sent and omq_wr
+has taken the last beat.
+
+8.6.4 Second pass
+-----------------
+
+omq_cmd runs the table phases of partition p with cmd_phase_spill set and
+cmd_phase_part p. BUILD_A and AGGREGATE read region p of side 0 and PROBE
+reads region p of side 1. omq_part reads the region from the region table
+while the mode is held before the start and drives prt_rows below. After
+the start it sends omq_rd one entry on the run context port (8.5.5), with
+context 0, the region's address, count x R bytes and srt_ctx_last set,
+unless the count is zero, and then the srt_ctx_end entry. omq_part drives
+the port only in these phases and omq_srt only in MERGE, and the top level
+ORs them.
+
+================= ===== =================================================
+Signal            Width Description
+================= ===== =================================================
+prt_rows          32    Records of the partition read in this phase, valid
+                        from the start pulse to the end of the phase
+hsh_rec_pop       1     Pulse: omq_hsh freed one record beat of context 0
+================= ===== =================================================
+
+omq_rd reads the region as it reads a run in a merge pass, and returns its
+beats on the record stream (rd_rec) in order, one beat a cycle while omq_hsh
+has credits. omq_hsh holds 16 beats and returns a credit with each
+hsh_rec_pop, which the top level ORs into bit 0 of srt_rec_pop. A single
+run context must not be limited to the reads its credits cover, because the
+reorder buffer holds its data until omq_hsh takes it, so in a second-pass
+phase context 0 takes pool tags as the lowest run still reading.
+
+omq_hsh turns each join record, or pair of group-by beats, into one lane of
+the key stream with the stored hash, key, null bits, row id and aggregate
+inputs. It ends the stream with hsh_key_last after prt_rows rows, and with
+one transfer without lanes when prt_rows is zero. omq_join and omq_agg see a
+key stream like that of a job without partitioning, without null-key join
+rows. omq_tbl advances the epoch at every BUILD_A and AGGREGATE start, so
+each partition starts from an empty table, and a sweep runs every 15
+partitions.
+
+Every output record goes to the primary output. omq_wr keeps the primary
+stream's pointer and record count from the job's configuration to its
+completion record, so the records of all partitions and of SCATTER follow
+one another and CAPACITY counts them all.
+
+8.6.5 Group-by restart
+----------------------
+
+A GROUPBY first runs AGGREGATE without partitioning. When omq_agg finds no
+free slot it reports PART_OVERFLOW (8.4.3). In this first AGGREGATE omq_cmd
+takes that code as the restart instead of an end. It flushes every unit as
+for an error and then checks the scratch area. SCRATCH_SIZE below 64 x
+ROWS_A + 8,192 ends the job with SCRATCH_SMALL, and a SCRATCH_ADDR that is
+not 128-byte aligned with BAD_JOB. Otherwise the job goes on with HISTOGRAM,
+SCATTER and the second pass. No group record has been written, and the
+flush has left the primary stream empty. A PART_OVERFLOW in a second-pass
+AGGREGATE, from a partition of more than 8,192 groups, ends the job. Any
+other error, and an abort, end the job as usual in every phase.
+
+A partitioned JOIN checks its scratch area with the other job-block checks
+(Interface Specification, section 7), because partitioning is decided from
+the descriptor.
+
+8.6.6 Units
+-----------
+
+omq_part contains the modules below.
+
+============== ==========================================================
+Module         Function
+============== ==========================================================
+omq_part       Configuration, phase control, region table and its walk
+omq_part_hist  Histogram counters
+omq_part_scat  Write pointers, record build, partition write port and
+               null-key output records
+============== ==========================================================
+
 9. Memories
 ===========
 
@@ -1199,6 +1405,7 @@ Hash table         8 banks of 2,048 x 256  64 x fakeram7_256x256
 Occupancy, parked  2 x 16,384 bits, 1R1W   4 x fakeregfile_128x64
 Sort buffer        8 banks of 512 x 256    16 x fakeram7_256x256
 Merge leaves       256 x 256, 1R1W         8 x fakeregfile_128x64
+Region table       128 x 73, 1R1W          2 x fakeregfile_128x64
 ================== ======================= ============================
 
 10. Budgets

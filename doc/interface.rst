@@ -174,7 +174,8 @@ Offset Name         Type Description
                          completion record write of the ring failed.
 0x014  INT_ENABLE   RW   Same bits as INT_STATUS. Reset 0.
 0x018  CAPS         RO   Bit 0 FILTER, bit 1 JOIN, bit 2 GROUPBY, bit 3 SORT,
-                         bit 4 LIKE, bit 5 Q-channel power control. A set
+                         bit 4 LIKE, bit 5 Q-channel power control, bit 6
+                         PARTITION (partitioned JOIN and GROUPBY). A set
                          bit means the feature is present in the build.
 ====== ============ ==== =================================================
 
@@ -517,9 +518,14 @@ Anti       nothing                       the probe id
 ========== ============================= =================================
 
 A JOIN is partitioned when ROWS_A is above 16,384 (the table's entries) or
-FLAGS bit 2 is set. This release has no partitioning, so such a JOIN ends
-with UNSUPPORTED. The decision is taken from the descriptor, so the job block
-is not read.
+FLAGS bit 2 is set. The decision is taken from the descriptor. A
+partitioned JOIN uses the scratch area (6.7), and a build without
+partitioning (CAPS bit 6 clear) ends such a JOIN with UNSUPPORTED without
+reading the job block. A partitioned JOIN gives the same records as one
+without partitioning, in another order. A partition that holds more than
+16,384 build rows with a key that is not null ends the job with
+PART_OVERFLOW, so a build of more than 16,384 rows of one key cannot be
+joined.
 
 6.4 Comparison semantics
 ------------------------
@@ -606,10 +612,24 @@ of the completion record is the number of row ids written.
 6.7 Partition records
 ---------------------
 
-Spilled JOIN and GROUPBY jobs write partition records into the scratch area.
-Their layout is internal and software does not read them. A JOIN needs a
-scratch area of at least 32 x (ROWS_A + ROWS_B) + 16384 bytes and a GROUPBY
-64 x ROWS_A + 8192 bytes.
+Partitioned JOIN and GROUPBY jobs write partition records into the scratch
+area and read them back. Their layout is internal and software does not
+read them. A partitioned JOIN needs a scratch area of at least 32 x (ROWS_A
++ ROWS_B) + 16384 bytes, and SCRATCH_ADDR must be 128-byte aligned. Both
+are checked with the job block.
+
+A GROUPBY is partitioned only when it finds more than 8,192 groups. It then
+drops what it has aggregated, writes no group record, and starts again
+partitioned. Only at that point does it check that SCRATCH_SIZE is at least
+64 x ROWS_A + 8192 bytes (else SCRATCH_SMALL) and that SCRATCH_ADDR is
+128-byte aligned (else BAD_JOB), so a GROUPBY that needs no partitioning
+never uses its scratch area. A partitioned GROUPBY gives the same records
+as one without partitioning, in another order. A partition that holds more
+than 8,192 groups ends the job with PART_OVERFLOW.
+
+A job writes the scratch area only from SCRATCH_ADDR up to the size that
+this section requires, and software must not touch that range while the
+job runs.
 
 A SORT with ROWS_A above 2,048 writes sorted runs of 32-byte records into
 the scratch area, in two halves of 32 x ROWS_A bytes each rounded up to a
@@ -655,8 +675,9 @@ Code Name               Case
 0x02 BAD_OPCODE         OPCODE is not 1 to 4.
 0x03 UNSUPPORTED        The operator is not present in the build (CAPS),
                         a JOIN must be partitioned (6.3) and the build has
-                        no partitioning, or one of the first min(NLEAVES,
-                        16) leaves is LIKE or ILIKE and LIKE is not present.
+                        no partitioning (CAPS bit 6), or one of the first
+                        min(NLEAVES, 16) leaves is LIKE or ILIKE and LIKE
+                        is not present.
 0x04 BAD_JOB            Job block unusable: JOB_LEN zero, not a multiple
                         of 32 or above 2048, JOB_ADDR not 32-byte aligned,
                         or an address at or above 2^48 in the descriptor.
@@ -668,7 +689,9 @@ Code Name               Case
 0x09 SORT_KEY_WIDE      SORT key columns wider than 24 bytes in all.
 0x0A SUM_ON_DOUBLE      A SUM aggregate on a DOUBLE column.
 0x0B SCRATCH_SMALL      The scratch area is smaller than section 6.7
-                        requires (checked only when the job spills).
+                        requires (checked only for a partitioned JOIN, a
+                        SORT of more than 2,048 rows and a GROUPBY that
+                        restarts partitioned).
 0x04 BAD_JOB            Any other malformed field, checked after the codes
                         above: NCOLS zero; a type code above 7; PROJECT on
                         a string column; NNODES not NLEAVES - 1 (or not
@@ -690,8 +713,10 @@ Code Name               Case
 0x0F WRITE_DECERR       A write of job output returned DECERR.
 0x10 CAPACITY           The job produced more output records than CAPACITY.
 0x11 PART_OVERFLOW      A partition's build rows or groups do not fit the
-                        on-chip table. In a build without partitioning, a
-                        GROUPBY with more than 8,192 groups.
+                        on-chip table: more than 16,384 build rows with a
+                        key that is not null, or more than 8,192 groups.
+                        In a build without partitioning, a GROUPBY with
+                        more than 8,192 groups.
 ==== ================== =====================================================
 
 Doubles are filtered and sorted but not summed in this release: a SUM on a
