@@ -57,6 +57,7 @@
 #define OMQ_CAPS_SORT              (1u << 3)
 #define OMQ_CAPS_LIKE              (1u << 4)
 #define OMQ_CAPS_QCHANNEL          (1u << 5)
+#define OMQ_CAPS_PARTITION         (1u << 6)
 #define OMQ_CAPS_VALUE             (OMQ_CAPS_FILTER | OMQ_CAPS_JOIN)
 
 #define OMQ_SIZE_LOG2_MASK         0xFu

@@ -176,3 +176,11 @@ localparam integer OMQ_SRT_RUNS_W    = 22;
 localparam integer OMQ_SRT_RECS_W    = 33;
 localparam integer OMQ_SRT_BYTES_W   = 38;
 localparam integer OMQ_SRT_IDS       = 8;
+
+// Partitioning
+localparam integer OMQ_PART_W         = 6;
+localparam integer OMQ_PART_SIDES     = 2;
+localparam integer OMQ_PART_COUNT_W   = 32;
+localparam integer OMQ_PART_BUILD_MAX = 16384;
+localparam integer OMQ_PART_TBL_W     = 73;
+localparam integer OMQ_PART_HSH_DEPTH = 16;

@@ -52,6 +52,7 @@ localparam integer OMQ_CAPS_GROUPBY    = 2;
 localparam integer OMQ_CAPS_SORT       = 3;
 localparam integer OMQ_CAPS_LIKE       = 4;
 localparam integer OMQ_CAPS_QCHANNEL   = 5;
+localparam integer OMQ_CAPS_PARTITION  = 6;
 
 // Ring SIZE
 localparam integer OMQ_SIZE_LOG2_LO    = 0;

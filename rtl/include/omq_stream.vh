@@ -53,3 +53,13 @@ localparam integer OMQ_REC_COUNT_W     = 4;
 
 // Join records
 localparam [31:0] OMQ_JOIN_NO_MATCH    = 32'hFFFF_FFFF;
+
+// Partition records: a join record is one beat, a group-by record two
+localparam integer OMQ_PREC_HASH_LO     = 0;
+localparam integer OMQ_PREC_KEY_LO      = 64;
+localparam integer OMQ_PREC_NULL_LO     = 192;
+localparam integer OMQ_PREC_ROW_LO      = 196;
+localparam integer OMQ_PREC_AGG_NULL_LO = 196;
+localparam integer OMQ_PREC_AGG_LO      = 0;
+localparam integer OMQ_PREC_JOIN_LOG2   = 5;
+localparam integer OMQ_PREC_GROUP_LOG2  = 6;
