@@ -100,6 +100,9 @@ cmd_phase_side      1     HISTOGRAM and SCATTER: 0 for the build side of a
 cmd_phase_spill     1     The phase belongs to the second pass of a
                           partitioned job and reads partition records
 cmd_phase_part      6     Partition of a second-pass phase, else zero
+cmd_phase_keep      1     Drain to omq_wr keeps the primary stream's
+                          partial data, because a later phase of the job
+                          continues the stream (8.6.4)
 cmd_phase_drain     1     Pulse to omq_wr: every producer is done
 cmd_phase_flush     1     Pulse to every unit except omq_wr: drop state
 cmd_wr_flush        1     Pulse to omq_wr, after every other unit acked
@@ -129,7 +132,8 @@ in progress.
 cmd_phase_mode changes only while no phase runs, and it holds the mode of
 the next phase for at least four cycles before the start pulse, so a unit
 can derive its per-phase tables from it in registers. cmd_phase_side,
-cmd_phase_spill and cmd_phase_part change and hold with the mode.
+cmd_phase_spill, cmd_phase_part and cmd_phase_keep change and hold with the
+mode.
 
 The units that take part in each phase are listed below. Every other unit
 pulses done in the cycle after the start.
@@ -506,31 +510,23 @@ restarts partitioned (8.6.5).
 -----------------
 
 omq_hsh concatenates up to four key columns at their widths into a 16-byte
-key, with one null bit per column and the value of a null column set to zero.
-The hash must depend on every key bit in every bit range that is used. The
-key is split into its low and high 64-bit halves, each half is multiplied by
-its own odd constant to a full 128-bit product, and the two products are
-folded (upper half XOR lower half) and XORed into the 64-bit hash.
-
-==================== ======================
-Constant             Value
-==================== ======================
-Low half multiplier  0x9E3779B97F4A7C15
-High half multiplier 0xC2B2AE3D27D4EB4F
-==================== ======================
-
-Bits 63 to 58 of the hash select the partition, bits 13 to 0 the home slot
-(bits 2 to 0 the bank) and bits 21 to 14 the fingerprint. Each multiply is
-split into 16 x 16 partial products over several stages. The null bits do
-not enter the hash.
+key, with one null bit per column and the value of a null column set to zero,
+and computes the 64-bit hash of the Interface Specification, section 6.7.
+Each of its two 64 x 64 multiplies is split into 16 x 16 partial products
+over several stages. Bits 63 to 58 of the hash select the partition, bits
+13 to 0 the home slot (bits 2 to 0 the bank) and bits 21 to 14 the
+fingerprint.
 
 The key is built from phase columns 0 to KEYS - 1 (3.3), column 0 in the
 lowest bytes, each at its width and little-endian, and zero above the last
 column. A null column contributes zero bytes and sets its null bit.
 
-omq_hsh takes the selected batch stream in BUILD_A, PROBE and AGGREGATE,
-keeps the selected rows in row order and sends them two a cycle on the key
-stream below. Lane 0 holds the earlier row, and lane 1 is used only with
+omq_hsh takes the selected batch stream in BUILD_A, PROBE, AGGREGATE,
+HISTOGRAM and SCATTER, keeps the selected rows in row order and sends them
+two a cycle on the key stream below. In HISTOGRAM and SCATTER it works as in
+the mode of the side (3.3), so the SCATTER of a GROUPBY carries the
+aggregate inputs and their null bits as AGGREGATE does. In a second-pass
+phase it takes partition records instead (8.6.4). Lane 0 holds the earlier row, and lane 1 is used only with
 lane 0.
 
 ================= ===== ================================================
@@ -543,7 +539,7 @@ hsh_key_hash      128   64-bit hash per lane
 hsh_key_data      256   16-byte key per lane
 hsh_key_null      8     Four key null bits per lane, bit c for column c
 hsh_key_row       64    Row id per lane
-hsh_key_agg       384   Three 64-bit aggregate inputs per lane (AGGREGATE)
+hsh_key_agg       384   Three 64-bit aggregate inputs per lane
 hsh_key_agg_null  6     Three aggregate null bits per lane
 hsh_key_last      1     Last transfer of the phase
 ================= ===== ================================================
@@ -552,10 +548,12 @@ Lane l occupies bits l x w to l x w + w - 1 of each field of width 2w.
 Every phase in which omq_hsh takes part ends its stream with exactly one
 transfer with hsh_key_last set, which may carry no lane (hsh_key_lanes
 zero). Aggregate inputs are the aggregate's column sign-extended to 64 bits,
-zero for COUNT(*), and are zero outside AGGREGATE.
+zero for COUNT(*), and are zero in every phase of a job other than
+GROUPBY.
 
 In a join a key with any null column never matches. Build rows with a null
-key are dropped before the table and before the partition histogram. Probe
+key are dropped before the table and before the partition histogram
+(8.6.3). Probe
 rows with a null key skip the lookup and go straight to the output stage.
 Group-by compares the null bits as part of the key.
 
@@ -654,7 +652,9 @@ tbl_req_ready is combinational from the requests and from tbl_alloc_take,
 so a client must not derive its take from ready. A write can also be held
 while the bitmap update queue is short of room. Every BUILD_A or AGGREGATE
 start clears the lock table, the update queue and the allocator's buffer, so
-a job cut off by a flush leaves no lock behind.
+a job cut off by a flush leaves no lock behind. Such a start also starts a new
+epoch and marks every bitmap word unwritten (8.3.2), so each partition of a
+partitioned job sees an empty table.
 
 The epoch advances at the start of every BUILD_A and AGGREGATE phase. When
 it would pass 15, and after every reset, omq_tbl sweeps the table for 2,048
@@ -667,7 +667,8 @@ the table before the sweep ends.
 
 The occupancy and parked bitmaps hold one bit per entry in 1R1W register
 files of 64-bit words, with one flop per word that marks the word as
-written in this job, so a new job sees both bitmaps clear without a sweep.
+written since the last BUILD_A or AGGREGATE start, so a new job or partition
+sees both bitmaps clear without a sweep.
 A flop summary per word (not full, holds a parked bit) lets the allocator
 and the parked walk find the next word by priority encoding, and a second
 encoder finds the bit within the word. Neither ever searches a RAM.
@@ -760,7 +761,7 @@ Interface Specification section 6.3 and packs them for omq_wr.
 8.3.4 Sink record port
 ----------------------
 
-omq_join and omq_agg (and later omq_srt) hand finished output records to
+omq_join, omq_agg, omq_srt and omq_part hand finished output records to
 omq_wr, which appends them to the primary stream and counts them against
 CAPACITY.
 
@@ -1259,9 +1260,11 @@ gives each partition the next free part of the scratch area. A region
 starts on a 128-byte boundary and holds its count of records, so region p
 takes count x R bytes rounded up to a multiple of 128, where R is 32 for a
 join and 64 for a group-by. Side 0 starts at SCRATCH_ADDR and side 1 right
-after the last region of side 0. The start of each region in 128-byte
-blocks from SCRATCH_ADDR and its count are written to the region table, a
-1R1W register file of 128 entries, one per side and partition.
+after the last region of side 0. The block address of each region (address
+bits 47:7, 41 bits) and its count (32 bits) are written to the region
+table, a 1R1W register file of 128 entries of 73 bits, one per side and
+partition. The counters clear at every HISTOGRAM start, so neither the
+other side nor a flushed phase leaves counts behind.
 
 A build partition of a join with more than 16,384 rows cannot fit the
 table. omq_part reports PART_OVERFLOW at the end of the walk of side 0
@@ -1269,7 +1272,9 @@ instead of pulsing done. Probe partitions have no limit.
 
 The regions of one side take at most 32 x rows + 64 x 96 bytes for a join
 and 64 x rows + 64 x 64 bytes for a group-by, so the scratch sizes of the
-Interface Specification, section 6.7, always hold every region.
+Interface Specification, section 6.7, always hold every region, and the
+check that the scratch area ends below 2^48 keeps every block address in
+range.
 
 8.6.3 Scatter
 -------------
@@ -1300,7 +1305,9 @@ consecutive addresses, and every region starts at beat 0 of a block, so
 a slot always fills from beat 0. At the drain of the phase omq_wr issues
 each partly filled slot with WSTRB set for the beats it holds. A stream has
 one slot, so the beat that starts the next block of a stream waits until
-the stream's last slot has been read for its burst.
+the stream's last slot has been read for its burst. SCATTER is limited by
+the 32 write bursts that omq_wr keeps in flight, about 0.6 beats a cycle
+with a 200-cycle memory, rather than by the beat a cycle of the port.
 
 Null keys are resolved here, so no null-key row of a join reaches a
 partition. A build row with a null key is dropped. A probe row with a null
@@ -1311,7 +1318,8 @@ two records a transfer. omq_wr counts them against CAPACITY like every
 other record of the primary output.
 
 omq_part pulses done once every row of the stream has been sent and omq_wr
-has taken the last beat.
+has taken the last beat. In the second pass it pulses done once the
+srt_ctx_end entry has been taken.
 
 8.6.4 Second pass
 -----------------
@@ -1347,28 +1355,38 @@ the key stream with the stored hash, key, null bits, row id and aggregate
 inputs. It ends the stream with hsh_key_last after prt_rows rows, and with
 one transfer without lanes when prt_rows is zero. omq_join and omq_agg see a
 key stream like that of a job without partitioning, without null-key join
-rows. omq_tbl advances the epoch at every BUILD_A and AGGREGATE start, so
-each partition starts from an empty table, and a sweep runs every 15
-partitions.
+rows. Each partition starts from an empty table, because omq_tbl starts a
+new epoch and new bitmaps at every BUILD_A and AGGREGATE start (8.3.1), so a
+partitioned job passes through four or five sweeps.
 
-Every output record goes to the primary output. omq_wr keeps the primary
-stream's pointer and record count from the job's configuration to its
-completion record, so the records of all partitions and of SCATTER follow
-one another and CAPACITY counts them all.
+Every output record goes to the primary output, and the records of all
+phases follow one another without a gap. omq_wr keeps the primary stream's
+pointer and record count from the job's configuration to its completion
+record, and CAPACITY counts them all. A drain normally writes the partial
+beat and partial slot of every stream. In every phase of a partitioned job
+but its last (the PROBE or GROUP_OUT of partition 63), omq_cmd sets
+cmd_phase_keep, and the drain leaves the primary stream's packing register
+and partial slot in place, so the next phase continues them. They have no
+AW, so omq_wr still pulses done once every issued write has its B
+response. The last phase drains them, and a flush drops them.
 
 8.6.5 Group-by restart
 ----------------------
 
 A GROUPBY first runs AGGREGATE without partitioning. When omq_agg finds no
 free slot it reports PART_OVERFLOW (8.4.3). In this first AGGREGATE omq_cmd
-takes that code as the restart instead of an end. It flushes every unit as
-for an error and then checks the scratch area. SCRATCH_SIZE below 64 x
-ROWS_A + 8,192 ends the job with SCRATCH_SMALL, and a SCRATCH_ADDR that is
-not 128-byte aligned with BAD_JOB. Otherwise the job goes on with HISTOGRAM,
-SCATTER and the second pass. No group record has been written, and the
-flush has left the primary stream empty. A PART_OVERFLOW in a second-pass
-AGGREGATE, from a partition of more than 8,192 groups, ends the job. Any
-other error, and an abort, end the job as usual in every phase.
+takes that code as the restart instead of an end, but only when it is the
+only error of its cycle and no abort is pending. It flushes every unit as
+for an error, clears the job status, and then checks the scratch area in
+the order of the Interface Specification, section 7: SCRATCH_SMALL, then
+BAD_JOB. Reads and writes drained by the restart flush are discarded with
+their responses, and the input is read again from its start. Otherwise the
+job goes on with HISTOGRAM, SCATTER and the second pass. No group record has
+been written, and the flush has left the primary stream empty. An abort in
+the overflow cycle, during the restart flush or before HISTOGRAM starts ends
+the job with ABORTED. A PART_OVERFLOW in a second-pass AGGREGATE, from a
+partition of more than 8,192 groups, ends the job. Any other error, and an
+abort, end the job as usual in every phase.
 
 A partitioned JOIN checks its scratch area with the other job-block checks
 (Interface Specification, section 7), because partitioning is decided from
@@ -1425,5 +1443,7 @@ Probe rate           At least 1.6 rows a cycle, 8,192-row build at  make test
 Reads per probe      At most 1.25 on the same run                   make test
 Run generation       One record a cycle into the sort buffer        make test
 Final merge pass     One record a cycle with a 200-cycle memory     make test
+Partition scatter    About 0.6 beats a cycle, bounded by 32 write   make test
+                     bursts in flight at a 200-cycle memory
 Clock                2.5 ns at the ASAP7 slow corner                make synth
 ==================== ============================================== ==========

@@ -203,3 +203,106 @@ architecture was changed.
        section 8.3.3).
      - join probe_rate, join probe_rate_mix, top join_probe_rate, top
        join_probe_half
+
+4. Partitioning
+===============
+
+The partitioning plan (Microarchitecture, section 8.6) was reviewed before
+its RTL by a reviewer who had no part in it and had the requirements and the
+changed sections. The findings below were shown with a failing case, and the
+plan was changed.
+
+.. list-table:: Partitioning
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 18
+     - A drain at the end of each second-pass PROBE writes its partial beat
+       and slot, and the next partition starts at the next block, so a
+       partition with three pairs leaves 40 unwritten bytes inside the
+       ROWS_OUT records.
+     - high
+     - cmd_phase_keep: every phase of a partitioned job but its last keeps
+       the primary stream's packing register and partial slot for the next
+       phase (Microarchitecture, section 8.6.4).
+     - top join_spill_dense, top groupby_spill_dense
+   * - 19
+     - SCATTER of a GROUPBY writes zero aggregate inputs, because omq_hsh
+       gives aggregate inputs only in AGGREGATE.
+     - high
+     - omq_hsh works in HISTOGRAM and SCATTER as in the mode of the side,
+       aggregate inputs included (section 8.2).
+     - hsh agg_scatter, top groupby_spill_aggs
+   * - 20
+     - PART_OVERFLOW of omq_agg and READ_SLVERR of omq_rd in one cycle, or a
+       read error drained by the restart flush, leave the outcome of the
+       group-by restart open, and the restart does not clear the status.
+     - medium
+     - The restart happens only for PART_OVERFLOW alone with no abort
+       pending, clears the status, and discards the responses drained by
+       its flush. An abort at any point of it ends the job with ABORTED
+       (section 8.6.5).
+     - top groupby_restart_err, top groupby_restart_abort
+   * - 21
+     - The partition of a row, and so PART_OVERFLOW, could not be predicted
+       from the Interface Specification, which did not give the hash.
+     - medium
+     - The key layout, the two multipliers, the fold and the partition bits
+       are given in the Interface Specification, section 6.7, and the
+       per-partition limits once in section 7.
+     - model part_hash, top join_spill_overflow, top groupby_spill_overflow
+   * - 22
+     - A spilled build with skewed keys (Zipf 1.2 over 1,000 keys, 65,536
+       rows) puts about 16,400 rows of one key in one partition and ends
+       with PART_OVERFLOW.
+     - medium
+     - No fix in this release. The limit is stated in the Interface
+       Specification, section 6.3, and listed as a known issue, and the
+       spilled-join tests bound the rows per key.
+     - top join_spill_overflow
+   * - 23
+     - The order of SCRATCH_SMALL and BAD_JOB found at the group-by restart
+       was not stated.
+     - medium
+     - Checks at the restart follow the table order of the Interface
+       Specification, section 7.
+     - top groupby_restart_scratch
+   * - 24
+     - A scratch area that starts below 2^48 but ends above it wraps the
+       partition writes to address 0.
+     - medium
+     - BAD_JOB unless the required scratch area ends at or below 2^48
+       (Interface Specification, section 6.7).
+     - top join_spill_scratch_top
+   * - 25
+     - The plan had no cycle budget. SCATTER is bounded by the 32 write
+       bursts in flight, about 0.6 beats a cycle with a 200-cycle memory.
+     - medium
+     - The SCATTER rate is stated as a budget (Microarchitecture, section
+       10) and measured.
+     - top join_spill_rate, top groupby_spill_rate
+   * - 26
+     - Nothing said when omq_part pulses done in the second pass, or that
+       the histogram counters clear, so side 1 could count on top of side
+       0.
+     - low
+     - Done once the end entry is taken, counters cleared at every
+       HISTOGRAM start (section 8.6.2 and 8.6.3).
+     - part flush tests, top join_spill_abort
+   * - 27
+     - The region table's width did not match what it was said to hold.
+     - low
+     - It holds the 41-bit block address and the 32-bit count.
+     - document only
+   * - 28
+     - The epoch and bitmap rules were stated twice and the bitmaps were
+       said to clear per job, while each BUILD_A and AGGREGATE start clears
+       them.
+     - low
+     - Each rule stated once, in section 8.3.1 and 8.3.2.
+     - tbl tests of the epoch and bitmaps

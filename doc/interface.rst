@@ -522,10 +522,9 @@ FLAGS bit 2 is set. The decision is taken from the descriptor. A
 partitioned JOIN uses the scratch area (6.7), and a build without
 partitioning (CAPS bit 6 clear) ends such a JOIN with UNSUPPORTED without
 reading the job block. A partitioned JOIN gives the same records as one
-without partitioning, in another order. A partition that holds more than
-16,384 build rows with a key that is not null ends the job with
-PART_OVERFLOW, so a build of more than 16,384 rows of one key cannot be
-joined.
+without partitioning, in another order, unless a partition is too large
+(PART_OVERFLOW, section 7). A build of more than 16,384 rows of one key
+therefore cannot be joined.
 
 6.4 Comparison semantics
 ------------------------
@@ -614,18 +613,32 @@ of the completion record is the number of row ids written.
 
 Partitioned JOIN and GROUPBY jobs write partition records into the scratch
 area and read them back. Their layout is internal and software does not
-read them. A partitioned JOIN needs a scratch area of at least 32 x (ROWS_A
-+ ROWS_B) + 16384 bytes, and SCRATCH_ADDR must be 128-byte aligned. Both
-are checked with the job block.
+read them. A row goes to partition p, given by bits 63 to 58 of the 64-bit
+hash h of its key:
+
+* The key K is the 128-bit little-endian value of the key columns
+  concatenated at their widths, column 0 in the lowest bytes and zero above
+  the last column. A null column contributes zero bytes. Null bits do not
+  enter the hash.
+* With L and H the low and high 64 bits of K, the full 128-bit products
+  P = L x 0x9E3779B97F4A7C15 and Q = H x 0xC2B2AE3D27D4EB4F give
+  h = P[127:64] ^ P[63:0] ^ Q[127:64] ^ Q[63:0].
+
+A partitioned JOIN needs a scratch area of at least 32 x (ROWS_A + ROWS_B)
++ 16384 bytes that ends at or below 2^48, and SCRATCH_ADDR must be 128-byte
+aligned. These are checked with the job block.
 
 A GROUPBY is partitioned only when it finds more than 8,192 groups. It then
 drops what it has aggregated, writes no group record, and starts again
 partitioned. Only at that point does it check that SCRATCH_SIZE is at least
-64 x ROWS_A + 8192 bytes (else SCRATCH_SMALL) and that SCRATCH_ADDR is
-128-byte aligned (else BAD_JOB), so a GROUPBY that needs no partitioning
-never uses its scratch area. A partitioned GROUPBY gives the same records
-as one without partitioning, in another order. A partition that holds more
-than 8,192 groups ends the job with PART_OVERFLOW.
+64 x ROWS_A + 8192 bytes (else SCRATCH_SMALL), and that SCRATCH_ADDR is
+128-byte aligned and the area of that size ends at or below 2^48 (else
+BAD_JOB), so a GROUPBY that needs no partitioning never uses its scratch
+area. A partitioned GROUPBY gives the same records as one without
+partitioning, in another order, unless a partition holds too many groups
+(PART_OVERFLOW, section 7). The restart is invisible to software: reads
+and writes that were in flight when it began are completed and their
+responses discarded, and the input is read again from its start.
 
 A job writes the scratch area only from SCRATCH_ADDR up to the size that
 this section requires, and software must not touch that range while the
@@ -662,8 +675,8 @@ ROWS_IN and ROWS_OUT are zero for every status other than OK.
 ===============
 
 The table below lists the status codes. Where a job has several faults that
-are found before it starts, the code nearest the top of the table after OK
-and ABORTED is reported. Where faults arise while the job runs (codes 0x0C
+are found before it starts, or when a GROUPBY restarts partitioned (6.7),
+the code nearest the top of the table after OK and ABORTED is reported. Where faults arise while the job runs (codes 0x0C
 to 0x11), the record holds the first one seen, and the test must not depend
 on which of several simultaneous faults wins.
 
@@ -712,11 +725,12 @@ Code Name               Case
 0x0E WRITE_SLVERR       A write of job output returned SLVERR.
 0x0F WRITE_DECERR       A write of job output returned DECERR.
 0x10 CAPACITY           The job produced more output records than CAPACITY.
-0x11 PART_OVERFLOW      A partition's build rows or groups do not fit the
-                        on-chip table: more than 16,384 build rows with a
-                        key that is not null, or more than 8,192 groups.
-                        In a build without partitioning, a GROUPBY with
-                        more than 8,192 groups.
+0x11 PART_OVERFLOW      A partition (6.7) of a partitioned JOIN holds more
+                        than 16,384 build rows whose key columns are all
+                        non-null, or a partition of a partitioned GROUPBY
+                        more than 8,192 groups. In a build without
+                        partitioning, a GROUPBY with more than 8,192
+                        groups.
 ==== ================== =====================================================
 
 Doubles are filtered and sorted but not summed in this release: a SUM on a
