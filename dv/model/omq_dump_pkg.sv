@@ -90,15 +90,20 @@ package omq_dump_pkg;
                                           ref omq_mem_t mem_out, input omq_desc_t desc,
                                           input omq_job_t job, input int unsigned ring,
                                           input int unsigned index,
-                                          input longint unsigned cmpl_addr);
+                                          input longint unsigned cmpl_addr,
+                                          input int unsigned caps = 0);
     longint unsigned rows    = desc.rows_a;
     longint unsigned records = job.capacity < rows ? job.capacity : rows;
     int unsigned     naggs   = job.oper[OMQ_OPER_NAGGS];
     string           text;
     void'($system({"mkdir -p ", dir}));
     text = omq_dump_common(desc, job, ring);
-    text = {text, $sformatf("  \"keys\": %0d,\n  \"max_groups\": %0d,\n  \"aggs\": [",
+    text = {text, $sformatf("  \"keys\": %0d,\n  \"max_groups\": %0d,\n",
                             job.oper[OMQ_OPER_KEYS], OMQ_MAX_GROUPS)};
+    text = {text, $sformatf("  \"partition\": %0d,\n  \"scratch_addr\": %s,\n",
+                            caps[OMQ_CAPS_PARTITION], omq_dump_hex(desc.scratch_addr))};
+    text = {text, $sformatf("  \"scratch_size\": %s,\n  \"aggs\": [",
+                            omq_dump_hex(desc.scratch_size))};
     for (int a = 0; a < naggs; a++)
       text = {text, $sformatf("%s\n    {\"func\": %0d, \"column\": %0d}", a == 0 ? "" : ",",
                               omq_ref_agg_func(job, a), omq_ref_agg_col(job, a))};
@@ -159,7 +164,7 @@ package omq_dump_pkg;
 
     omq_ref_load(mem_in, desc_addr, desc, job);
     if (desc.opcode == OMQ_OP_GROUPBY && omq_ref_check(desc, job, caps) == OMQ_ST_OK)
-      return omq_dump_groupby(dir, mem_in, mem_out, desc, job, ring, index, cmpl_addr);
+      return omq_dump_groupby(dir, mem_in, mem_out, desc, job, ring, index, cmpl_addr, caps);
     if (desc.opcode == OMQ_OP_SORT && omq_ref_check(desc, job, caps) == OMQ_ST_OK)
       return omq_dump_sort(dir, mem_in, mem_out, desc, job, ring, index, cmpl_addr);
     if (desc.opcode != OMQ_OP_FILTER || omq_ref_check(desc, job, caps) != OMQ_ST_OK) return 1'b0;

@@ -2765,4 +2765,213 @@ package omq_gen_pkg;
     omq_gen_mark(info, status, 1 << OMQ_CAPS_SORT);
   endfunction
 
+  // --------------------------------------------------------------------------
+  // Partitioned JOIN and GROUPBY
+  // --------------------------------------------------------------------------
+
+  // CAPS of a build with partitioning
+  localparam int unsigned OMQ_CAPS_PART = 32'h4F;
+
+  // Key draw of a partitioned JOIN. Rows of one tuple are capped at per_key
+  // on each side, which bounds both the output and the rows of a partition.
+  typedef struct {
+    int unsigned pool;
+    bit          skewed;
+    int unsigned per_key;
+    int unsigned hit_pct;
+    int unsigned null_pct;
+  } omq_gen_part_knobs_t;
+
+  function automatic omq_gen_part_knobs_t omq_gen_part_default(input int unsigned pool);
+    omq_gen_part_knobs_t pk;
+    pk.pool     = pool;
+    pk.skewed   = 1'b0;
+    pk.per_key  = 64;
+    pk.hit_pct  = 70;
+    pk.null_pct = 0;
+    return pk;
+  endfunction
+
+  function automatic int unsigned omq_gen_part64(input longint unsigned value);
+    return omq_ref_part({64'd0, value});
+  endfunction
+
+  // Distinct int64 keys of one partition appended to keys, none in taken
+  function automatic void omq_gen_part_keys(input int unsigned part, input int unsigned count,
+                                            ref longint unsigned keys[$],
+                                            ref bit taken[longint unsigned]);
+    int unsigned found = 0;
+    while (found < count) begin
+      longint unsigned value = omq_gen_rand64();
+      if (omq_gen_part64(value) != part || taken.exists(value)) continue;
+      taken[value] = 1'b1;
+      keys.push_back(value);
+      found++;
+    end
+  endfunction
+
+  // Pool index of the next row, skipping tuples that already have per_key rows
+  function automatic int unsigned omq_gen_part_pick(input int unsigned size, input bit skewed,
+                                                    input int unsigned per_key,
+                                                    ref int unsigned taken[]);
+    int unsigned idx = omq_gen_pick(size, skewed);
+    for (int attempt = 0; taken[idx] >= per_key; attempt++)
+      idx = attempt < 8 ? $urandom % size : (idx + 1) % size;
+    taken[idx]++;
+    return idx;
+  endfunction
+
+  // Key column values of both sides, indexed c x rows + r
+  function automatic void omq_gen_part_join_keys(input omq_gen_join_spec_t spec,
+                                                 input omq_gen_part_knobs_t pk,
+                                                 ref longint unsigned build[], ref bit build_ok[],
+                                                 ref longint unsigned probe[], ref bit probe_ok[]);
+    longint unsigned pool[$];
+    bit              seen[omq_key_t];
+    int unsigned     build_rows[];
+    int unsigned     probe_rows[];
+    int unsigned     tuples = 0;
+
+    // Distinct tuples
+    for (int attempt = 0; attempt < 4 * pk.pool + 16 && tuples < pk.pool; attempt++) begin
+      longint unsigned raw[4];
+      omq_key_t        key;
+      for (int c = 0; c < 4; c++) raw[c] = c < spec.keys ? omq_gen_value(spec.type_code[c], 1) : 0;
+      key = omq_gen_tuple_key(spec, raw);
+      if (seen.exists(key)) continue;
+      seen[key] = 1'b1;
+      for (int c = 0; c < 4; c++) pool.push_back(raw[c]);
+      tuples++;
+    end
+    if (longint'(tuples) * pk.per_key < spec.rows_a)
+      $fatal(1, "omq_gen_part_join_keys: %0d tuples of %0d rows cannot hold %0d build rows",
+             tuples, pk.per_key, spec.rows_a);
+    build_rows = new[tuples];
+    probe_rows = new[tuples];
+
+    // Build side
+    build    = new[spec.keys * spec.rows_a];
+    build_ok = new[spec.keys * spec.rows_a];
+    for (int unsigned r = 0; r < spec.rows_a; r++) begin
+      int unsigned idx = omq_gen_part_pick(tuples, pk.skewed, pk.per_key, build_rows);
+      for (int c = 0; c < spec.keys; c++) begin
+        int unsigned i = c * spec.rows_a + r;
+        build[i]    = pool[4*idx+c];
+        build_ok[i] = !(spec.nullable[c] && omq_gen_chance(pk.null_pct));
+        if (!build_ok[i] && omq_gen_chance(50)) build[i] = 0;
+      end
+    end
+
+    // Probe side, fresh values for the misses
+    probe    = new[spec.keys * spec.rows_b];
+    probe_ok = new[spec.keys * spec.rows_b];
+    for (int unsigned r = 0; r < spec.rows_b; r++) begin
+      bit          hit = omq_gen_chance(pk.hit_pct) &&
+                         longint'(r) < longint'(tuples) * pk.per_key;
+      int unsigned idx = hit ? omq_gen_part_pick(tuples, pk.skewed, pk.per_key, probe_rows) : 0;
+      for (int c = 0; c < spec.keys; c++) begin
+        int unsigned i = c * spec.rows_b + r;
+        probe[i]    = hit ? pool[4*idx+c] : omq_gen_value(spec.type_code[4+c], 1);
+        probe_ok[i] = !(spec.nullable[4+c] && omq_gen_chance(pk.null_pct));
+        if (!probe_ok[i] && omq_gen_chance(50)) probe[i] = 0;
+      end
+    end
+  endfunction
+
+  // Status a partitioned JOIN aims at under caps, from its scratch area and
+  // the build rows of its fullest partition
+  function automatic void omq_gen_part_join_mark(ref omq_mem_t mem, ref omq_gen_info_t info,
+                                                 input int unsigned caps);
+    omq_desc_t       desc;
+    omq_job_t        job;
+    omq_key_t        build_key[];
+    bit              build_null[];
+    omq_ref_load(mem, info.desc_addr, desc, job);
+    info.caps_needed = (1 << OMQ_CAPS_JOIN) | (1 << OMQ_CAPS_PARTITION);
+    if (!omq_ref_join_partitioned(desc)) return;
+    omq_ref_join_side(mem, job, 0, desc.rows_a, build_key, build_null);
+    if (!caps[OMQ_CAPS_PARTITION]) info.intended = OMQ_ST_UNSUPPORTED;
+    else if (desc.scratch_size < omq_ref_join_scratch(desc)) info.intended = OMQ_ST_SCRATCH_SMALL;
+    else if (omq_ref_scratch_bad(desc.scratch_addr, omq_ref_join_scratch(desc)))
+      info.intended = OMQ_ST_BAD_JOB;
+    else if (omq_ref_join_part_max(build_key, build_null) > OMQ_PART_BUILD_MAX)
+      info.intended = OMQ_ST_PART_OVERFLOW;
+    info.text = {info.text, $sformatf(" partitioned, fullest build partition %0d, intended 0x%02h",
+                                      omq_ref_join_part_max(build_key, build_null), info.intended)};
+  endfunction
+
+  // Partitioned JOIN from a layout and key knobs, forced by FLAGS bit 2 when
+  // forced is set
+  function automatic void omq_gen_part_join(ref omq_mem_t mem, ref omq_region_t used[$],
+                                            input omq_gen_knobs_t knobs,
+                                            input longint unsigned desc_addr,
+                                            input omq_gen_join_spec_t spec,
+                                            input omq_gen_part_knobs_t pk, input bit forced,
+                                            output omq_gen_info_t info);
+    longint unsigned build[];
+    bit              build_ok[];
+    longint unsigned probe[];
+    bit              probe_ok[];
+    omq_gen_part_join_keys(spec, pk, build, build_ok, probe, probe_ok);
+    omq_gen_join_build(mem, used, knobs, desc_addr, spec, build, build_ok, probe, probe_ok, info);
+    if (forced) omq_gen_set_desc(mem, info, OMQ_DESC_FLAGS, 1,
+                                omq_mem_rd(mem, desc_addr + OMQ_DESC_FLAGS, 1) | 8'h04);
+    omq_gen_part_join_mark(mem, info, OMQ_CAPS_PART);
+  endfunction
+
+  // Partitioned JOIN over explicit int64 keys, nullable columns when the
+  // valid flags hold a zero
+  function automatic void omq_gen_part_join_int64(ref omq_mem_t mem, ref omq_region_t used[$],
+                                                  input omq_gen_knobs_t knobs,
+                                                  input longint unsigned desc_addr,
+                                                  input int unsigned jtype, input bit forced,
+                                                  ref longint unsigned build[], ref bit build_ok[],
+                                                  ref longint unsigned probe[], ref bit probe_ok[],
+                                                  output omq_gen_info_t info);
+    omq_gen_join_spec_t spec;
+    omq_gen_join_plain_spec(build.size(), probe.size(), 1, OMQ_TYPE_INT64, jtype, spec);
+    foreach (build_ok[i]) if (!build_ok[i]) spec.nullable[0] = 1'b1;
+    foreach (probe_ok[i]) if (!probe_ok[i]) spec.nullable[4] = 1'b1;
+    omq_gen_join_build(mem, used, knobs, desc_addr, spec, build, build_ok, probe, probe_ok, info);
+    if (forced) omq_gen_set_desc(mem, info, OMQ_DESC_FLAGS, 1,
+                                omq_mem_rd(mem, desc_addr + OMQ_DESC_FLAGS, 1) | 8'h04);
+    omq_gen_part_join_mark(mem, info, OMQ_CAPS_PART);
+  endfunction
+
+  // Status a GROUPBY aims at under caps, past 8,192 groups from its scratch
+  // area and the groups of its fullest partition
+  function automatic void omq_gen_part_grp_mark(ref omq_mem_t mem, ref omq_gen_info_t info,
+                                                input int unsigned caps);
+    omq_desc_t      desc;
+    omq_job_t       job;
+    omq_group_rec_t recs[$];
+    int unsigned    counts[OMQ_PARTS];
+    int unsigned    most = 0;
+    omq_ref_load(mem, info.desc_addr, desc, job);
+    omq_ref_group_records(mem, desc, job, recs);
+    omq_ref_group_part_counts(recs, counts);
+    foreach (counts[p]) if (counts[p] > most) most = counts[p];
+    info.intended    = omq_ref_group_status(desc, job, recs, caps);
+    info.caps_needed = (1 << OMQ_CAPS_GROUPBY) | (1 << OMQ_CAPS_PARTITION);
+    info.text = {info.text, $sformatf(" fullest partition %0d groups, intended 0x%02h", most,
+                                      info.intended)};
+  endfunction
+
+  // Scratch area of a JOIN or GROUPBY moved or resized, its status again
+  function automatic void omq_gen_part_scratch(ref omq_mem_t mem, ref omq_gen_info_t info,
+                                               input longint unsigned addr,
+                                               input longint unsigned bytes);
+    omq_gen_set_desc(mem, info, OMQ_DESC_SCR_ADDR, 8, addr);
+    omq_gen_set_desc(mem, info, OMQ_DESC_SCR_SIZE, 8, bytes);
+    if (info.opcode == OMQ_OP_JOIN) omq_gen_part_join_mark(mem, info, OMQ_CAPS_PART);
+    else omq_gen_part_grp_mark(mem, info, OMQ_CAPS_PART);
+  endfunction
+
+  // Output region overwritten with a fixed pattern, so that a record left
+  // out shows as 0xA5 bytes
+  function automatic void omq_gen_poison(ref omq_mem_t mem, input longint unsigned addr,
+                                         input longint unsigned bytes);
+    for (longint unsigned a = addr & ~64'd31; a < addr + bytes; a += 32) mem[a>>5] = {32{8'hA5}};
+  endfunction
+
 endpackage

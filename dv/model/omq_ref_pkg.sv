@@ -451,7 +451,9 @@ package omq_ref_pkg;
     if (!is_op) return OMQ_ST_BAD_OPCODE;
 
     if (!caps[desc.opcode-1]) return OMQ_ST_UNSUPPORTED;
-    if (desc.opcode == OMQ_OP_JOIN && omq_ref_join_partitioned(desc)) return OMQ_ST_UNSUPPORTED;
+    if (desc.opcode == OMQ_OP_JOIN && omq_ref_join_partitioned(desc) &&
+        !caps[OMQ_CAPS_PARTITION])
+      return OMQ_ST_UNSUPPORTED;
     for (int l = 0; l < leaves; l++)
       if (omq_ref_is_like(job.leaf_op[l])) likes++;
     if (likes > 0 && !caps[OMQ_CAPS_LIKE]) return OMQ_ST_UNSUPPORTED;
@@ -492,6 +494,9 @@ package omq_ref_pkg;
     end
     if (desc.opcode == OMQ_OP_SORT && omq_ref_sort_spills(desc) &&
         desc.scratch_size < 2 * omq_ref_sort_half(desc))
+      return OMQ_ST_SCRATCH_SMALL;
+    if (desc.opcode == OMQ_OP_JOIN && omq_ref_join_partitioned(desc) &&
+        desc.scratch_size < omq_ref_join_scratch(desc))
       return OMQ_ST_SCRATCH_SMALL;
 
     return omq_ref_check_fields(desc, job);
@@ -575,6 +580,9 @@ package omq_ref_pkg;
           if (omq_ref_width(omq_ref_type(job, k)) != omq_ref_width(omq_ref_type(job, 4 + k)))
             return OMQ_ST_BAD_JOB;
         end
+        if (omq_ref_join_partitioned(desc) &&
+            omq_ref_scratch_bad(desc.scratch_addr, omq_ref_join_scratch(desc)))
+          return OMQ_ST_BAD_JOB;
       end
       OMQ_OP_GROUPBY: begin
         int unsigned naggs = job.oper[OMQ_OPER_NAGGS];
@@ -1091,6 +1099,12 @@ package omq_ref_pkg;
     omq_ref_join_side(mem, job, 4, desc.rows_b, probe_key, probe_null);
     omq_ref_join_records(jtype, build_key, build_null, probe_key, probe_null, records);
     rows_out = records.size();
+    if (omq_ref_join_partitioned(desc) && omq_ref_join_part_max(build_key, build_null) >
+                                          OMQ_PART_BUILD_MAX) begin
+      status   = OMQ_ST_PART_OVERFLOW;
+      rows_out = 0;
+      return;
+    end
     if (rows_out > job.capacity) begin
       status   = OMQ_ST_CAPACITY;
       rows_out = 0;
@@ -1128,6 +1142,62 @@ package omq_ref_pkg;
     foreach (order[i]) order[i] = {order[i][31:0], order[i][63:32]};
     omq_ref_join_bytes(order, width, raw);
     omq_mem_write_bytes(mem, job.out_addr, raw.size(), raw);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Partitioning
+  // --------------------------------------------------------------------------
+
+  localparam longint unsigned OMQ_PART_JOIN_BYTES  = 32;
+  localparam longint unsigned OMQ_PART_JOIN_EXTRA  = 16384;
+  localparam longint unsigned OMQ_PART_GROUP_BYTES = 64;
+  localparam longint unsigned OMQ_PART_GROUP_EXTRA = 8192;
+
+  // Partition of a key: hash bits 63 to 58
+  function automatic int unsigned omq_ref_part(input omq_key_t key);
+    bit [OMQ_HASH_W-1:0] hash = omq_ref_hash(key);
+    return hash[OMQ_HASH_W-1:OMQ_HASH_PART_LO];
+  endfunction
+
+  function automatic longint unsigned omq_ref_join_scratch(input omq_desc_t desc);
+    return OMQ_PART_JOIN_BYTES * (longint'(desc.rows_a) + desc.rows_b) + OMQ_PART_JOIN_EXTRA;
+  endfunction
+
+  function automatic longint unsigned omq_ref_group_scratch(input omq_desc_t desc);
+    return OMQ_PART_GROUP_BYTES * longint'(desc.rows_a) + OMQ_PART_GROUP_EXTRA;
+  endfunction
+
+  // Scratch area of need bytes misaligned or ending above 2^48
+  function automatic bit omq_ref_scratch_bad(input longint unsigned addr,
+                                             input longint unsigned need);
+    if (addr % OMQ_BURST_BYTES != 0 || addr >= OMQ_ADDR_LIMIT) return 1'b1;
+    return need > OMQ_ADDR_LIMIT - addr;
+  endfunction
+
+  // Build rows of every partition, rows with a null key column left out
+  function automatic void omq_ref_join_part_rows(ref omq_key_t build_key[], ref bit build_null[],
+                                                 output int unsigned counts[OMQ_PARTS]);
+    foreach (counts[p]) counts[p] = 0;
+    foreach (build_key[r]) if (!build_null[r]) counts[omq_ref_part(build_key[r])]++;
+  endfunction
+
+  function automatic int unsigned omq_ref_join_part_max(ref omq_key_t build_key[],
+                                                        ref bit build_null[]);
+    int unsigned counts[OMQ_PARTS];
+    int unsigned most = 0;
+    omq_ref_join_part_rows(build_key, build_null, counts);
+    foreach (counts[p]) if (counts[p] > most) most = counts[p];
+    return most;
+  endfunction
+
+  // Scratch bytes that a completed partitioned job may have written
+  function automatic void omq_ref_part_scratch(input omq_desc_t desc,
+                                               input longint unsigned rows_out,
+                                               ref omq_region_t regions[$]);
+    if (desc.opcode == OMQ_OP_JOIN && omq_ref_join_partitioned(desc))
+      omq_ref_add_region(regions, desc.scratch_addr, omq_ref_join_scratch(desc));
+    if (desc.opcode == OMQ_OP_GROUPBY && rows_out > OMQ_MAX_GROUPS)
+      omq_ref_add_region(regions, desc.scratch_addr, omq_ref_group_scratch(desc));
   endfunction
 
   // --------------------------------------------------------------------------
@@ -1296,20 +1366,46 @@ package omq_ref_pkg;
     omq_ref_group_sort(recs);
   endfunction
 
-  // Expected GROUPBY output, status OK, CAPACITY or PART_OVERFLOW. A job
-  // past both limits reports PART_OVERFLOW here, but the record may hold
-  // either code, so generators keep clear of that case.
+  // Groups of every partition
+  function automatic void omq_ref_group_part_counts(ref omq_group_rec_t recs[$],
+                                                    output int unsigned counts[OMQ_PARTS]);
+    foreach (counts[p]) counts[p] = 0;
+    foreach (recs[i]) counts[omq_ref_part(recs[i][OMQ_KEY_W-1:0])]++;
+  endfunction
+
+  // Status of a GROUPBY of the given groups. Past 8,192 groups a build with
+  // partitioning restarts and checks its scratch area, then each partition
+  // must hold 8,192 groups at most.
+  function automatic byte unsigned omq_ref_group_status(input omq_desc_t desc,
+                                                        input omq_job_t job,
+                                                        ref omq_group_rec_t recs[$],
+                                                        input int unsigned caps);
+    int unsigned counts[OMQ_PARTS];
+    if (recs.size() > OMQ_MAX_GROUPS) begin
+      if (!caps[OMQ_CAPS_PARTITION]) return OMQ_ST_PART_OVERFLOW;
+      if (desc.scratch_size < omq_ref_group_scratch(desc)) return OMQ_ST_SCRATCH_SMALL;
+      if (omq_ref_scratch_bad(desc.scratch_addr, omq_ref_group_scratch(desc))) return OMQ_ST_BAD_JOB;
+      omq_ref_group_part_counts(recs, counts);
+      foreach (counts[p]) if (counts[p] > OMQ_MAX_GROUPS) return OMQ_ST_PART_OVERFLOW;
+    end
+    if (recs.size() > job.capacity) return OMQ_ST_CAPACITY;
+    return OMQ_ST_OK;
+  endfunction
+
+  // Expected GROUPBY output, status OK, CAPACITY, PART_OVERFLOW or a scratch
+  // fault of the restart. A job past both PART_OVERFLOW and CAPACITY reports
+  // PART_OVERFLOW here, but the record may hold either code, so generators
+  // keep clear of that case.
   function automatic void omq_ref_groupby(ref omq_mem_t mem, input omq_desc_t desc,
                                           input omq_job_t job, ref omq_mem_t exp_data,
                                           ref omq_mask_t exp_mask, output byte unsigned status,
-                                          output longint unsigned rows_out);
+                                          output longint unsigned rows_out,
+                                          input int unsigned caps = 0);
     omq_group_rec_t recs[$];
     byte unsigned   out[];
     omq_ref_group_records(mem, desc, job, recs);
     rows_out = recs.size();
-    status   = OMQ_ST_OK;
-    if (rows_out > OMQ_MAX_GROUPS) status = OMQ_ST_PART_OVERFLOW;
-    else if (rows_out > job.capacity) status = OMQ_ST_CAPACITY;
+    status   = omq_ref_group_status(desc, job, recs, caps);
     if (status != OMQ_ST_OK) begin
       rows_out = 0;
       return;
@@ -1496,7 +1592,8 @@ package omq_ref_pkg;
 
   // Expected bytes of one job: outputs and record for OK, only the record
   // otherwise, with the output regions added to dontcare. A spilled SORT
-  // that completes adds its two scratch halves to dontcare. The record goes
+  // or partitioned JOIN or GROUPBY that completes adds the scratch bytes it
+  // may write to dontcare. The record goes
   // to cmpl_addr + 32 x index, cmpl_addr being the ring's CMPL base.
   function automatic void omq_ref_run(ref omq_mem_t mem, input longint unsigned desc_addr,
                                       input int unsigned ring, input int unsigned index,
@@ -1516,13 +1613,17 @@ package omq_ref_pkg;
       case (desc.opcode)
         OMQ_OP_FILTER: omq_ref_filter(mem, desc, job, exp_data, exp_mask, status, rows_out);
         OMQ_OP_JOIN:   omq_ref_join(mem, desc, job, exp_data, exp_mask, status, rows_out);
-        OMQ_OP_GROUPBY: omq_ref_groupby(mem, desc, job, exp_data, exp_mask, status, rows_out);
+        OMQ_OP_GROUPBY:
+        omq_ref_groupby(mem, desc, job, exp_data, exp_mask, status, rows_out, caps);
         default:       omq_ref_sort(mem, desc, job, exp_data, exp_mask, status, rows_out);
       endcase
     end
 
     if (status != OMQ_ST_OK) omq_ref_regions(desc, job, dontcare);
-    else omq_ref_sort_scratch(desc, dontcare);
+    else begin
+      omq_ref_sort_scratch(desc, dontcare);
+      omq_ref_part_scratch(desc, rows_out, dontcare);
+    end
     omq_ref_record(mem, desc_addr, ring, index, cmpl_addr, status, rows_out, 1'b1, exp_data,
                    exp_mask);
   endfunction

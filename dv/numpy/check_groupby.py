@@ -16,8 +16,18 @@ COUNT_STAR, COUNT, SUM, MIN, MAX = range(5)
 
 # Status codes
 ST_OK = 0x00
+ST_BAD_JOB = 0x04
+ST_SCRATCH_SMALL = 0x0B
 ST_CAPACITY = 0x10
 ST_PART_OVERFLOW = 0x11
+
+# Key hash and partition bits
+HASH_LOW = 0x9E3779B97F4A7C15
+HASH_HIGH = 0xC2B2AE3D27D4EB4F
+MASK64 = (1 << 64) - 1
+PART_SHIFT = 58
+PARTS = 64
+ADDR_LIMIT = 1 << 48
 
 RECORD = 64
 INT64_MIN = -(1 << 63)
@@ -36,6 +46,30 @@ def key_bytes(job, columns, rows):
         key[:, 16] |= np.where(col["valid"], 0, 1 << index).astype(np.uint8)
         pos += width
     return key
+
+
+def key_hash(key):
+    """64-bit hash of a 16-byte key, null columns already zero."""
+    low = int.from_bytes(bytes(key[:8]), "little") * HASH_LOW
+    high = int.from_bytes(bytes(key[8:16]), "little") * HASH_HIGH
+    return ((low >> 64) ^ (low & MASK64) ^ (high >> 64) ^ (high & MASK64)) & MASK64
+
+
+def restart_status(job, records):
+    """Status of the partitioned restart, or None when it passes."""
+    rows = job["rows"]
+    need = 64 * rows + 8192
+    scratch = int(job["scratch_addr"], 16)
+    if int(job["scratch_size"], 16) < need:
+        return ST_SCRATCH_SMALL
+    if scratch % 128 != 0 or scratch + need > ADDR_LIMIT:
+        return ST_BAD_JOB
+    counts = [0] * PARTS
+    for record in records:
+        counts[key_hash(record[:16]) >> PART_SHIFT] += 1
+    if max(counts) > job["max_groups"]:
+        return ST_PART_OVERFLOW
+    return None
 
 
 def exact_sums(values, groups, count):
@@ -112,9 +146,13 @@ def check_case(case):
     # Completion record, either code when both limits are passed
     record = read_bin(case, "record.bin", 32)
     allowed = []
-    if groups > job["max_groups"]:
+    if groups > job["max_groups"] and not job.get("partition", 0):
         allowed.append(ST_PART_OVERFLOW)
-    if groups > job["capacity"]:
+    elif groups > job["max_groups"]:
+        restart = restart_status(job, expected)
+        if restart is not None:
+            allowed.append(restart)
+    if groups > job["capacity"] and (not allowed or allowed[0] == ST_PART_OVERFLOW):
         allowed.append(ST_CAPACITY)
     if not allowed:
         allowed.append(ST_OK)

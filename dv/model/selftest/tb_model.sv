@@ -1934,6 +1934,436 @@ module tb_model;
   endtask
 
   // ==========================================================================
+  // Partitioning
+  // ==========================================================================
+
+  localparam int unsigned CAPS_PART = OMQ_CAPS_PART;
+
+  function automatic void expect_status(ref run_t run, input byte unsigned status,
+                                        input string text);
+    check(run.status == status, $sformatf("%s: status %02h, expected %02h", text, run.status,
+                                          status));
+    if (status != OMQ_ST_OK) expect_record(run, status, 0, 0, text);
+  endfunction
+
+  function automatic bit has_region(ref run_t run, input longint unsigned base,
+                                    input longint unsigned bytes);
+    foreach (run.dontcare[i])
+      if (run.dontcare[i].base == base && run.dontcare[i].bytes == bytes) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Output bytes of the expectation, record excluded
+  function automatic void out_bytes(ref run_t run, input longint unsigned bytes,
+                                    ref byte unsigned out[]);
+    out = new[bytes];
+    foreach (out[i]) out[i] = exp_read(run, run.info.out_addr + i, 1);
+  endfunction
+
+  // Hash products and partitions worked out by hand from the 128-bit
+  // products of the two halves
+  task automatic test_part_hash();
+    omq_key_t                key;
+    int unsigned             widths[4];
+    longint unsigned         raw[4];
+    bit                      valid[4];
+    bit [OMQ_KEY_NULL_W-1:0] nulls;
+    longint unsigned         keys[$];
+    bit                      taken[longint unsigned];
+
+    check(omq_ref_part(128'd0) == 0, "partition of zero");
+    check(omq_ref_part(128'd1) == 39, "partition of 1 (hash 9E37...)");
+    check(omq_ref_part(128'd2) == 15, "partition of 2 (hash 3C6E...)");
+    check(omq_ref_part(128'd1 << 64) == 48, "partition of 2^64 (hash C2B2...)");
+    check(omq_ref_part({64'd1, 64'd1}) == 23, "partition of 2^64 + 1 (hash 5C85...)");
+    check(omq_ref_part(128'h8000_0000_0000_0000) == 51, "partition of 2^63 (hash CF1B...)");
+    check(omq_ref_part({64'd0, 64'hFFFF_FFFF_FFFF_FFFF}) == 63, "partition of 2^64 - 1");
+    check(omq_ref_part('1) == 0, "partition of 2^128 - 1 (hash 0)");
+    check(omq_ref_hash(128'h1234) == 64'h09D3_C4A1_17DA_A504, "hash of 0x1234");
+    check(omq_ref_part(128'h1234) == 2, "partition of 0x1234");
+    check(omq_ref_hash(128'h0102_0304_0506_0708_1112_1314_1516_1718) == 64'h9F0C_4E46_BAB3_C000,
+          "hash of a two-half key");
+    check(omq_ref_part(128'h0102_0304_0506_0708_1112_1314_1516_1718) == 39,
+          "partition of a two-half key");
+
+    // INT32 0x12345678 then INT16 0xABCD: K = 0xABCD_1234_5678, hash 410D...
+    widths = '{4, 2, 0, 0};
+    raw    = '{64'h1234_5678, 64'hABCD, 0, 0};
+    valid  = '{1, 1, 1, 1};
+    key    = omq_ref_join_key(2, widths, raw, valid, nulls);
+    check(key == 128'hABCD_1234_5678, $sformatf("two-column key %h", key));
+    check(omq_ref_hash(key) == 64'h410D_B14F_9526_970E && omq_ref_part(key) == 16,
+          $sformatf("two-column key hash %h", omq_ref_hash(key)));
+
+    // A null column adds zero bytes and its null bit stays out of the hash
+    widths = '{2, 1, 4, 0};
+    raw    = '{64'h1234, 64'h77, 64'hDEAD_BEEF, 0};
+    valid  = '{1, 0, 1, 1};
+    key    = omq_ref_join_key(3, widths, raw, valid, nulls);
+    check(key == 128'h00DE_ADBE_EF00_1234 && nulls == 4'b0010, "key with a null column");
+    check(omq_ref_part(key) == 40, $sformatf("partition of the key with a null column %0d",
+                                              omq_ref_part(key)));
+
+    // Crafted keys of one partition
+    for (int p = 0; p < 64; p += 21) begin
+      keys.delete();
+      omq_gen_part_keys(p, 50, keys, taken);
+      foreach (keys[i]) check(omq_gen_part64(keys[i]) == p, $sformatf("key of partition %0d", p));
+    end
+    check(taken.size() == 4 * 50, "crafted keys distinct");
+  endtask
+
+  // Forced partitioning gives the records of the same job without it
+  task automatic part_join_same(input int unsigned jtype, input int unsigned n);
+    omq_gen_join_spec_t  spec;
+    omq_gen_part_knobs_t pk;
+    run_t                run;
+    byte unsigned        plain[];
+    byte unsigned        spilled[];
+    longint unsigned     rows_plain;
+    string               text;
+    omq_gen_join_random_spec(knobs, jtype, spec);
+    pk          = omq_gen_part_default(omq_gen_range(8, 400));
+    pk.skewed   = n % 2;
+    pk.per_key  = 400;
+    pk.null_pct = 20;
+    pk.hit_pct  = omq_gen_range(0, 100);
+    fresh(run);
+    omq_gen_part_join(run.mem, run.used, knobs, DESC, spec, pk, 1'b0, run.info);
+    text = $sformatf("join %0d type %0d: %s", n, jtype, run.info.text);
+    run_job(run, CAPS_PART);
+    expect_status(run, run.info.intended, {text, " unforced"});
+    rows_plain = run.rows_out;
+    out_bytes(run, omq_ref_join_width(jtype) * run.rows_out, plain);
+    if (run.status == OMQ_ST_OK) check(run.dontcare.size() == 0, {text, ": unforced scratch"});
+
+    omq_gen_set_desc(run.mem, run.info, OMQ_DESC_FLAGS, 1, jtype | 8'h04);
+    run_job(run, OMQ_CAPS_BUILD);
+    expect_status(run, OMQ_ST_UNSUPPORTED, {text, " forced without CAPS bit 6"});
+    run_job(run, CAPS_PART);
+    expect_status(run, run.info.intended, {text, " forced"});
+    check(run.rows_out == rows_plain, {text, ": forced row count"});
+    out_bytes(run, omq_ref_join_width(jtype) * run.rows_out, spilled);
+    check(spilled == plain, {text, ": forced records"});
+    if (run.status == OMQ_ST_OK)
+      check(run.dontcare.size() == 1 &&
+            has_region(run, omq_mem_rd(run.mem, DESC + OMQ_DESC_SCR_ADDR, 8),
+                       32 * (spec.rows_a + spec.rows_b) + 16384), {text, ": scratch region"});
+  endtask
+
+  task automatic test_part_join();
+    omq_gen_join_spec_t spec;
+    run_t               run;
+    longint unsigned    build[];
+    bit                 build_ok[];
+    longint unsigned    probe[];
+    bit                 probe_ok[];
+    longint unsigned    keys[$];
+    bit                 taken[longint unsigned];
+    longint unsigned    need;
+    longint unsigned    scratch;
+    longint unsigned    exp[];
+
+    knobs.max_rows = 300;
+    for (int n = 0; n < 24; n++) part_join_same(n % 4, n);
+
+    // 16,384 build rows stay on the table, 16,385 are partitioned
+    build    = new[OMQ_TBL_ENTRIES + 1];
+    build_ok = new[build.size()];
+    probe    = '{64'd6, 64'd7, 64'd3 * OMQ_TBL_ENTRIES};
+    probe_ok = '{1, 1, 1};
+    foreach (build[i]) begin
+      build[i]    = 64'd3 * i;
+      build_ok[i] = 1'b1;
+    end
+    fresh(run);
+    omq_gen_part_join_int64(run.mem, run.used, knobs, DESC, OMQ_JOIN_INNER, 1'b0, build,
+                            build_ok, probe, probe_ok, run.info);
+    run_job(run, OMQ_CAPS_BUILD);
+    expect_status(run, OMQ_ST_UNSUPPORTED, "16,385 build rows without CAPS bit 6");
+    run_job(run, CAPS_PART);
+    exp = '{pair(0, 2), pair(2, OMQ_TBL_ENTRIES)};
+    expect_join(run, exp, "16,385 build rows");
+
+    // Scratch size at the limit and one byte below, alignment, the end of
+    // the area at 2^48 and one block past it
+    need    = 32 * (longint'(OMQ_TBL_ENTRIES) + 1 + 3) + 16384;
+    scratch = omq_mem_rd(run.mem, DESC + OMQ_DESC_SCR_ADDR, 8);
+    check(omq_mem_rd(run.mem, DESC + OMQ_DESC_SCR_SIZE, 8) == need, "generated scratch size");
+    omq_gen_part_scratch(run.mem, run.info, scratch, need - 1);
+    run_job(run, CAPS_PART);
+    expect_status(run, OMQ_ST_SCRATCH_SMALL, "join scratch one byte short");
+    check(run.info.intended == OMQ_ST_SCRATCH_SMALL, "generator aims at SCRATCH_SMALL");
+    omq_gen_part_scratch(run.mem, run.info, scratch + 32, need - 1);
+    run_job(run, CAPS_PART);
+    expect_status(run, OMQ_ST_SCRATCH_SMALL, "join scratch short and misaligned");
+    omq_gen_part_scratch(run.mem, run.info, scratch + 32, need);
+    run_job(run, CAPS_PART);
+    expect_status(run, OMQ_ST_BAD_JOB, "join scratch misaligned");
+    omq_gen_part_scratch(run.mem, run.info, (OMQ_ADDR_LIMIT - need) & ~64'd127, need + 127);
+    run_job(run, CAPS_PART);
+    expect_status(run, OMQ_ST_OK, "join scratch ending at or below 2^48");
+    omq_gen_part_scratch(run.mem, run.info, ((OMQ_ADDR_LIMIT - need) & ~64'd127) + 128, need);
+    run_job(run, CAPS_PART);
+    expect_status(run, OMQ_ST_BAD_JOB, "join scratch ending past 2^48");
+    omq_gen_set_job(run.mem, run.info, OMQ_HDR_OUT_ADDR, 8, run.info.out_addr + 32);
+    omq_gen_part_scratch(run.mem, run.info, scratch, need - 1);
+    run_job(run, CAPS_PART);
+    expect_status(run, OMQ_ST_SCRATCH_SMALL, "SCRATCH_SMALL ahead of a misaligned OUT_ADDR");
+    omq_gen_set_job(run.mem, run.info, OMQ_HDR_COL_TYPE + 0, 1, OMQ_TYPE_STRING);
+    run_job(run, CAPS_PART);
+    expect_status(run, OMQ_ST_SCRATCH_SMALL, "SCRATCH_SMALL ahead of a STRING key");
+
+    // The scratch area of a join on the table is never checked
+    build = new[50];
+    probe = new[50];
+    build_ok = new[50];
+    probe_ok = new[50];
+    foreach (build[i]) begin
+      build[i]    = i;
+      probe[i]    = 2 * i;
+      build_ok[i] = 1'b1;
+      probe_ok[i] = 1'b1;
+    end
+    fresh(run);
+    omq_gen_part_join_int64(run.mem, run.used, knobs, DESC, OMQ_JOIN_SEMI, 1'b0, build, build_ok,
+                            probe, probe_ok, run.info);
+    omq_gen_part_scratch(run.mem, run.info, 64'hFFFF_FFFF_FF20, 3);
+    run_job(run, OMQ_CAPS_BUILD);
+    expect_status(run, OMQ_ST_OK, "scratch of a join on the table");
+    check(run.rows_out == 25 && run.dontcare.size() == 0, "join on the table output");
+    omq_gen_set_desc(run.mem, run.info, OMQ_DESC_FLAGS, 1, OMQ_JOIN_SEMI | 8'h04);
+    run_job(run, CAPS_PART);
+    expect_status(run, OMQ_ST_SCRATCH_SMALL, "the same join forced");
+
+    // 16,384 build rows of one partition, null rows beside them, then one
+    // more distinct key and one more duplicate
+    for (int extra = 0; extra < 3; extra++) begin
+      int unsigned n;
+      keys.delete();
+      taken.delete();
+      omq_gen_part_keys(0, OMQ_PART_BUILD_MAX + (extra == 1), keys, taken);
+      if (extra == 2) keys.push_back(keys[77]);
+      omq_gen_part_keys(5, 600, keys, taken);
+      n        = keys.size() + 300;
+      build    = new[n];
+      build_ok = new[n];
+      foreach (build[i]) begin
+        build[i]    = i < keys.size() ? keys[i] : (i % 2 ? 64'd0 : keys[i%100]);
+        build_ok[i] = i < keys.size();
+      end
+      probe    = new[4];
+      probe_ok = new[4];
+      probe    = '{keys[0], keys[OMQ_PART_BUILD_MAX-1], keys[keys.size()-1], 64'd0};
+      probe_ok = '{1, 1, 1, 1};
+      fresh(run);
+      omq_gen_part_join_int64(run.mem, run.used, knobs, DESC, OMQ_JOIN_INNER, 1'b0, build,
+                              build_ok, probe, probe_ok, run.info);
+      run_job(run, CAPS_PART);
+      expect_status(run, extra == 0 ? OMQ_ST_OK : OMQ_ST_PART_OVERFLOW,
+                    $sformatf("partition of 16,384 build rows and %0d more", extra));
+      check(run.info.intended == run.status, $sformatf("generator aims at %02h", run.status));
+      if (extra == 0) check(run.rows_out == 3, "records of the full partition");
+    end
+
+    // Probe keys all null: left outer and anti emit every probe row
+    build    = new[40];
+    build_ok = new[40];
+    probe    = new[30];
+    probe_ok = new[30];
+    foreach (build[i]) begin
+      build[i]    = i;
+      build_ok[i] = 1'b1;
+    end
+    foreach (probe[i]) begin
+      probe[i]    = i % 3 ? 0 : i;
+      probe_ok[i] = 1'b0;
+    end
+    for (int jtype = 0; jtype < 4; jtype++) begin
+      fresh(run);
+      omq_gen_part_join_int64(run.mem, run.used, knobs, DESC, jtype, 1'b1, build, build_ok, probe,
+                              probe_ok, run.info);
+      run_job(run, CAPS_PART);
+      exp = new[jtype == OMQ_JOIN_LEFT || jtype == OMQ_JOIN_ANTI ? 30 : 0];
+      foreach (exp[i]) exp[i] = jtype == OMQ_JOIN_LEFT ? pair(i, OMQ_NO_MATCH) : i;
+      expect_join(run, exp, $sformatf("null probe keys, join type %0d", jtype));
+    end
+  endtask
+
+  // GROUPBY over explicit int64 keys with COUNT(*) and a nullable SUM
+  function automatic void part_grp(ref run_t run, input longint unsigned keys[],
+                                   input bit key_ok[]);
+    omq_gen_grp_spec_t spec;
+    longint unsigned   values[];
+    bit                valid[];
+    omq_gen_grp_plain_spec(keys.size(), 1, OMQ_TYPE_INT64, 1, spec);
+    foreach (key_ok[i]) if (!key_ok[i]) spec.nullable[0] = 1'b1;
+    omq_gen_grp_add_agg(spec, OMQ_AGG_COUNT_STAR, 0, 0, 0, 0, 0);
+    omq_gen_grp_add_agg(spec, OMQ_AGG_SUM, 8, OMQ_TYPE_INT64, 1'b1, 20, 1);
+    omq_gen_grp_values(spec, values, valid);
+    foreach (keys[r]) begin
+      values[r] = keys[r];
+      valid[r]  = key_ok[r];
+    end
+    fresh(run);
+    omq_gen_grp_build(run.mem, run.used, knobs, DESC, spec, values, valid, run.info);
+    omq_gen_part_grp_mark(run.mem, run.info, CAPS_PART);
+  endfunction
+
+  task automatic test_part_groupby();
+    run_t            run;
+    longint unsigned keys[];
+    bit              key_ok[];
+    longint unsigned pool[$];
+    bit              taken[longint unsigned];
+    omq_group_rec_t  recs[$];
+    omq_desc_t       desc;
+    omq_job_t        job;
+    longint unsigned need;
+    longint unsigned scratch;
+
+    // 8,192 groups never touch the scratch area, 8,193 restart partitioned
+    for (int extra = 0; extra < 2; extra++) begin
+      keys   = new[OMQ_MAX_GROUPS + extra + 400];
+      key_ok = new[keys.size()];
+      foreach (keys[i]) begin
+        keys[i]   = i < OMQ_MAX_GROUPS + extra ? 64'd977 * i : 64'd977 * (i % 13);
+        key_ok[i] = 1'b1;
+      end
+      part_grp(run, keys, key_ok);
+      need    = 64 * longint'(keys.size()) + 8192;
+      scratch = omq_mem_rd(run.mem, DESC + OMQ_DESC_SCR_ADDR, 8);
+      check(omq_mem_rd(run.mem, DESC + OMQ_DESC_SCR_SIZE, 8) == need, "generated group scratch");
+      run_job(run, CAPS_GROUPBY);
+      expect_status(run, extra ? OMQ_ST_PART_OVERFLOW : OMQ_ST_OK,
+                    $sformatf("%0d groups without CAPS bit 6", OMQ_MAX_GROUPS + extra));
+      run_job(run, CAPS_PART);
+      expect_status(run, OMQ_ST_OK, $sformatf("%0d groups", OMQ_MAX_GROUPS + extra));
+      check(run.rows_out == OMQ_MAX_GROUPS + extra, "group count");
+      check(run.dontcare.size() == extra && (!extra || has_region(run, scratch, need)),
+            $sformatf("%0d groups: scratch region", OMQ_MAX_GROUPS + extra));
+      omq_ref_load(run.mem, DESC, desc, job);
+      omq_ref_group_records(run.mem, desc, job, recs);
+      check(recs.size() == OMQ_MAX_GROUPS + extra, "model groups");
+
+      // Scratch checks only at the restart, SCRATCH_SMALL ahead of BAD_JOB
+      omq_gen_part_scratch(run.mem, run.info, scratch + 64, need - 1);
+      run_job(run, CAPS_PART);
+      expect_status(run, extra ? OMQ_ST_SCRATCH_SMALL : OMQ_ST_OK, "short misaligned scratch");
+      check(run.info.intended == run.status, "generator aims at the scratch status");
+      omq_gen_part_scratch(run.mem, run.info, scratch + 64, need);
+      run_job(run, CAPS_PART);
+      expect_status(run, extra ? OMQ_ST_BAD_JOB : OMQ_ST_OK, "misaligned scratch");
+      omq_gen_part_scratch(run.mem, run.info, scratch, need - 1);
+      run_job(run, CAPS_PART);
+      expect_status(run, extra ? OMQ_ST_SCRATCH_SMALL : OMQ_ST_OK, "scratch one byte short");
+      omq_gen_part_scratch(run.mem, run.info, (OMQ_ADDR_LIMIT - need) & ~64'd127, need);
+      run_job(run, CAPS_PART);
+      expect_status(run, OMQ_ST_OK, "group scratch ending at or below 2^48");
+      omq_gen_part_scratch(run.mem, run.info, ((OMQ_ADDR_LIMIT - need) & ~64'd127) + 128, need);
+      run_job(run, CAPS_PART);
+      expect_status(run, extra ? OMQ_ST_BAD_JOB : OMQ_ST_OK, "group scratch ending past 2^48");
+      omq_gen_part_scratch(run.mem, run.info, OMQ_ADDR_LIMIT, need);
+      run_job(run, CAPS_PART);
+      expect_status(run, OMQ_ST_BAD_JOB, "group SCRATCH_ADDR at 2^48");
+    end
+
+    // CAPACITY after the restart
+    part_grp(run, keys, key_ok);
+    omq_gen_set_job(run.mem, run.info, OMQ_HDR_CAPACITY, 4, OMQ_MAX_GROUPS);
+    run_job(run, CAPS_PART);
+    expect_status(run, OMQ_ST_CAPACITY, "restarted group-by one group past CAPACITY");
+    omq_gen_set_job(run.mem, run.info, OMQ_HDR_CAPACITY, 4, OMQ_MAX_GROUPS + 1);
+    run_job(run, CAPS_PART);
+    expect_status(run, OMQ_ST_OK, "restarted group-by at CAPACITY");
+
+    // 8,192 and 8,193 groups in one partition beside 500 in others, and a
+    // null key whose zero value shares partition 0
+    for (int extra = 0; extra < 2; extra++) begin
+      pool.delete();
+      taken.delete();
+      omq_gen_part_keys(0, OMQ_MAX_GROUPS + extra - 1, pool, taken);
+      omq_gen_part_keys(9, 500, pool, taken);
+      keys   = new[pool.size() + 200];
+      key_ok = new[keys.size()];
+      foreach (keys[i]) begin
+        keys[i]   = i < pool.size() ? pool[i] : i % 2 ? pool[i%7] : 64'd0;
+        key_ok[i] = i < pool.size() || i % 2;
+      end
+      part_grp(run, keys, key_ok);
+      run_job(run, CAPS_PART);
+      expect_status(run, extra ? OMQ_ST_PART_OVERFLOW : OMQ_ST_OK,
+                    $sformatf("partition of %0d groups", OMQ_MAX_GROUPS + extra));
+      check(run.info.intended == run.status, "generator aims at the partition status");
+      if (!extra) check(run.rows_out == OMQ_MAX_GROUPS + 500, "groups beside the full partition");
+    end
+  endtask
+
+  // Partitioned group-by cases through the NumPy checker, then a record with
+  // a changed status that must fail it
+  task automatic test_part_numpy();
+    string         script = "dv/numpy/check_groupby.py";
+    run_t          run;
+    omq_mem_t      mem_out;
+    omq_mem_t      keep_in;
+    omq_mem_t      keep_out;
+    int unsigned   dumped = 0;
+    void'($value$plusargs("GROUPBY_CHECKER=%s", script));
+    void'($system({"rm -rf ", dump_dir, " && mkdir -p ", dump_dir}));
+    for (int n = 0; n < 8; n++) begin
+      omq_gen_grp_spec_t spec;
+      longint unsigned   need;
+      omq_gen_grp_plain_spec(omq_gen_range(9000, 12000), omq_gen_range(1, 2), OMQ_TYPE_INT64, 1,
+                             spec);
+      spec.groups      = n < 2 ? spec.rows / 2 : omq_gen_range(OMQ_MAX_GROUPS + 1, spec.rows);
+      spec.every_key   = 1'b1;
+      spec.nullable[0] = n % 2;
+      spec.null_pct[0] = 5;
+      spec.type_code[1] = OMQ_TYPE_INT16;
+      omq_gen_grp_add_agg(spec, OMQ_AGG_SUM, 8, OMQ_TYPE_DECIMAL64, 1'b1, 10, OMQ_GRP_EXTREME);
+      omq_gen_grp_add_agg(spec, OMQ_AGG_MIN, 8, OMQ_TYPE_INT64, 1'b1, 30, 1);
+      omq_gen_grp_add_agg(spec, OMQ_AGG_COUNT, 8, OMQ_TYPE_INT32, 1'b1, 30, 1);
+      fresh(run);
+      omq_gen_grp_job(run.mem, run.used, knobs, DESC, spec, run.info);
+      need = 64 * longint'(spec.rows) + 8192;
+      case (n)
+        5: omq_gen_part_scratch(run.mem, run.info, omq_mem_rd(run.mem, DESC + 24, 8), need - 1);
+        6: omq_gen_part_scratch(run.mem, run.info, omq_mem_rd(run.mem, DESC + 24, 8) + 32, need);
+        default: omq_gen_part_grp_mark(run.mem, run.info, CAPS_PART);
+      endcase
+      run_job(run, CAPS_PART);
+      check(run.status == run.info.intended, $sformatf("part numpy %0d: status %02h: %s", n,
+                                                       run.status, run.info.text));
+      mem_out = run.mem;
+      apply(mem_out, run.exp_data, run.exp_mask);
+      if (omq_dump_job($sformatf("%s/good/case%0d", dump_dir, n), run.mem, mem_out, DESC, 2, 3,
+                       CMPL, CAPS_PART))
+        dumped++;
+      if (n == 7) begin
+        keep_in  = run.mem;
+        keep_out = mem_out;
+      end
+    end
+    check(dumped == 8, "every partitioned job dumped");
+    check(run_checker_with(script, {dump_dir, "/good"}, "") == 0,
+          "NumPy checker on partitioned group-by jobs");
+
+    // OK record turned into PART_OVERFLOW, and a record dropped
+    for (int k = 0; k < 2; k++) begin
+      omq_mem_t     bad;
+      byte unsigned zeros[];
+      string        path = $sformatf("%s/bad%0d", dump_dir, k);
+      bad   = keep_out;
+      zeros = new[64];
+      if (k == 0) omq_mem_wr8(bad, CMPL + 96 + 1, OMQ_ST_PART_OVERFLOW);
+      else omq_mem_write_bytes(bad, run.info.out_addr + 64, 64, zeros);
+      void'(omq_dump_job(path, keep_in, bad, DESC, 2, 3, CMPL, CAPS_PART));
+      check(run_checker_with(script, path, {path, ".log"}) == 1,
+            $sformatf("partitioned corruption %0d detected", k));
+    end
+  endtask
+
+  // ==========================================================================
   // Test selection
   // ==========================================================================
 
@@ -1958,6 +2388,10 @@ module tb_model;
       "sort":           test_sort();
       "sort_random":    test_sort_random();
       "sort_numpy":     test_sort_numpy();
+      "part_hash":      test_part_hash();
+      "part_join":      test_part_join();
+      "part_groupby":   test_part_groupby();
+      "part_numpy":     test_part_numpy();
       default:     check(0, {"unknown test ", test_name});
     endcase
     $display("%0d checks, %0d failed", checks, errors);
