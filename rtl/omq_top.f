@@ -21,6 +21,7 @@ rtl/common/omq_sync.v
 rtl/cmd/omq_cmd.v
 rtl/cmd/omq_cmd_arb.v
 rtl/cmd/omq_cmd_fetch.v
+rtl/cmd/omq_cmd_prog.v
 rtl/cmd/omq_cmd_regs.v
 rtl/cmd/omq_cmd_seq.v
 rtl/cmd/omq_cmd_val.v

@@ -3,42 +3,59 @@
 // ============================================================================
 
 module omq_cmd_chk (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         cmd_ctl_req_valid_o,
-    input logic         cmd_cfg_valid_o,
-    input logic         cmd_phase_start_o,
-    input logic [  3:0] cmd_phase_mode_o,
-    input logic         cmd_phase_drain_o,
-    input logic         cmd_phase_flush_o,
-    input logic         cmd_wr_flush_o,
-    input logic [  8:0] unit_done_i,
-    input logic [  8:0] unit_ack_i,
-    input logic         srt_more_i,
-    input logic [  7:0] fch_opcode,
-    input logic [  7:0] fch_status,
-    input logic         fch_run,
-    input logic         cmd_cmpl_valid_o,
-    input logic         cmd_cmpl_ready_i,
-    input logic [ 47:0] cmd_cmpl_addr_o,
-    input logic [255:0] cmd_cmpl_data_o,
-    input logic         seq_take,
-    input logic [  1:0] arb_grant_ring,
-    input logic         seq_active,
-    input logic         seq_end,
-    input logic         seq_end_ok,
-    input logic [  1:0] seq_end_ring,
-    input logic [ 15:0] seq_end_index,
-    input logic [  3:0] regs_enable,
-    input logic [ 15:0] regs_log2,
-    input logic [ 63:0] regs_head,
-    input logic [171:0] regs_cmpl
+  input logic         clk,
+  input logic         rst_n,
+  input logic         cmd_ctl_req_valid_o,
+  input logic         cmd_cfg_valid_o,
+  input logic         cmd_phase_start_o,
+  input logic [  3:0] cmd_phase_mode_o,
+  input logic         cmd_phase_side_o,
+  input logic         cmd_phase_spill_o,
+  input logic [  5:0] cmd_phase_part_o,
+  input logic         cmd_phase_keep_o,
+  input logic         cmd_phase_drain_o,
+  input logic         cmd_phase_flush_o,
+  input logic         cmd_wr_flush_o,
+  input logic [  8:0] unit_done_i,
+  input logic [  8:0] unit_ack_i,
+  input logic [  8:0] unit_err_i,
+  input logic [ 71:0] unit_err_code_i,
+  input logic         srt_more_i,
+  input logic [  7:0] fch_opcode,
+  input logic [  7:0] fch_status,
+  input logic         fch_run,
+  input logic         cmd_cmpl_valid_o,
+  input logic         cmd_cmpl_ready_i,
+  input logic [ 47:0] cmd_cmpl_addr_o,
+  input logic [255:0] cmd_cmpl_data_o,
+  input logic         seq_take,
+  input logic [  1:0] arb_grant_ring,
+  input logic         seq_active,
+  input logic         seq_end,
+  input logic         seq_end_ok,
+  input logic [  1:0] seq_end_ring,
+  input logic [ 15:0] seq_end_index,
+  input logic [  3:0] regs_enable,
+  input logic [ 15:0] regs_log2,
+  input logic [ 63:0] regs_head,
+  input logic [171:0] regs_cmpl
 );
 
   localparam int WR = 2;
   localparam logic [8:0] WR_BIT = 9'd1 << WR;
   localparam int SRT = 7;
+  localparam int AGG = 6;
+  localparam logic [7:0] OP_JOIN = 8'h02;
+  localparam logic [7:0] OP_GROUPBY = 8'h03;
   localparam logic [7:0] OP_SORT = 8'h04;
+  localparam logic [7:0] ST_PART_OVERFLOW = 8'h11;
+  localparam logic [3:0] MODE_BUILD_A = 4'd1;
+  localparam logic [3:0] MODE_BUILD_B = 4'd2;
+  localparam logic [3:0] MODE_PROBE = 4'd3;
+  localparam logic [3:0] MODE_HISTOGRAM = 4'd4;
+  localparam logic [3:0] MODE_SCATTER = 4'd5;
+  localparam logic [3:0] MODE_AGGREGATE = 4'd6;
+  localparam logic [3:0] MODE_GROUP_OUT = 4'd7;
   localparam logic [3:0] MODE_RUN_GEN = 4'd8;
   localparam logic [3:0] MODE_MERGE = 4'd9;
 
@@ -115,8 +132,7 @@ module omq_cmd_chk (
   // A job whose checks found a fault (SORT_KEY_WIDE, SCRATCH_SMALL and the
   // rest) gets no configuration and no phase, so it writes only its record
   a_cfg_after_checks :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    cmd_cfg_valid_o |-> fch_status == 8'h00)
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_cfg_valid_o |-> fch_status == 8'h00)
   else $error("omq_cmd_chk: configuration sent for a job with status %0h", fch_status);
 
   a_start_after_checks :
@@ -127,16 +143,22 @@ module omq_cmd_chk (
   a_pulses_single :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_phase_start_o |=> !cmd_phase_start_o);
 
-  // Mode age in cycles, saturating at four
-  logic [3:0] mode_q;
-  logic [2:0] mode_age_q;
+  // Age in cycles of the mode and the attributes held with it, saturating
+  // at four
+  logic [12:0] mode;
+  logic [12:0] mode_q;
+  logic [ 2:0] mode_age_q;
+
+  assign mode = {
+    cmd_phase_mode_o, cmd_phase_side_o, cmd_phase_spill_o, cmd_phase_part_o, cmd_phase_keep_o
+  };
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mode_q     <= cmd_phase_mode_o;
+      mode_q     <= mode;
       mode_age_q <= 3'd4;
-    end else if (cmd_phase_mode_o != mode_q) begin
-      mode_q     <= cmd_phase_mode_o;
+    end else if (mode != mode_q) begin
+      mode_q     <= mode;
       mode_age_q <= 3'd1;
     end else if (mode_age_q != 3'd4) begin
       mode_age_q <= mode_age_q + 3'd1;
@@ -145,11 +167,157 @@ module omq_cmd_chk (
 
   a_mode_between_phases :
   assert property (@(posedge clk) disable iff (!rst_n)
-    cmd_phase_mode_o != mode_q |-> !phase_q && !cmd_phase_start_o);
+    mode != mode_q |-> !phase_q && !cmd_phase_start_o)
+  else $error("omq_cmd_chk: mode, side, spill, partition or keep changed in a phase");
 
   a_mode_before_start :
   assert property (@(posedge clk) disable iff (!rst_n)
-    cmd_phase_start_o |-> cmd_phase_mode_o == mode_q && mode_age_q == 3'd4);
+    cmd_phase_start_o |-> mode == mode_q && mode_age_q == 3'd4)
+  else $error("omq_cmd_chk: phase attributes held for less than four cycles before the start");
+
+  // ==========================================================================
+  // Partitioned jobs
+  // ==========================================================================
+
+  // Side only in the first pass, spill and partition only in the second
+  a_side_modes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_phase_start_o && cmd_phase_side_o |->
+      cmd_phase_mode_o inside {MODE_HISTOGRAM, MODE_SCATTER} && fch_opcode == OP_JOIN)
+  else $error("omq_cmd_chk: side 1 in mode %0d", cmd_phase_mode_o);
+
+  a_spill_modes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_phase_start_o && cmd_phase_spill_o |->
+      cmd_phase_mode_o inside {MODE_BUILD_A, MODE_BUILD_B, MODE_PROBE, MODE_AGGREGATE,
+                               MODE_GROUP_OUT})
+  else $error("omq_cmd_chk: spill set in mode %0d", cmd_phase_mode_o);
+
+  a_part_spill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_phase_start_o && (cmd_phase_part_o != 6'd0) |-> cmd_phase_spill_o)
+  else $error("omq_cmd_chk: partition %0d outside the second pass", cmd_phase_part_o);
+
+  // Previous phase of the job, and whether omq_agg overflowed in this job
+  logic       prev_valid_q;
+  logic [3:0] prev_mode_q;
+  logic       prev_side_q;
+  logic       prev_spill_q;
+  logic [5:0] prev_part_q;
+  logic       prev_keep_q;
+  logic       overflow_q;
+  logic       next_ok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prev_valid_q <= 1'b0;
+      prev_mode_q  <= '0;
+      prev_side_q  <= 1'b0;
+      prev_spill_q <= 1'b0;
+      prev_part_q  <= '0;
+      prev_keep_q  <= 1'b0;
+      overflow_q   <= 1'b0;
+    end else begin
+      if (seq_take) begin
+        prev_valid_q <= 1'b0;
+        prev_keep_q  <= 1'b0;
+      end else if (cmd_phase_start_o) begin
+        prev_valid_q <= 1'b1;
+        prev_mode_q  <= cmd_phase_mode_o;
+        prev_side_q  <= cmd_phase_side_o;
+        prev_spill_q <= cmd_phase_spill_o;
+        prev_part_q  <= cmd_phase_part_o;
+        prev_keep_q  <= cmd_phase_keep_o;
+      end
+      if (seq_take) overflow_q <= 1'b0;
+      else if (unit_err_i[AGG] && (unit_err_code_i[AGG*8+:8] == ST_PART_OVERFLOW))
+        overflow_q <= 1'b1;
+    end
+  end
+
+  // Successor of the previous phase in a JOIN or GROUPBY
+  always_comb begin
+    next_ok = 1'b0;
+    if (!prev_valid_q) begin
+      next_ok = !cmd_phase_spill_o && !cmd_phase_side_o &&
+                (fch_opcode == OP_JOIN ? cmd_phase_mode_o inside {MODE_BUILD_A, MODE_HISTOGRAM} :
+                                         cmd_phase_mode_o == MODE_AGGREGATE);
+    end else begin
+      case (prev_mode_q)
+        MODE_HISTOGRAM:
+        next_ok = cmd_phase_mode_o == MODE_SCATTER && cmd_phase_side_o == prev_side_q;
+        MODE_SCATTER:
+        next_ok = (fch_opcode == OP_JOIN && !prev_side_q) ?
+            cmd_phase_mode_o == MODE_HISTOGRAM && cmd_phase_side_o :
+            cmd_phase_mode_o == (fch_opcode == OP_JOIN ? MODE_BUILD_A : MODE_AGGREGATE) &&
+            cmd_phase_spill_o && cmd_phase_part_o == 6'd0;
+        MODE_BUILD_A:
+        next_ok = cmd_phase_mode_o == MODE_BUILD_B && cmd_phase_spill_o == prev_spill_q &&
+            cmd_phase_part_o == prev_part_q;
+        MODE_BUILD_B:
+        next_ok = cmd_phase_mode_o == MODE_PROBE && cmd_phase_spill_o == prev_spill_q &&
+            cmd_phase_part_o == prev_part_q;
+        MODE_PROBE:
+        next_ok = cmd_phase_mode_o == MODE_BUILD_A && prev_spill_q && cmd_phase_spill_o &&
+            prev_part_q != 6'd63 && cmd_phase_part_o == prev_part_q + 6'd1;
+        // A restart follows the first AGGREGATE once omq_agg overflowed
+        MODE_AGGREGATE:
+        next_ok = (cmd_phase_mode_o == MODE_GROUP_OUT && cmd_phase_spill_o == prev_spill_q &&
+                   cmd_phase_part_o == prev_part_q) ||
+            (cmd_phase_mode_o == MODE_HISTOGRAM && !prev_spill_q && overflow_q &&
+             !cmd_phase_side_o);
+        MODE_GROUP_OUT:
+        next_ok = cmd_phase_mode_o == MODE_AGGREGATE && prev_spill_q && cmd_phase_spill_o &&
+            prev_part_q != 6'd63 && cmd_phase_part_o == prev_part_q + 6'd1;
+        default: next_ok = 1'b0;
+      endcase
+    end
+  end
+
+  a_phase_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_phase_start_o && (fch_opcode inside {OP_JOIN, OP_GROUPBY}) |-> next_ok)
+  else
+    $error(
+        "omq_cmd_chk: phase %0d side %0d spill %0d partition %0d after phase %0d partition %0d",
+        cmd_phase_mode_o,
+        cmd_phase_side_o,
+        cmd_phase_spill_o,
+        cmd_phase_part_o,
+        prev_mode_q,
+        prev_part_q
+    );
+
+  // Keep is set in every phase of a partitioned job but its last, so an OK
+  // record follows a phase without it, and only a partitioned job sets it
+  a_keep_partitioned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_phase_start_o && cmd_phase_keep_o |->
+      cmd_phase_spill_o || cmd_phase_mode_o inside {MODE_HISTOGRAM, MODE_SCATTER})
+  else $error("omq_cmd_chk: keep set in a job without partitioning");
+
+  a_keep_until_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_phase_start_o && (cmd_phase_spill_o || cmd_phase_mode_o inside {MODE_HISTOGRAM,
+                                                                        MODE_SCATTER}) |->
+      cmd_phase_keep_o == !(cmd_phase_spill_o && cmd_phase_part_o == 6'd63 &&
+                            cmd_phase_mode_o inside {MODE_PROBE, MODE_GROUP_OUT}))
+  else
+    $error(
+        "omq_cmd_chk: keep %0d in mode %0d partition %0d",
+        cmd_phase_keep_o,
+        cmd_phase_mode_o,
+        cmd_phase_part_o
+    );
+
+  a_ok_after_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_cmpl_valid_o && (cmd_cmpl_data_o[15:8] == 8'h00) && (fch_opcode inside {OP_JOIN,
+                                                                                 OP_GROUPBY}) |->
+      prev_valid_q && !prev_keep_q &&
+      prev_mode_q == (fch_opcode == OP_JOIN ? MODE_PROBE : MODE_GROUP_OUT) &&
+      (!prev_spill_q || prev_part_q == 6'd63))
+  else $error("omq_cmd_chk: OK record after phase %0d partition %0d", prev_mode_q, prev_part_q);
 
   // ==========================================================================
   // Sort phases

@@ -41,6 +41,10 @@ module omq_cmd (
   cmd_cfg_data_o,
   cmd_phase_start_o,
   cmd_phase_mode_o,
+  cmd_phase_side_o,
+  cmd_phase_spill_o,
+  cmd_phase_part_o,
+  cmd_phase_keep_o,
   cmd_phase_drain_o,
   cmd_phase_flush_o,
   cmd_wr_flush_o,
@@ -109,6 +113,10 @@ module omq_cmd (
   output wire [OMQ_DATA_W-1:0] cmd_cfg_data_o;
   output wire cmd_phase_start_o;
   output wire [OMQ_MODE_W-1:0] cmd_phase_mode_o;
+  output wire cmd_phase_side_o;
+  output wire cmd_phase_spill_o;
+  output wire [OMQ_PART_W-1:0] cmd_phase_part_o;
+  output wire cmd_phase_keep_o;
   output wire cmd_phase_drain_o;
   output wire cmd_phase_flush_o;
   output wire cmd_wr_flush_o;
@@ -170,6 +178,8 @@ module omq_cmd (
   wire [             OMQ_COUNT_W-1:0] fch_rows_in;
   wire [          OMQ_RING_IDX_W-1:0] fch_index;
   wire [              OMQ_ADDR_W-1:0] fch_cmpl_addr;
+  wire                                fch_part;
+  wire [                  BYTE_W-1:0] fch_restart_code;
 
   assign cmd_busy_o = seq_active || arb_pending || regs_lite_busy;
 
@@ -245,49 +255,55 @@ module omq_cmd (
   // ==========================================================================
 
   omq_cmd_seq u_seq (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .seq_run_i        (regs_run),
-    .seq_enable_i     (regs_enable),
-    .seq_abort_i      (regs_abort),
-    .arb_grant_valid_i(arb_grant_valid),
-    .arb_grant_ring_i (arb_grant_ring),
-    .seq_take_o       (seq_take),
-    .seq_active_o     (seq_active),
-    .seq_ring_o       (seq_ring),
-    .seq_opcode_o     (seq_opcode),
-    .seq_end_o        (seq_end),
-    .seq_end_ok_o     (seq_end_ok),
-    .seq_end_ring_o   (seq_end_ring),
-    .seq_end_index_o  (seq_end_index),
-    .seq_end_code_o   (seq_end_code),
-    .seq_abort_o      (seq_abort),
-    .fch_end_i        (fch_end),
-    .fch_run_i        (fch_run),
-    .fch_status_i     (fch_status),
-    .fch_desc_read_i  (fch_desc_read),
-    .fch_opcode_i     (fch_opcode),
-    .fch_tag_i        (fch_tag),
-    .fch_rows_in_i    (fch_rows_in),
-    .fch_index_i      (fch_index),
-    .fch_cmpl_addr_i  (fch_cmpl_addr),
-    .cmd_phase_start_o(cmd_phase_start_o),
-    .cmd_phase_mode_o (cmd_phase_mode_o),
-    .cmd_phase_drain_o(cmd_phase_drain_o),
-    .cmd_phase_flush_o(cmd_phase_flush_o),
-    .cmd_wr_flush_o   (cmd_wr_flush_o),
-    .unit_done_i      (unit_done_i),
-    .unit_ack_i       (unit_ack_i),
-    .unit_err_i       (unit_err_i),
-    .unit_err_code_i  (unit_err_code_i),
-    .srt_more_i       (srt_more_i),
-    .cmd_cmpl_valid_o (cmd_cmpl_valid_o),
-    .cmd_cmpl_ready_i (cmd_cmpl_ready_i),
-    .cmd_cmpl_addr_o  (cmd_cmpl_addr_o),
-    .cmd_cmpl_data_o  (cmd_cmpl_data_o),
-    .wr_cmpl_done_i   (wr_cmpl_done_i),
-    .wr_cmpl_resp_i   (wr_cmpl_resp_i),
-    .wr_rows_out_i    (wr_rows_out_i)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .seq_run_i         (regs_run),
+    .seq_enable_i      (regs_enable),
+    .seq_abort_i       (regs_abort),
+    .arb_grant_valid_i (arb_grant_valid),
+    .arb_grant_ring_i  (arb_grant_ring),
+    .seq_take_o        (seq_take),
+    .seq_active_o      (seq_active),
+    .seq_ring_o        (seq_ring),
+    .seq_opcode_o      (seq_opcode),
+    .seq_end_o         (seq_end),
+    .seq_end_ok_o      (seq_end_ok),
+    .seq_end_ring_o    (seq_end_ring),
+    .seq_end_index_o   (seq_end_index),
+    .seq_end_code_o    (seq_end_code),
+    .seq_abort_o       (seq_abort),
+    .fch_end_i         (fch_end),
+    .fch_run_i         (fch_run),
+    .fch_status_i      (fch_status),
+    .fch_desc_read_i   (fch_desc_read),
+    .fch_opcode_i      (fch_opcode),
+    .fch_tag_i         (fch_tag),
+    .fch_rows_in_i     (fch_rows_in),
+    .fch_index_i       (fch_index),
+    .fch_cmpl_addr_i   (fch_cmpl_addr),
+    .fch_part_i        (fch_part),
+    .fch_restart_code_i(fch_restart_code),
+    .cmd_phase_start_o (cmd_phase_start_o),
+    .cmd_phase_mode_o  (cmd_phase_mode_o),
+    .cmd_phase_side_o  (cmd_phase_side_o),
+    .cmd_phase_spill_o (cmd_phase_spill_o),
+    .cmd_phase_part_o  (cmd_phase_part_o),
+    .cmd_phase_keep_o  (cmd_phase_keep_o),
+    .cmd_phase_drain_o (cmd_phase_drain_o),
+    .cmd_phase_flush_o (cmd_phase_flush_o),
+    .cmd_wr_flush_o    (cmd_wr_flush_o),
+    .unit_done_i       (unit_done_i),
+    .unit_ack_i        (unit_ack_i),
+    .unit_err_i        (unit_err_i),
+    .unit_err_code_i   (unit_err_code_i),
+    .srt_more_i        (srt_more_i),
+    .cmd_cmpl_valid_o  (cmd_cmpl_valid_o),
+    .cmd_cmpl_ready_i  (cmd_cmpl_ready_i),
+    .cmd_cmpl_addr_o   (cmd_cmpl_addr_o),
+    .cmd_cmpl_data_o   (cmd_cmpl_data_o),
+    .wr_cmpl_done_i    (wr_cmpl_done_i),
+    .wr_cmpl_resp_i    (wr_cmpl_resp_i),
+    .wr_rows_out_i     (wr_rows_out_i)
   );
 
   omq_cmd_fetch u_fetch (
@@ -309,6 +325,8 @@ module omq_cmd (
     .fch_rows_in_o      (fch_rows_in),
     .fch_index_o        (fch_index),
     .fch_cmpl_addr_o    (fch_cmpl_addr),
+    .fch_part_o         (fch_part),
+    .fch_restart_code_o (fch_restart_code),
     .val_clear_o        (val_clear),
     .val_valid_o        (val_valid),
     .val_index_o        (val_index),

@@ -21,6 +21,8 @@ module omq_cmd_fetch (
   fch_rows_in_o,
   fch_index_o,
   fch_cmpl_addr_o,
+  fch_part_o,
+  fch_restart_code_o,
   val_clear_o,
   val_valid_o,
   val_index_o,
@@ -72,8 +74,11 @@ module omq_cmd_fetch (
   localparam [FIELD_W-1:0] JOB_MAX = OMQ_JOB_MAX_BYTES;
   localparam [FIELD_W-1:0] TABLE_ROWS = OMQ_TBL_ENTRIES;
   localparam [FIELD_W-1:0] SORT_RUN_ROWS = OMQ_SRT_RUN;
-  localparam integer QUAD_W = FIELD_W - 1;
-  localparam integer UNIT_LOG2 = 8;
+  localparam integer ROWS_W = FIELD_W + 1;
+  localparam integer NEED_W = 40;
+  localparam integer END_W = OMQ_ADDR_W + 1;
+  localparam [NEED_W-1:0] JOIN_PAD = {8'd0, OMQ_SCR_JOIN_PAD[31:0]};
+  localparam [NEED_W-1:0] GROUP_PAD = {8'd0, OMQ_SCR_GROUP_PAD[31:0]};
   localparam integer LAST_CFG = SECTIONS + 1;
   localparam integer LAST_SEC = SECTIONS - 1;
   localparam [CFG_W-1:0] CFG_LAST = LAST_CFG[CFG_W-1:0];
@@ -82,6 +87,7 @@ module omq_cmd_fetch (
   localparam CAPS_JOIN = OMQ_CAPS_VALUE[OMQ_CAPS_JOIN];
   localparam CAPS_GROUPBY = OMQ_CAPS_VALUE[OMQ_CAPS_GROUPBY];
   localparam CAPS_SORT = OMQ_CAPS_VALUE[OMQ_CAPS_SORT];
+  localparam CAPS_PARTITION = OMQ_CAPS_VALUE[OMQ_CAPS_PARTITION];
 
   // States
   localparam [STATE_W-1:0] F_IDLE = 4'd0;
@@ -118,6 +124,8 @@ module omq_cmd_fetch (
   output wire [OMQ_COUNT_W-1:0] fch_rows_in_o;
   output wire [IDX_W-1:0] fch_index_o;
   output wire [OMQ_ADDR_W-1:0] fch_cmpl_addr_o;
+  output wire fch_part_o;
+  output wire [CODE_W-1:0] fch_restart_code_o;
   output wire val_clear_o;
   output wire val_valid_o;
   output wire [SEC_W-1:0] val_index_o;
@@ -220,16 +228,17 @@ module omq_cmd_fetch (
   assign rd_ctl_ready_o      = ctl_recv;
 
   // Descriptor fields
-  wire [           OP_W-1:0] desc_opcode;
-  wire [           OP_W-1:0] desc_flags;
-  wire [        FIELD_W-1:0] desc_job_len;
-  wire [          TAG_W-1:0] desc_job_addr;
-  wire [               15:0] desc_scr_high;
-  wire [        FIELD_W-1:0] desc_rows_a;
-  wire [        FIELD_W-1:0] desc_rows_b;
-  wire [          TAG_W-1:0] desc_tag;
-  wire [ OMQ_BURST_LOG2-1:0] desc_scr_align;
-  wire [TAG_W-UNIT_LOG2-1:0] desc_scr_units;
+  wire [          OP_W-1:0] desc_opcode;
+  wire [          OP_W-1:0] desc_flags;
+  wire [       FIELD_W-1:0] desc_job_len;
+  wire [         TAG_W-1:0] desc_job_addr;
+  wire [              15:0] desc_scr_high;
+  wire [       FIELD_W-1:0] desc_rows_a;
+  wire [       FIELD_W-1:0] desc_rows_b;
+  wire [         TAG_W-1:0] desc_tag;
+  wire [OMQ_BURST_LOG2-1:0] desc_scr_align;
+  wire [    OMQ_ADDR_W-1:0] desc_scr_addr;
+  wire [         TAG_W-1:0] desc_scr_size;
 
   assign desc_opcode    = desc_q[OMQ_DESC_OPCODE*8+:OP_W];
   assign desc_flags     = desc_q[OMQ_DESC_FLAGS*8+:OP_W];
@@ -240,7 +249,8 @@ module omq_cmd_fetch (
   assign desc_rows_b    = desc_q[OMQ_DESC_ROWS_B*8+:FIELD_W];
   assign desc_tag       = desc_q[OMQ_DESC_TAG*8+:TAG_W];
   assign desc_scr_align = desc_q[OMQ_DESC_SCR_ADDR*8+:OMQ_BURST_LOG2];
-  assign desc_scr_units = desc_q[OMQ_DESC_SCR_SIZE*8+UNIT_LOG2+:TAG_W-UNIT_LOG2];
+  assign desc_scr_addr  = desc_q[OMQ_DESC_SCR_ADDR*8+:OMQ_ADDR_W];
+  assign desc_scr_size  = desc_q[OMQ_DESC_SCR_SIZE*8+:TAG_W];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -301,6 +311,7 @@ module omq_cmd_fetch (
   reg                    dck_bad_opcode_q;
   reg                    dck_unsupported_q;
   reg                    dck_bad_job_q;
+  reg                    dck_part_q;
   reg  [OMQ_COUNT_W-1:0] dck_rows_in_q;
   reg                    dck_op_built;
   wire                   dck_join;
@@ -316,14 +327,15 @@ module omq_cmd_fetch (
     endcase
   end
 
-  // This build has no partitioning, so a JOIN that needs it is unsupported
+  // A build without partitioning rejects a JOIN that needs it
   assign dck_join        = desc_opcode == OMQ_OP_JOIN;
   assign dck_partitioned = (desc_rows_a > TABLE_ROWS) || desc_flags[OMQ_FLAG_PARTITION];
 
   always @(posedge clk) begin
     if (fch_state_q == F_DCHECK) begin
       dck_bad_opcode_q <= (desc_opcode < OMQ_OP_FILTER) || (desc_opcode > OMQ_OP_SORT);
-      dck_unsupported_q <= !dck_op_built || (dck_join && dck_partitioned);
+      dck_unsupported_q <= !dck_op_built || (dck_join && dck_partitioned && !CAPS_PARTITION);
+      dck_part_q <= dck_join && dck_partitioned && CAPS_PARTITION;
       dck_bad_job_q     <= (desc_job_len == {FIELD_W{1'b0}}) || (|desc_job_len[4:0]) ||
                            (desc_job_len > JOB_MAX) || (|desc_job_addr[4:0]) ||
                            (|desc_job_addr[TAG_W-1:OMQ_ADDR_W]) ||
@@ -335,31 +347,59 @@ module omq_cmd_fetch (
   end
 
   // ==========================================================================
-  // Sort scratch checks
+  // Scratch checks
   // ==========================================================================
 
-  // The two halves together take ROWS_A / 4 rounded up in units of 256
-  // bytes, so the size is compared in those units. The rounding add and the
-  // compare take a cycle each.
-  reg              scr_spill_q;
-  reg [QUAD_W-1:0] scr_quads_q;
-  reg              scr_small_q;
-  reg              scr_bad_q;
+  // The required size is 64 x ROWS_A rounded up to four rows for a SORT
+  // that spills, 32 x (ROWS_A + ROWS_B) + 16384 for a partitioned JOIN and
+  // 64 x ROWS_A + 8192 for a GROUPBY, which uses it only at its restart.
+  // The stages run freely: the descriptor holds still from F_DCHECK to the
+  // end of the job, and the first result is used after the whole job block.
+  reg               scr_sort_q;
+  reg               scr_join_q;
+  reg  [ROWS_W-1:0] scr_rows_q;
+  reg               scr_wide_q;
+  reg  [NEED_W-1:0] scr_pad_q;
+  reg  [NEED_W-1:0] scr_need_q;
+  reg               scr_small_q;
+  reg  [ END_W-1:0] scr_end_q;
+  reg               scr_over_q;
+  wire              scr_align_bad;
 
   always @(posedge clk) begin
-    if (fch_state_q == F_DCHECK) begin
-      scr_spill_q <= (desc_opcode == OMQ_OP_SORT) && (desc_rows_a > SORT_RUN_ROWS);
-      scr_quads_q <= {1'b0, desc_rows_a[FIELD_W-1:2]} + {{(QUAD_W - 1) {1'b0}}, |desc_rows_a[1:0]};
+    scr_sort_q <= (desc_opcode == OMQ_OP_SORT) && (desc_rows_a > SORT_RUN_ROWS);
+    scr_join_q <= dck_part_q;
+    if (desc_opcode == OMQ_OP_SORT) begin
+      scr_rows_q <= ({1'b0, desc_rows_a} + 33'd3) & ~33'd3;
+      scr_wide_q <= 1'b1;
+      scr_pad_q  <= {NEED_W{1'b0}};
+    end else if (dck_join) begin
+      scr_rows_q <= {1'b0, desc_rows_a} + {1'b0, desc_rows_b};
+      scr_wide_q <= 1'b0;
+      scr_pad_q  <= JOIN_PAD;
+    end else begin
+      scr_rows_q <= {1'b0, desc_rows_a};
+      scr_wide_q <= 1'b1;
+      scr_pad_q  <= GROUP_PAD;
     end
-    if (fch_state_q == F_DSTATUS) begin
-      scr_small_q <= scr_spill_q && !(|desc_scr_units[TAG_W-UNIT_LOG2-1:QUAD_W]) &&
-                     (desc_scr_units[QUAD_W-1:0] < scr_quads_q);
-      scr_bad_q <= scr_spill_q && (|desc_scr_align);
-    end
+
+    scr_need_q  <= (scr_wide_q ? {1'b0, scr_rows_q, 6'd0} : {2'b00, scr_rows_q, 5'd0}) + scr_pad_q;
+
+    scr_small_q <= !(|desc_scr_size[TAG_W-1:NEED_W]) && (desc_scr_size[NEED_W-1:0] < scr_need_q);
+    scr_end_q   <= {1'b0, desc_scr_addr} + {{(END_W - NEED_W) {1'b0}}, scr_need_q};
+
+    scr_over_q  <= scr_end_q[END_W-1] && (|scr_end_q[END_W-2:0]);
   end
 
-  assign val_scr_small_o = scr_small_q;
-  assign val_scr_bad_o   = scr_bad_q;
+  assign scr_align_bad = |desc_scr_align;
+
+  // The area end is checked for partitioned jobs only
+  assign val_scr_small_o = (scr_sort_q || scr_join_q) && scr_small_q;
+  assign val_scr_bad_o = (scr_sort_q && scr_align_bad) ||
+                         (scr_join_q && (scr_align_bad || scr_over_q));
+  assign fch_part_o = dck_part_q;
+  assign fch_restart_code_o = scr_small_q ? OMQ_ST_SCRATCH_SMALL :
+                              (scr_align_bad || scr_over_q) ? OMQ_ST_BAD_JOB : OMQ_ST_OK;
 
   // ==========================================================================
   // Job block: section store, zero fill and validation feed

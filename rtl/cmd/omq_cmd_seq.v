@@ -29,8 +29,14 @@ module omq_cmd_seq (
   fch_rows_in_i,
   fch_index_i,
   fch_cmpl_addr_i,
+  fch_part_i,
+  fch_restart_code_i,
   cmd_phase_start_o,
   cmd_phase_mode_o,
+  cmd_phase_side_o,
+  cmd_phase_spill_o,
+  cmd_phase_part_o,
+  cmd_phase_keep_o,
   cmd_phase_drain_o,
   cmd_phase_flush_o,
   cmd_wr_flush_o,
@@ -50,6 +56,7 @@ module omq_cmd_seq (
 
   `include "omq_cfg.vh"
   `include "omq_job.vh"
+  `include "omq_regs.vh"
   `include "omq_stream.vh"
 
   // Widths
@@ -62,6 +69,8 @@ module omq_cmd_seq (
 
   // Fixed values
   localparam [OMQ_UNITS-1:0] WR_BIT = 9'd1 << OMQ_UNIT_WR;
+  localparam [OMQ_UNITS-1:0] AGG_BIT = 9'd1 << OMQ_UNIT_AGG;
+  localparam CAPS_PARTITION = OMQ_CAPS_VALUE[OMQ_CAPS_PARTITION];
 
   // States
   localparam [STATE_W-1:0] S_IDLE = 4'd0;
@@ -77,6 +86,7 @@ module omq_cmd_seq (
   localparam [STATE_W-1:0] S_CMPL = 4'd10;
   localparam [STATE_W-1:0] S_CWAIT = 4'd11;
   localparam [STATE_W-1:0] S_END = 4'd12;
+  localparam [STATE_W-1:0] S_REGROUP = 4'd13;
 
   // A grant is used only after five idle cycles, so that the HEAD update of
   // the last job has passed through every arbiter stage.
@@ -112,8 +122,14 @@ module omq_cmd_seq (
   input wire [OMQ_COUNT_W-1:0] fch_rows_in_i;
   input wire [IDX_W-1:0] fch_index_i;
   input wire [OMQ_ADDR_W-1:0] fch_cmpl_addr_i;
+  input wire fch_part_i;
+  input wire [CODE_W-1:0] fch_restart_code_i;
   output wire cmd_phase_start_o;
   output wire [OMQ_MODE_W-1:0] cmd_phase_mode_o;
+  output wire cmd_phase_side_o;
+  output wire cmd_phase_spill_o;
+  output wire [OMQ_PART_W-1:0] cmd_phase_part_o;
+  output wire cmd_phase_keep_o;
   output wire cmd_phase_drain_o;
   output wire cmd_phase_flush_o;
   output wire cmd_wr_flush_o;
@@ -169,56 +185,30 @@ module omq_cmd_seq (
   // Phase program
   // ==========================================================================
 
-  reg  [OMQ_MODE_W-1:0] ph_mode_next;
-  reg  [OMQ_MODE_W-1:0] ph_mode_first;
-  wire                  ph_last;
-  wire                  ph_join;
-  wire                  ph_group;
-  wire                  ph_sort;
-  reg  [OMQ_MODE_W-1:0] ph_mode_q;
-  reg                   ph_more_q;
+  wire ph_last;
+  wire ph_regroup;
+  wire ph_enter_mode;
+  wire ph_restart_go;
 
-  assign ph_join = fch_opcode_i == OMQ_OP_JOIN;
-  assign ph_group = fch_opcode_i == OMQ_OP_GROUPBY;
-  assign ph_sort = fch_opcode_i == OMQ_OP_SORT;
-  assign ph_last  = ph_join  ? (ph_mode_q == OMQ_MODE_PROBE) :
-                    ph_group ? (ph_mode_q == OMQ_MODE_GROUP_OUT) :
-                    ph_sort  ? !ph_more_q : 1'b1;
-
-  always @(*) begin
-    if (ph_join) begin
-      ph_mode_first = OMQ_MODE_BUILD_A;
-    end else if (ph_group) begin
-      ph_mode_first = OMQ_MODE_AGGREGATE;
-    end else if (ph_sort) begin
-      ph_mode_first = OMQ_MODE_RUN_GEN;
-    end else begin
-      ph_mode_first = OMQ_MODE_SCAN;
-    end
-  end
-
-  always @(*) begin
-    case (ph_mode_q)
-      OMQ_MODE_BUILD_A:   ph_mode_next = OMQ_MODE_BUILD_B;
-      OMQ_MODE_BUILD_B:   ph_mode_next = OMQ_MODE_PROBE;
-      OMQ_MODE_AGGREGATE: ph_mode_next = OMQ_MODE_GROUP_OUT;
-      OMQ_MODE_RUN_GEN:   ph_mode_next = OMQ_MODE_MERGE;
-      OMQ_MODE_MERGE:     ph_mode_next = OMQ_MODE_MERGE;
-      default:            ph_mode_next = ph_mode_first;
-    endcase
-  end
-
-  // srt_more is valid only with the done pulse of omq_srt, and the drain
-  // waits for that pulse, so the flag is settled before omq_wr ends the phase
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ph_more_q <= 1'b0;
-    end else if (cmd_phase_start_o) begin
-      ph_more_q <= 1'b0;
-    end else if (unit_done_i[OMQ_UNIT_SRT]) begin
-      ph_more_q <= srt_more_i;
-    end
-  end
+  omq_cmd_prog u_prog (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .prog_load_i      (ph_enter_mode),
+    .prog_first_i     (seq_state_q == S_FETCH),
+    .prog_restart_i   (ph_restart_go),
+    .prog_opcode_i    (fch_opcode_i),
+    .prog_part_job_i  (fch_part_i),
+    .prog_start_i     (cmd_phase_start_o),
+    .srt_done_i       (unit_done_i[OMQ_UNIT_SRT]),
+    .srt_more_i       (srt_more_i),
+    .prog_last_o      (ph_last),
+    .prog_regroup_o   (ph_regroup),
+    .cmd_phase_mode_o (cmd_phase_mode_o),
+    .cmd_phase_side_o (cmd_phase_side_o),
+    .cmd_phase_spill_o(cmd_phase_spill_o),
+    .cmd_phase_part_o (cmd_phase_part_o),
+    .cmd_phase_keep_o (cmd_phase_keep_o)
+  );
 
   // ==========================================================================
   // Phase control
@@ -237,7 +227,8 @@ module omq_cmd_seq (
   wire                    ph_wr_finished;
   wire                    ph_producers_done;
   wire                    ph_others_acked;
-  wire                    ph_enter_mode;
+  wire                    ph_overflow;
+  reg                     ph_restart_q;
   integer                 unit;
 
   assign ph_err_any = |unit_err_i;
@@ -245,6 +236,14 @@ module omq_cmd_seq (
   assign ph_producers_done = &(ph_done_q | WR_BIT);
   assign ph_others_acked = &(ph_ack_q | WR_BIT);
   assign ph_enter_mode = (seq_state_q != S_MODE) && (seq_state_next == S_MODE);
+  assign ph_restart_go = seq_state_q == S_REGROUP;
+
+  // The first AGGREGATE of a GROUPBY restarts partitioned on a PART_OVERFLOW
+  // of omq_agg, unless another unit fails in the same cycle or an abort is
+  // pending. Either of those ends the job as usual.
+  assign ph_overflow = CAPS_PARTITION && ph_regroup && (unit_err_i == AGG_BIT) &&
+                       (unit_err_code_i[OMQ_UNIT_AGG*CODE_W+:CODE_W] == OMQ_ST_PART_OVERFLOW) &&
+                       !seq_abort_now;
 
   // Code of the lowest unit reporting an error
   always @(*) begin
@@ -259,7 +258,6 @@ module omq_cmd_seq (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ph_start_q      <= 1'b0;
-      ph_mode_q       <= OMQ_MODE_SCAN;
       ph_hold_q       <= {HOLD_W{1'b0}};
       ph_drain_q      <= 1'b0;
       ph_drain_sent_q <= 1'b0;
@@ -267,6 +265,7 @@ module omq_cmd_seq (
       ph_wr_flush_q   <= 1'b0;
       ph_done_q       <= {OMQ_UNITS{1'b0}};
       ph_ack_q        <= {OMQ_UNITS{1'b0}};
+      ph_restart_q    <= 1'b0;
     end else begin
       ph_start_q    <= 1'b0;
       ph_drain_q    <= 1'b0;
@@ -275,7 +274,6 @@ module omq_cmd_seq (
 
       // The mode changes only between phases
       if (ph_enter_mode) begin
-        ph_mode_q <= (seq_state_q == S_FETCH) ? ph_mode_first : ph_mode_next;
         ph_hold_q <= {HOLD_W{1'b0}};
       end else if (seq_state_q == S_MODE) begin
         ph_hold_q <= ph_hold_q + 2'd1;
@@ -300,19 +298,23 @@ module omq_cmd_seq (
       // registered on the way into S_FLUSH, because omq_wr may end the phase
       // in the next cycle and a flush one cycle later would follow that end.
       if ((seq_state_q == S_RUN) && (seq_state_next == S_FLUSH)) begin
-        ph_flush_q <= 1'b1;
-        ph_ack_q   <= {OMQ_UNITS{1'b0}};
+        ph_flush_q   <= 1'b1;
+        ph_ack_q     <= {OMQ_UNITS{1'b0}};
+        ph_restart_q <= ph_overflow;
       end else if (seq_state_q == S_WFLUSH) begin
         ph_wr_flush_q <= 1'b1;
         ph_ack_q      <= {OMQ_UNITS{1'b0}};
       end else begin
         ph_ack_q <= ph_ack_q | unit_ack_i;
       end
+
+      if (seq_state_q == S_REGROUP) begin
+        ph_restart_q <= 1'b0;
+      end
     end
   end
 
   assign cmd_phase_start_o = ph_start_q;
-  assign cmd_phase_mode_o  = ph_mode_q;
   assign cmd_phase_drain_o = ph_drain_q;
   assign cmd_phase_flush_o = ph_flush_q;
   assign cmd_wr_flush_o    = ph_wr_flush_q;
@@ -360,10 +362,14 @@ module omq_cmd_seq (
         S_FETCH: begin
           job_status_q <= fch_status_i;
         end
+        // A restart leaves the status at OK until its scratch checks
         S_RUN: begin
-          if (ph_err_any && !ph_wr_finished) begin
+          if (ph_err_any && !ph_wr_finished && !ph_overflow) begin
             job_status_q <= ph_err_code;
           end
+        end
+        S_REGROUP: begin
+          job_status_q <= fch_restart_code_i;
         end
         S_CWAIT: begin
           if (wr_cmpl_done_i) begin
@@ -449,7 +455,17 @@ module omq_cmd_seq (
       S_WFLUSH: seq_state_next = S_WACK;
       S_WACK: begin
         if (!ph_wr_flush_q && ph_ack_q[OMQ_UNIT_WR]) begin
+          seq_state_next = ph_restart_q ? S_REGROUP : S_RECORD;
+        end
+      end
+
+      // Scratch checks of the restart, then HISTOGRAM. An abort up to the
+      // start of HISTOGRAM ends the job with ABORTED.
+      S_REGROUP: begin
+        if (seq_abort_now || (fch_restart_code_i != OMQ_ST_OK)) begin
           seq_state_next = S_RECORD;
+        end else begin
+          seq_state_next = S_MODE;
         end
       end
       S_RECORD: seq_state_next = S_CMPL;

@@ -184,3 +184,8 @@ localparam integer OMQ_PART_COUNT_W   = 32;
 localparam integer OMQ_PART_BUILD_MAX = 16384;
 localparam integer OMQ_PART_TBL_W     = 73;
 localparam integer OMQ_PART_HSH_DEPTH = 16;
+
+// Scratch area of a partitioned job: record bytes per row, plus a pad that
+// covers the rounding of every region to 128 bytes
+localparam integer OMQ_SCR_JOIN_PAD   = 16384;
+localparam integer OMQ_SCR_GROUP_PAD  = 8192;
