@@ -199,6 +199,9 @@ module tb_part;
   int            phases_run = 0;
   bit     [ 5:0] last_take_stream;
   int            last_take_cycle = -10;
+  int            scat_first_cycle;
+  int            scat_beats = 0;
+  real           scat_rate = 0.0;
 
   function automatic void fail(input string msg);
     errors++;
@@ -374,8 +377,10 @@ module tb_part;
     if (wr_data != expected.data)
       fail($sformatf("partition %0d beat data %h, expected %h", wr_stream, wr_data, expected.data));
     if (last_take_cycle == cycle - 1 && last_take_stream == wr_stream) same_back_to_back++;
+    if (scat_beats == 0) scat_first_cycle = cycle;
     last_take_cycle  = cycle;
     last_take_stream = wr_stream;
+    scat_beats++;
     beats_checked++;
   endfunction
 
@@ -613,6 +618,7 @@ module tb_part;
       rows_expect = ref_count[req_mode==OMQ_MODE_PROBE][req_part];
     end
 
+    scat_beats  = 0;
     done_count  = 0;
     err_count   = 0;
     ack_count   = 0;
@@ -669,6 +675,8 @@ module tb_part;
       if (!hist && !scat && !second && done_cycle != start_cycle + 1)
         fail($sformatf(
              "done %0d cycles after the start of mode %0d", done_cycle - start_cycle, req_mode));
+      if (scat && scat_beats != 0)
+        scat_rate = real'(scat_beats) / real'(last_take_cycle - scat_first_cycle + 1);
       if (wr_left() != 0) fail($sformatf("%0d partition beats missing at done", wr_left()));
       if (exp_snk.size() != 0) fail($sformatf("%0d sink transfers missing", exp_snk.size()));
       if (exp_ctx.size() != 0) fail($sformatf("%0d context entries missing", exp_ctx.size()));
@@ -955,6 +963,12 @@ module tb_part;
       make_rows(1'b0, 1500, 3, 6'd0);
       make_rows(1'b1, 1500, 1, 6'($urandom));
       run_job();
+
+      // Beats leave one a cycle without backpressure
+      if (round == 0) begin
+        $display("scatter rate %.3f beats a cycle", scat_rate);
+        if (scat_rate < 0.99) fail($sformatf("scatter rate %.3f beats a cycle", scat_rate));
+      end
     end
     if (same_back_to_back < 1000)
       fail($sformatf("only %0d back-to-back beats of one partition", same_back_to_back));
