@@ -166,6 +166,87 @@ sort_rate_*      Records a cycle in run generation, in the final merge pass
                  200-cycle memory, failing below 0.99
 ================ ==========================================================
 
+The tests of partitioned jobs are listed below. They run with a 200-cycle
+memory, random stalls and out-of-order returns unless a rate is measured.
+Outputs are compared with the model as multisets, output regions are filled
+with a fixed pattern beforehand, and no byte past ROWS_OUT records may be
+written. A completed job may write its scratch area only up to the size
+that the Interface Specification, section 6.7, requires.
+
+======================= ===================================================
+Test                    Content
+======================= ===================================================
+join_spill_inner,       A 65,536-row build (four times the table) with
+join_spill_left,        nulls and duplicates on one to three key columns
+join_spill_semi,        of mixed types, uniform keys for inner and anti
+join_spill_anti         joins and skewed keys for left outer and semi
+                        joins, at most 16 rows a key
+groupby_spill_uniform,  65,536 rows with 30,000 uniform or 20,000 skewed
+groupby_spill_skewed    groups, nullable keys, the skewed one also
+                        against NumPy
+groupby_spill_aggs      About 32,768 groups with SUM, MIN, MAX, COUNT and
+                        COUNT(*), nulls and DECIMAL64 SUM overflow, against
+                        the model and NumPy
+join_spill_dense        Forced joins of every type with zero to three
+                        build keys a partition, misses and null probe keys,
+                        so that most phases add one to three records to the
+                        kept output stream
+groupby_spill_dense     A restarted group-by whose partitions past the
+                        first hold one to three groups each
+groupby_restart_err     A one-time read SLVERR on the key column at 16 row
+                        positions around the overflow. The outcome follows
+                        the order in which omq_cmd sees the two faults:
+                        READ_SLVERR when the read error comes first, a
+                        completed job when the response is drained by the
+                        restart flush
+groupby_restart_abort   Aborts swept cycle by cycle across the overflow,
+                        then through the restart flush to HISTOGRAM, each
+                        ending ABORTED, then a clean restarted group-by
+groupby_restart_scratch SCRATCH_SMALL, BAD_JOB and their order at the
+                        restart (one byte short, misaligned, both, the area
+                        ending past 2^48 and exactly at it), and the same
+                        faults ignored by a group-by of 8,192 groups
+join_spill_overflow     16,384 build keys of one partition beside null-key
+                        rows (completes), 16,385 keys, and 16,384 keys with
+                        one duplicate (PART_OVERFLOW)
+groupby_spill_overflow  8,192 and 8,193 groups in one partition beside 500
+                        in others
+groupby_spill_limit     Exactly 8,192 groups with an unusable scratch area,
+                        and 8,193 groups, against NumPy
+groupby_spill_cross     A group count that crosses the table size halfway
+                        through the input, and one key over 65,536 rows
+join_spill_strided      Strided int64 keys and a two-column key with a
+                        constant low column over 20,384 build rows
+join_spill_scratch      Forced join with the scratch area at the limit,
+                        one byte short, misaligned, both, and of size zero
+join_spill_scratch_top  Scratch area ending exactly at 2^48 (completes)
+                        and one block past it (BAD_JOB), forced and by size
+join_spill_edges        Forced joins of every type with an empty build
+                        side, an empty probe side and all probe keys null
+join_spill_capacity     CAPACITY one below and exactly at the output of
+                        forced and of 16,584-row builds
+join_spill_errors       Write SLVERR and DECERR on a SCATTER burst, read
+                        SLVERR and DECERR on a partition record read in the
+                        second pass, each followed by a clean join
+join_spill_abort        Aborts at random points of HISTOGRAM, SCATTER and
+                        the second pass, each followed by a partitioned
+                        join on another ring
+join_spill_reset        Reset in mid-scatter, then a partitioned join
+part_back_to_back       Forced, restarted and plain JOIN and GROUPBY jobs
+                        and a FILTER posted together on the four rings
+join_spill_rate,        Cycles a row from the first descriptor read to the
+groupby_spill_rate      record's write response and SCATTER beats a cycle
+                        for a 65,536 by 65,536 join and a group-by of
+                        65,536 distinct keys, without stalls (reported, no
+                        bound)
+======================= ===================================================
+
+The model bench checks the partition hash against hand-computed products
+(part_hash), partitioned results against the same job without partitioning,
+the scratch checks and their order and the per-partition limits (part_join,
+part_groupby), and the NumPy group-by checker with partitioning against
+corrupted records (part_numpy).
+
 4. Planned cases
 ================
 
@@ -175,9 +256,6 @@ when its unit lands.
 =========================================== ================================
 Case                                        Unit
 =========================================== ================================
-Strided int64 keys and a two-column key     omq_part
-with a constant low column spread over
-the 64 partitions
 Q-channel request with an aborted ring      omq_pwr
 holding descriptors, and accept around
 register writes and job starts

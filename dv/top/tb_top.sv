@@ -13,7 +13,7 @@ module tb_top;
 `include "omq_stream.vh"
 
   // Build constants
-  localparam bit [31:0] CAPS = 32'h0000_000F;
+  localparam bit [31:0] CAPS = 32'h0000_004F;
   localparam longint unsigned WIN_BASE = 64'h0000_1000_0000;
   localparam longint unsigned WIN_BYTES = 64'h0000_4000_0000;
   localparam real BW_TARGET = 90.0;
@@ -563,6 +563,7 @@ module tb_top;
 
   `include "tb_top_tests.svh"
   `include "tb_top_sort_tests.svh"
+  `include "tb_top_part_tests.svh"
 
   // ==========================================================================
   // Test selection
@@ -633,7 +634,9 @@ module tb_top;
       "groupby_rate_one":     test_groupby_rate("one", 1);
       "groupby_rate_1k":      test_groupby_rate("1k", 1000);
       "groupby_rate_8k":      test_groupby_rate("8k", 8000);
-      default:           test_sort_named(test_name);
+      default:
+      if (part_test_known(test_name)) test_part_named(test_name);
+      else test_sort_named(test_name);
     endcase
 
     repeat (10) @(posedge clk);
