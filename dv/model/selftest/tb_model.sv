@@ -1972,7 +1972,9 @@ module tb_model;
     bit                      taken[longint unsigned];
 
     check(omq_ref_part(128'd0) == 0, "partition of zero");
-    check(omq_ref_part(128'd1) == 39, "partition of 1 (hash 9E37...)");
+    // +MUTATE makes this expected value wrong, to show the test can fail
+    check(omq_ref_part(128'd1) == ($test$plusargs("MUTATE") ? 38 : 39),
+          "partition of 1 (hash 9E37...)");
     check(omq_ref_part(128'd2) == 15, "partition of 2 (hash 3C6E...)");
     check(omq_ref_part(128'd1 << 64) == 48, "partition of 2^64 (hash C2B2...)");
     check(omq_ref_part({64'd1, 64'd1}) == 23, "partition of 2^64 + 1 (hash 5C85...)");
@@ -2292,7 +2294,7 @@ module tb_model;
       end
       part_grp(run, keys, key_ok);
       run_job(run, CAPS_PART);
-      expect_status(run, extra ? OMQ_ST_PART_OVERFLOW : OMQ_ST_OK,
+      expect_status(run, extra ^ $test$plusargs("MUTATE") ? OMQ_ST_PART_OVERFLOW : OMQ_ST_OK,
                     $sformatf("partition of %0d groups", OMQ_MAX_GROUPS + extra));
       check(run.info.intended == run.status, "generator aims at the partition status");
       if (!extra) check(run.rows_out == OMQ_MAX_GROUPS + 500, "groups beside the full partition");
