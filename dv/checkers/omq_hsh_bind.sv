@@ -32,5 +32,13 @@ bind omq_hsh omq_hsh_chk u_omq_hsh_chk (
   .hsh_valid_s1        (hsh_valid_s1),
   .hsh_side_in_ready   (hsh_side_in_ready),
   .hsh_hash_push       (hsh_hash_push),
-  .hsh_hash_in_ready   (hsh_hash_in_ready)
+  .hsh_hash_in_ready   (hsh_hash_in_ready),
+  .hsh_spill           (hsh_spill),
+  .rd_rec_valid_i      (rd_rec_valid_i),
+  .rd_rec_ctx_i        (rd_rec_ctx_i),
+  .hsh_rec_pop_o       (hsh_rec_pop_o),
+  .rec_push            (rec_push),
+  .rec_in_ready        (rec_in_ready),
+  .rec_level           (rec_level),
+  .rec_run_q           (rec_run_q)
 );

@@ -32,7 +32,15 @@ module omq_hsh_chk (
   input logic         hsh_valid_s1,
   input logic         hsh_side_in_ready,
   input logic         hsh_hash_push,
-  input logic         hsh_hash_in_ready
+  input logic         hsh_hash_in_ready,
+  input logic         hsh_spill,
+  input logic         rd_rec_valid_i,
+  input logic [  3:0] rd_rec_ctx_i,
+  input logic         hsh_rec_pop_o,
+  input logic         rec_push,
+  input logic         rec_in_ready,
+  input logic [  4:0] rec_level,
+  input logic         rec_run_q
 );
 
   localparam int SEL_W = 629;
@@ -200,5 +208,58 @@ module omq_hsh_chk (
   a_ack_after_flush :
   assert property (@(posedge clk) disable iff (!rst_n) hsh_ack_o |-> chk_flush_open_q)
   else $error("omq_hsh_chk: ack without a flush");
+
+  // ==========================================================================
+  // Partition record FIFO and its credits
+  // ==========================================================================
+
+  // omq_rd holds 16 credits for context 0 from the start of a second-pass
+  // phase, spends one per beat and gets one back per pop
+  localparam int REC_CREDITS = 16;
+
+  int   chk_rec_credit_q;
+  logic chk_rec_phase_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_rec_credit_q <= 0;
+      chk_rec_phase_q  <= 1'b0;
+    end else if (cmd_phase_flush_i) begin
+      chk_rec_credit_q <= 0;
+      chk_rec_phase_q  <= 1'b0;
+    end else if (cmd_phase_start_i) begin
+      chk_rec_credit_q <= hsh_spill ? REC_CREDITS : 0;
+      chk_rec_phase_q  <= hsh_spill;
+    end else begin
+      chk_rec_credit_q <= chk_rec_credit_q - int'(rec_push) + int'(hsh_rec_pop_o);
+      if (hsh_done_o) chk_rec_phase_q <= 1'b0;
+    end
+  end
+
+  a_rec_room :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_push |-> rec_in_ready)
+  else $error("omq_hsh_chk: partition record pushed into a full FIFO");
+
+  a_rec_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    chk_rec_phase_q |-> (chk_rec_credit_q >= 0) && (chk_rec_credit_q <= REC_CREDITS) &&
+                        (int'(rec_level) + chk_rec_credit_q <= REC_CREDITS))
+  else $error("omq_hsh_chk: %0d credits with %0d beats held", chk_rec_credit_q, rec_level);
+
+  a_rec_level :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(rec_level) <= REC_CREDITS);
+
+  a_rec_start_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_phase_start_i && hsh_spill |-> (rec_level == '0))
+  else $error("omq_hsh_chk: second-pass phase starts with records held");
+
+  a_rec_in_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rec_push |-> rec_run_q && chk_rec_phase_q && rd_rec_valid_i && (rd_rec_ctx_i == 4'd0));
+
+  a_rec_pop_in_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) hsh_rec_pop_o |-> chk_rec_phase_q)
+  else $error("omq_hsh_chk: record credit returned outside a second-pass phase");
 
 endmodule

@@ -34,6 +34,8 @@ module tb_hsh;
   logic [255:0] cfg_data = '0;
   logic         phase_start = 1'b0;
   logic [  3:0] phase_mode = '0;
+  logic         phase_side = 1'b0;
+  logic         phase_spill = 1'b0;
   logic         phase_flush = 1'b0;
   wire          hsh_done;
   wire          hsh_ack;
@@ -60,6 +62,13 @@ module tb_hsh;
   wire          key_last;
   logic         key_ready = 1'b0;
 
+  logic         rec_valid = 1'b0;
+  logic [  3:0] rec_ctx = '0;
+  logic [255:0] rec_data = '0;
+  logic         rec_last = 1'b0;
+  wire          rec_pop;
+  logic [ 31:0] prt_rows = '0;
+
   omq_hsh u_dut (
     .clk                 (clk),
     .rst_n               (rst_n),
@@ -68,6 +77,8 @@ module tb_hsh;
     .cmd_cfg_data_i      (cfg_data),
     .cmd_phase_start_i   (phase_start),
     .cmd_phase_mode_i    (phase_mode),
+    .cmd_phase_side_i    (phase_side),
+    .cmd_phase_spill_i   (phase_spill),
     .cmd_phase_flush_i   (phase_flush),
     .hsh_done_o          (hsh_done),
     .hsh_ack_o           (hsh_ack),
@@ -90,7 +101,13 @@ module tb_hsh;
     .hsh_key_agg_o       (key_agg),
     .hsh_key_agg_null_o  (key_agg_null),
     .hsh_key_last_o      (key_last),
-    .hsh_key_ready_i     (key_ready)
+    .hsh_key_ready_i     (key_ready),
+    .rd_rec_valid_i      (rec_valid),
+    .rd_rec_ctx_i        (rec_ctx),
+    .rd_rec_data_i       (rec_data),
+    .rd_rec_last_i       (rec_last),
+    .hsh_rec_pop_o       (rec_pop),
+    .prt_rows_i          (prt_rows)
   );
 
   // ==========================================================================
@@ -105,6 +122,7 @@ module tb_hsh;
     bit [2:0]       agg_null;
     bit             fixed;
     bit [63:0]      fixed_hash;
+    bit             stored;
   } exp_row_t;
 
   // Job
@@ -193,9 +211,19 @@ module tb_hsh;
   endfunction
 
   function automatic bit takes_part(input bit [7:0] opcode, input bit [3:0] mode);
+    if ((mode == OMQ_MODE_HISTOGRAM) || (mode == OMQ_MODE_SCATTER))
+      return (opcode == OMQ_OP_JOIN) || (opcode == OMQ_OP_GROUPBY);
     if (opcode == OMQ_OP_JOIN) return (mode == OMQ_MODE_BUILD_A) || (mode == OMQ_MODE_PROBE);
     if (opcode == OMQ_OP_GROUPBY) return mode == OMQ_MODE_AGGREGATE;
     return 1'b0;
+  endfunction
+
+  // HISTOGRAM and SCATTER read as BUILD_A on side 0 of a JOIN, as PROBE on
+  // side 1 and as AGGREGATE in a GROUPBY
+  function automatic bit [3:0] view_of(input bit [3:0] mode, input bit side);
+    if ((mode != OMQ_MODE_HISTOGRAM) && (mode != OMQ_MODE_SCATTER)) return mode;
+    if (side) return OMQ_MODE_PROBE;
+    return (job_opcode == OMQ_OP_JOIN) ? OMQ_MODE_BUILD_A : OMQ_MODE_AGGREGATE;
   endfunction
 
   // Phase view: job column of phase column c, and the number of columns
@@ -298,7 +326,7 @@ module tb_hsh;
       fail($sformatf(
            "row %0d key nulls %b, expected %b", expected.row, key_null[lane*4+:4], expected.key_null
            ));
-    if (hash != ref_hash(expected.key))
+    if (!expected.stored && hash != ref_hash(expected.key))
       fail($sformatf("row %0d hash %h, expected %h", expected.row, hash, ref_hash(expected.key)));
     if (expected.fixed && hash != expected.fixed_hash)
       fail($sformatf("row %0d hash %h, fixed value %h", expected.row, hash, expected.fixed_hash));
@@ -541,12 +569,16 @@ module tb_hsh;
   // Sets the mode at least four cycles ahead, starts the phase and checks
   // done, the last transfer and the rows
   task automatic run_phase(input bit [3:0] mode);
-    bit part;
-    int rows;
-    int waited;
-    part       = takes_part(job_opcode, mode);
-    rows       = phase_rows(mode);
-    phase_mode = mode;
+    bit       part;
+    int       rows;
+    int       waited;
+    bit [3:0] view;
+    view        = view_of(mode, side_req);
+    part        = takes_part(job_opcode, mode);
+    rows        = phase_rows(view);
+    phase_mode  = mode;
+    phase_side  = side_req;
+    phase_spill = 1'b0;
     step(4 + (chance(50) ? 0 : $urandom_range(1, 4)));
     exp_q.delete();
     last_seen   = 1'b0;
@@ -560,7 +592,7 @@ module tb_hsh;
     phase_start = 1'b1;
     step(1);
     phase_start = 1'b0;
-    if (part && rows > 0) drive_phase(mode);
+    if (part && rows > 0) drive_phase(view);
     waited = 0;
     while (done_count == 0 && waited < DONE_LIMIT) begin
       step(1);
@@ -579,15 +611,206 @@ module tb_hsh;
     phases_run++;
   endtask
 
+  // ==========================================================================
+  // Second-pass phases
+  // ==========================================================================
+
+  // The bench stands in for omq_rd: beats of context 0 against 16 credits,
+  // one back with every pop. Noise beats of other contexts and phases must be
+  // ignored.
+  localparam int REC_CREDITS = 16;
+  localparam real REC_RATE_TARGET = 0.99;
+
+  int        rec_rows = 0;
+  int        rec_send_pct = 100;
+  int        rec_flush_after = 0;
+  bit        rec_noise = 1'b0;
+  bit        rec_phase_on = 1'b0;
+  bit        rec_driving = 1'b0;
+  int        rec_credit = 0;
+  int        rec_beats = 0;
+  int        rec_first_cycle;
+  int        rec_last_cycle;
+  int        agg_nulls_seen = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (key_valid && key_ready)
+        for (int lane = 0; lane < 2; lane++)
+        if (key_lanes[lane] && key_agg_null[lane*3+:3] != 3'd0) agg_nulls_seen++;
+      if (rec_valid && rec_phase_on && rec_ctx == 4'd0) begin
+        if (rec_credit <= 0) fail("record beat sent without a credit");
+        rec_credit--;
+        if (rec_beats == 0) rec_first_cycle = cycle;
+        rec_beats++;
+        rec_last_cycle = cycle;
+      end
+      if (rec_pop) begin
+        if (!rec_phase_on) fail("record credit returned outside a second-pass phase");
+        rec_credit++;
+        if (rec_credit > REC_CREDITS) fail($sformatf("%0d record credits", rec_credit));
+      end
+      if (sel_ready && rec_phase_on) fail("batch ready in a second-pass phase");
+    end
+  end
+
+  // Noise on the record stream outside second-pass phases
+  always @(posedge clk) begin
+    #0.02;
+    if (!rec_driving) begin
+      rec_valid = rec_noise && chance(40);
+      rec_ctx   = 4'($urandom);
+      rec_data  = rand256();
+      rec_last  = 1'($urandom);
+    end
+  end
+
+  // Records of one partition, with their expected key-stream rows
+  task automatic build_records(input int rows, output bit [255:0] beats[$]);
+    beats.delete();
+    exp_q.delete();
+    for (int r = 0; r < rows; r++) begin
+      exp_row_t   expected;
+      bit [255:0] beat;
+      beat                = rand256();
+      expected            = '0;
+      expected.key        = beat[127:0];
+      expected.fixed      = 1'b1;
+      expected.stored     = 1'b1;
+      expected.fixed_hash = {$urandom, $urandom};
+      beat                = '0;
+      beat[OMQ_PREC_HASH_LO+:64] = expected.fixed_hash;
+      beat[OMQ_PREC_KEY_LO+:128] = expected.key;
+      if (job_opcode == OMQ_OP_GROUPBY) begin
+        expected.key_null = chance(30) ? 4'($urandom) : 4'd0;
+        expected.agg_null = chance(40) ? 3'($urandom) : 3'd0;
+        for (int a = 0; a < 3; a++) expected.agg[a] = {$urandom, $urandom};
+        beat[OMQ_PREC_NULL_LO+:4]     = expected.key_null;
+        beat[OMQ_PREC_AGG_NULL_LO+:3] = expected.agg_null;
+        beats.push_back(beat);
+        beat = '0;
+        for (int a = 0; a < 3; a++) beat[OMQ_PREC_AGG_LO+a*64+:64] = expected.agg[a];
+        beats.push_back(beat);
+      end else begin
+        expected.row = $urandom;
+        beat[OMQ_PREC_ROW_LO+:32] = expected.row;
+        beats.push_back(beat);
+      end
+      exp_q.push_back(expected);
+    end
+  endtask
+
+  // A second-pass phase of rec_rows records, flushed after rec_flush_after
+  // cycles when that is set
+  task automatic run_rec_phase(input bit [3:0] mode);
+    bit [255:0] beats       [$];
+    int         waited;
+    int         flush_cycle;
+    int         done_before;
+    phase_mode  = mode;
+    phase_side  = 1'b0;
+    phase_spill = 1'b1;
+    prt_rows    = $urandom;
+    step(4 + (chance(50) ? 0 : $urandom_range(1, 4)));
+    build_records(rec_rows, beats);
+    last_seen    = 1'b0;
+    done_count   = 0;
+    ack_count    = 0;
+    rows_out     = 0;
+    transfers    = 0;
+    rec_beats    = 0;
+    input_done   = rec_rows == 0;
+    stop_input   = 1'b0;
+    phase_part   = 1'b1;
+    key_allowed  = 1'b1;
+    rec_driving  = 1'b1;
+    rec_valid    = 1'b0;
+    rec_phase_on = 1'b1;
+    rec_credit   = REC_CREDITS;
+    phase_start  = 1'b1;
+    prt_rows     = 32'(rec_rows);
+    step(1);
+    phase_start = 1'b0;
+    fork
+      begin
+        foreach (beats[i]) begin
+          while ((rec_credit == 0 || !chance(rec_send_pct)) && !stop_input) begin
+            rec_valid = 1'b0;
+            rec_data  = rand256();
+            step(1);
+          end
+          if (stop_input) break;
+          rec_valid = 1'b1;
+          rec_ctx   = 4'd0;
+          rec_data  = beats[i];
+          rec_last  = i == beats.size() - 1;
+          step(1);
+        end
+        rec_valid = 1'b0;
+        if (!stop_input) input_done = 1'b1;
+      end
+      begin
+        if (rec_flush_after > 0) begin
+          step(rec_flush_after);
+          stop_input  = 1'b1;
+          phase_part  = 1'b0;
+          phase_flush = 1'b1;
+          step(1);
+          done_before = done_count;
+          flush_cycle = cycle - 1;
+          phase_flush = 1'b0;
+          key_allowed = 1'b0;
+        end
+      end
+    join
+    waited = 0;
+    if (rec_flush_after > 0) begin
+      while (ack_count == 0 && waited < ACK_LIMIT) begin
+        step(1);
+        waited++;
+      end
+      if (ack_count == 0) fail("no ack after the flush of a second-pass phase");
+      step(5);
+      if (done_count != done_before) fail("done after the flush");
+      $display("record flush: after %0d beats and %0d transfers, ack %0d cycles later", rec_beats,
+               transfers, ack_cycle - flush_cycle);
+      exp_q.delete();
+    end else begin
+      while (done_count == 0 && waited < DONE_LIMIT) begin
+        step(1);
+        waited++;
+      end
+      if (done_count == 0) fail($sformatf("no done in second-pass mode %0d", mode));
+      if (!last_seen) fail($sformatf("no last transfer in second-pass mode %0d", mode));
+      if (exp_q.size() != 0) fail($sformatf("%0d records not received", exp_q.size()));
+      if (rec_rows == 0 && transfers != 1)
+        fail($sformatf("%0d transfers for a partition without records", transfers));
+      step($urandom_range(2, 6));
+      if (done_count != 1) fail($sformatf("done pulsed %0d times", done_count));
+      if (rec_credit != REC_CREDITS)
+        fail($sformatf("%0d of %0d credits back after the phase", rec_credit, REC_CREDITS));
+    end
+    rec_phase_on = 1'b0;
+    rec_driving  = 1'b0;
+    phase_part   = 1'b0;
+    key_allowed  = 1'b0;
+    phase_spill  = 1'b0;
+    stop_input   = 1'b0;
+    phases_run++;
+  endtask
+
   // Phases are run by one process, so that the timed tasks have a single
   // call site each and the bench stays small
   bit       phase_go = 1'b0;
   bit [3:0] phase_req;
+  bit       side_req = 1'b0;
+  bit       spill_req = 1'b0;
 
   initial begin
     forever begin
       wait (phase_go);
-      run_phase(phase_req);
+      if (spill_req) run_rec_phase(phase_req);
+      else run_phase(phase_req);
       phase_go = 1'b0;
     end
   end
@@ -920,6 +1143,118 @@ module tb_hsh;
     end
   endtask
 
+  // HISTOGRAM and SCATTER of each side of a JOIN and of a GROUPBY
+  task automatic run_part_views();
+    for (int job = 0; job < 16; job++) begin
+      gen_job((job % 2 == 0) ? OMQ_OP_JOIN : OMQ_OP_GROUPBY, 150);
+      ready_pct = chance(30) ? 100 : $urandom_range(20, 100);
+      gap_pct   = chance(30) ? 0 : $urandom_range(0, 60);
+      mask_mode = $urandom_range(0, 3);
+      rec_noise = chance(50);
+      send_config();
+      for (int side = 0; side < ((job_opcode == OMQ_OP_JOIN) ? 2 : 1); side++) begin
+        side_req = side[0];
+        do_phase(OMQ_MODE_HISTOGRAM);
+        do_phase(OMQ_MODE_SCATTER);
+      end
+      side_req = 1'b0;
+    end
+    rec_noise = 1'b0;
+  endtask
+
+  // A GROUPBY SCATTER carries the aggregate inputs and their null bits
+  task automatic run_agg_scatter();
+    int rows_before;
+    agg_nulls_seen = 0;
+    for (int job = 0; job < 12; job++) begin
+      gen_job(OMQ_OP_GROUPBY, 200);
+      job_naggs  = 3;
+      job_rows_a = $urandom_range(20, 200);
+      for (int a = 0; a < 3; a++) begin
+        job_agg_func[a] = (job % 4 == 3 && a == 1) ? OMQ_AGG_COUNT_STAR : 3'($urandom_range(1, 4));
+        job_agg_col[a]  = 3'($urandom_range(0, job_ncols - 1));
+        job_nullable[job_agg_col[a]] = 1'b1;
+      end
+      null_pct  = 30;
+      ready_pct = $urandom_range(30, 100);
+      gap_pct   = $urandom_range(0, 40);
+      mask_mode = $urandom_range(0, 3);
+      send_config();
+      rows_before = rows_checked;
+      do_phase(OMQ_MODE_SCATTER);
+      if (rows_checked == rows_before) fail("agg_scatter: no rows in a SCATTER");
+    end
+    null_pct = 20;
+    $display("agg_scatter: %0d rows with aggregate null bits", agg_nulls_seen);
+    if (agg_nulls_seen == 0) fail("agg_scatter: no aggregate null bit seen");
+  endtask
+
+  task automatic do_rec_phase(input bit [3:0] mode, input int rows);
+    rec_rows  = rows;
+    spill_req = 1'b1;
+    do_phase(mode);
+    spill_req = 1'b0;
+  endtask
+
+  function automatic bit [3:0] rec_mode(input bit [7:0] opcode);
+    if (opcode == OMQ_OP_GROUPBY) return OMQ_MODE_AGGREGATE;
+    return chance(50) ? OMQ_MODE_BUILD_A : OMQ_MODE_PROBE;
+  endfunction
+
+  // Partition records pass through: rate with no stall, then random stalls
+  // on the record and key sides
+  task automatic run_rec(input bit [7:0] opcode);
+    real rate;
+    gen_job(opcode, 100);
+    ready_pct    = 100;
+    rec_send_pct = 100;
+    send_config();
+    do_rec_phase(rec_mode(opcode), 2048);
+    rate = real'(rec_beats) / real'(rec_last_cycle - rec_first_cycle + 1);
+    $display("HSH_REC_RATE %s %0.3f beats a cycle, %0d beats, %0d transfers", (opcode ==
+             OMQ_OP_JOIN) ? "join" : "groupby", rate, rec_beats, transfers);
+    if (rate < REC_RATE_TARGET) fail($sformatf("record rate %0.3f below %0.2f", rate, REC_RATE_TARGET));
+    for (int job = 0; job < 24; job++) begin
+      gen_job(opcode, 100);
+      ready_pct    = chance(25) ? 100 : $urandom_range(10, 100);
+      rec_send_pct = chance(25) ? 100 : $urandom_range(10, 100);
+      rec_noise    = chance(50);
+      send_config();
+      do_rec_phase(rec_mode(opcode), chance(20) ? $urandom_range(1, 3) : $urandom_range(1, 600));
+      if (chance(30)) do_phase(opcode == OMQ_OP_JOIN ? OMQ_MODE_BUILD_B : OMQ_MODE_GROUP_OUT);
+    end
+    rec_noise = 1'b0;
+  endtask
+
+  // Partitions without records, between partitions with records and jobs of
+  // the first pass
+  task automatic run_rec_zero();
+    for (int job = 0; job < 12; job++) begin
+      gen_job((job % 2 == 0) ? OMQ_OP_JOIN : OMQ_OP_GROUPBY, 60);
+      ready_pct    = $urandom_range(20, 100);
+      rec_send_pct = $urandom_range(20, 100);
+      send_config();
+      do_rec_phase(rec_mode(job_opcode), 0);
+      do_rec_phase(rec_mode(job_opcode), (job % 3 == 0) ? 0 : $urandom_range(1, 40));
+      if (job % 4 == 1) run_job();
+    end
+  endtask
+
+  // Flush of a second-pass phase at a random point, then a clean one
+  task automatic run_rec_flush();
+    for (int round = 0; round < 16; round++) begin
+      gen_job(chance(50) ? OMQ_OP_JOIN : OMQ_OP_GROUPBY, 60);
+      ready_pct       = $urandom_range(10, 100);
+      rec_send_pct    = $urandom_range(20, 100);
+      send_config();
+      rec_flush_after = (round == 0) ? 1 : $urandom_range(1, (round % 4 == 0) ? 600 : 60);
+      do_rec_phase(rec_mode(job_opcode), $urandom_range(20, 400));
+      rec_flush_after = 0;
+      do_rec_phase(rec_mode(job_opcode), $urandom_range(0, 100));
+      if (round % 4 == 2) run_job();
+    end
+  endtask
+
   // ==========================================================================
   // Test selection
   // ==========================================================================
@@ -947,6 +1282,12 @@ module tb_hsh;
       "other_phases": run_other_phases();
       "rate":         run_rate();
       "flush":        run_flush();
+      "part_views":   run_part_views();
+      "agg_scatter":  run_agg_scatter();
+      "rec_join":     run_rec(OMQ_OP_JOIN);
+      "rec_groupby":  run_rec(OMQ_OP_GROUPBY);
+      "rec_zero":     run_rec_zero();
+      "rec_flush":    run_rec_flush();
       default:        fail($sformatf("unknown +TEST=%s", test));
     endcase
     step(10);

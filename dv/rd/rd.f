@@ -6,10 +6,29 @@
 +incdir+dv/top
 +incdir+dv/rd
 
-// Macro models and the RTL
+// Macro models and the RTL of the unit
 rtl/macros/fakeram7_256x256.v
 rtl/macros/fakeregfile_128x64.v
--f rtl/omq_top.f
+rtl/common/omq_fifo.v
+rtl/common/omq_plan.v
+rtl/common/omq_prio_enc.v
+rtl/common/omq_ram_1p.v
+rtl/common/omq_ram_1r1w.v
+rtl/common/omq_skid.v
+rtl/rd/omq_rd.v
+rtl/rd/omq_rd_ctl.v
+rtl/rd/omq_rd_eng.v
+rtl/rd/omq_rd_rec.v
+rtl/rd/omq_rd_req.v
+rtl/rd/omq_rd_rob.v
+rtl/rd/omq_rd_str.v
+rtl/rd/omq_rd_str_row.v
+rtl/rd/omq_rd_tags.v
+rtl/rd/omq_rd_unpack.v
+rtl/rd/omq_rd_unpack_bat.v
+rtl/rd/omq_rd_unpack_cfg.v
+rtl/rd/omq_rd_unpack_stage.v
+rtl/rd/omq_rd_unpack_walk.v
 
 // Checkers
 dv/checkers/omq_stream_chk.sv

@@ -51,6 +51,8 @@ module tb_rd;
   logic [255:0] cfg_data;
   logic         phase_start;
   logic [  3:0] phase_mode;
+  logic         phase_side;
+  logic         phase_spill;
   logic         phase_flush;
   wire          rd_done;
   wire          rd_ack;
@@ -120,6 +122,8 @@ module tb_rd;
     .cmd_cfg_data_i     (cfg_data),
     .cmd_phase_start_i  (phase_start),
     .cmd_phase_mode_i   (phase_mode),
+    .cmd_phase_side_i   (phase_side),
+    .cmd_phase_spill_i  (phase_spill),
     .cmd_phase_flush_i  (phase_flush),
     .rd_done_o          (rd_done),
     .rd_ack_o           (rd_ack),
@@ -401,6 +405,17 @@ module tb_rd;
   // Phase mode of the reading jobs
   bit              [ 3:0] scan_mode = OMQ_MODE_SCAN;
 
+  // Second-pass phase: the mode of do_merge, read as one run of records
+  bit                     spill_on = 1'b0;
+  bit              [ 3:0] spill_mode = OMQ_MODE_BUILD_A;
+  bit                     view_side = 1'b0;
+
+  // Opcode of the descriptor. In a JOIN the bench columns are the keys of
+  // the side read, at job columns 0 or 4, and the other side's columns and
+  // row count are never read.
+  bit              [ 7:0] view_opcode = OMQ_OP_FILTER;
+  int unsigned            view_other_rows;
+
   // Merge pass state
   typedef struct {
     bit [255:0] data;
@@ -633,32 +648,51 @@ module tb_rd;
   function automatic void build_sections(output bit [255:0] sections[34]);
     bit [255:0] header;
     int         nleaves;
+    int         first_col;
+    int         desc_ncols;
+    bit         join_job;
     for (int i = 0; i < 34; i++) sections[i] = '0;
     nleaves                        = job_like_col >= 0 ? 1 : 0;
+    join_job                       = view_opcode == OMQ_OP_JOIN;
+    first_col                      = (join_job && view_side) ? 4 : 0;
+    desc_ncols                     = join_job ? 4 + job_ncols : job_ncols;
 
     // Header
     header                         = '0;
-    header[OMQ_HDR_NCOLS*8+:8]     = 8'(job_ncols);
+    header[OMQ_HDR_NCOLS*8+:8]     = 8'(desc_ncols);
     header[OMQ_HDR_NLEAVES*8+:8]   = 8'(nleaves);
     header[OMQ_HDR_NNODES*8+:8]    = 8'd0;
     header[OMQ_HDR_ROOT*8+:8]      = 8'd0;
     header[OMQ_HDR_CAPACITY*8+:32] = 32'hFFFF_FFFF;
     header[OMQ_HDR_OUT_ADDR*8+:64] = 64'(alloc(4 * (job_rows + 1)));
-    for (int c = 0; c < job_ncols; c++)
-    header[(OMQ_HDR_COL_TYPE+c)*8+:8] = {3'b000, job_nullable[c], job_type[c]};
-    for (int c = 0; c < job_ncols; c++)
-    header[(OMQ_HDR_COL_SCALE+c)*8+:8] = job_type[c] == OMQ_TYPE_DECIMAL64 ? 8'd2 : 8'd0;
+    for (int jc = 0; jc < desc_ncols; jc++) begin
+      int c;
+      c = jc - first_col;
+      if (c < 0 || c >= job_ncols) begin
+        // A column of the other side, at an address no read may reach
+        header[(OMQ_HDR_COL_TYPE+jc)*8+:8] = {3'b000, 1'($urandom), OMQ_TYPE_INT64};
+        sections[OMQ_SEC_COL0+jc][OMQ_COL_VALUES*8+:64] = 64'h0000_7F00_0000_0000 + 64'(jc) * 4096;
+        sections[OMQ_SEC_COL0+jc][OMQ_COL_NULLS*8+:64] = 64'h0000_7F80_0000_0000 + 64'(jc) * 4096;
+        continue;
+      end
+      header[(OMQ_HDR_COL_TYPE+jc)*8+:8] = {3'b000, job_nullable[c], job_type[c]};
+      header[(OMQ_HDR_COL_SCALE+jc)*8+:8] = job_type[c] == OMQ_TYPE_DECIMAL64 ? 8'd2 : 8'd0;
+    end
     sections[OMQ_SEC_HEADER] = header;
 
     // Column table
     for (int c = 0; c < job_ncols; c++) begin
       bit [255:0] column;
-      column                          = '0;
-      column[OMQ_COL_VALUES*8+:64]    = 64'(job_values[c]);
-      column[OMQ_COL_NULLS*8+:64]     = 64'(job_nulls[c]);
-      column[OMQ_COL_STR_BYTES*8+:64] = 64'(job_strings[c]);
-      sections[OMQ_SEC_COL0+c]        = column;
+      column                            = '0;
+      column[OMQ_COL_VALUES*8+:64]      = 64'(job_values[c]);
+      column[OMQ_COL_NULLS*8+:64]       = 64'(job_nulls[c]);
+      column[OMQ_COL_STR_BYTES*8+:64]   = 64'(job_strings[c]);
+      sections[OMQ_SEC_COL0+first_col+c] = column;
     end
+
+    // Keys of a JOIN, one of a GROUPBY
+    if (view_opcode != OMQ_OP_FILTER)
+      sections[OMQ_SEC_OPER][OMQ_OPER_KEYS*8+:8] = join_job ? 8'(job_ncols) : 8'd1;
 
     // LIKE leaf with the pattern %a%
     if (job_like_col >= 0) begin
@@ -670,10 +704,11 @@ module tb_rd;
     end
 
     // Descriptor
-    sections[32][OMQ_DESC_OPCODE*8+:8]    = OMQ_OP_FILTER;
+    sections[32][OMQ_DESC_OPCODE*8+:8]    = view_opcode;
     sections[32][OMQ_DESC_JOB_LEN*8+:32]  = 32'd1024;
     sections[32][OMQ_DESC_JOB_ADDR*8+:64] = 64'(job_block_addr);
-    sections[32][OMQ_DESC_ROWS_A*8+:32]   = job_rows;
+    sections[32][OMQ_DESC_ROWS_A*8+:32]   = (join_job && view_side) ? view_other_rows : job_rows;
+    sections[32][OMQ_DESC_ROWS_B*8+:32]   = (join_job && view_side) ? job_rows : view_other_rows;
     sections[33][(OMQ_DESC_TAG-32)*8+:64] = {$urandom, $urandom};
   endfunction
 
@@ -925,6 +960,10 @@ module tb_rd;
            ));
   endfunction
 
+  function automatic bit runs_phase();
+    return scan_mode == OMQ_MODE_MERGE || spill_on;
+  endfunction
+
   // Records, in order per context and only against a credit
   function automatic void check_rec();
     rec_exp_t exp;
@@ -934,7 +973,7 @@ module tb_rd;
     rec_count++;
     rec_last_cycle = cycle;
     if (!compare_on) return;
-    if (!in_phase || scan_mode != OMQ_MODE_MERGE) begin
+    if (!in_phase || !runs_phase()) begin
       fail($sformatf("record of context %0d outside a merge pass", c));
       return;
     end
@@ -977,7 +1016,7 @@ module tb_rd;
   // before
   function automatic void ctx_accepted();
     ctx_taken++;
-    if (!in_phase || scan_mode != OMQ_MODE_MERGE) fail("context entry outside a merge pass");
+    if (!in_phase || !runs_phase()) fail("context entry outside a merge pass");
     if (ctx_end) return;
     if (rec_count - rec_first_base_total < rec_prev_group)
       fail($sformatf(
@@ -1125,7 +1164,8 @@ module tb_rd;
                regions[i].next - regions[i].first
                ));
         regions[i].next = block + 1;
-        if (scan_mode == OMQ_MODE_MERGE && i < region_ctx.size()) run_ar(region_ctx[i]);
+        if (scan_mode == OMQ_MODE_MERGE && !spill_on && i < region_ctx.size())
+          run_ar(region_ctx[i]);
         break;
       end
       if (!found) fail($sformatf("AR 0x%0h outside every buffer of the job", m_axi_araddr));
@@ -1238,7 +1278,7 @@ module tb_rd;
         progress++;
       end
       if (!in_phase && !flushing && rd_rec_valid) fail("record valid outside a phase");
-      if (!(in_phase && scan_mode == OMQ_MODE_MERGE) && ctx_ready)
+      if (!(in_phase && runs_phase()) && ctx_ready)
         fail("context port ready outside a merge pass");
       leaf_pops();
       rec_pop <= pop_next;
@@ -1314,6 +1354,8 @@ module tb_rd;
     cfg_data      <= '0;
     phase_start   <= 1'b0;
     phase_mode    <= '0;
+    phase_side    <= 1'b0;
+    phase_spill   <= 1'b0;
     phase_flush   <= 1'b0;
     ctl_req_valid <= 1'b0;
     ctl_req_addr  <= '0;
@@ -1354,7 +1396,9 @@ module tb_rd;
   // The mode is steady for four cycles before the start and stays until the
   // next one, as omq_cmd drives it
   task automatic pulse_start(input bit [3:0] mode);
-    phase_mode <= mode;
+    phase_mode  <= mode;
+    phase_side  <= view_side;
+    phase_spill <= spill_on;
     step(4);
     phase_start <= 1'b1;
     step(1);
@@ -1742,7 +1786,7 @@ module tb_rd;
     compare_on   = 1'b1;
     send_config();
     step($urandom_range(1, 3));
-    pulse_start(OMQ_MODE_MERGE);
+    pulse_start(spill_on ? spill_mode : OMQ_MODE_MERGE);
     mrg_stop    = 1'b0;
     mrg_flushed = 1'b0;
     if (mrg_flush_after > 0) begin

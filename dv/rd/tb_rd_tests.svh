@@ -419,6 +419,7 @@ endtask
 
 task automatic merge_end();
   scan_mode = OMQ_MODE_SCAN;
+  spill_on  = 1'b0;
 endtask
 
 // One group of 1, 15 or 16 runs, short and long
@@ -600,6 +601,209 @@ task automatic test_merge_rate(input string name, input int mode, input int dela
   merge_end();
 endtask
 
+// ============================================================================
+// Partition phases
+// ============================================================================
+
+// HISTOGRAM and SCATTER read the keys of side 0 or side 1 of a JOIN, and
+// every column of a GROUPBY
+task automatic test_part_views();
+  for (int i = 0; i < 24; i++) begin
+    string name;
+    view_opcode     = (i % 3 == 2) ? OMQ_OP_GROUPBY : OMQ_OP_JOIN;
+    view_side       = i % 3 == 1;
+    view_other_rows = chance(30) ? 0 : $urandom_range(1, 3000);
+    scan_mode       = (i % 2 == 0) ? OMQ_MODE_HISTOGRAM : OMQ_MODE_SCATTER;
+    if (view_opcode == OMQ_OP_JOIN) begin
+      set_job($urandom_range(1, 4), i < 3 ? row_list[i] : $urandom_range(1, 2500));
+      random_types(job_ncols, 40);
+      for (int c = 0; c < job_ncols; c++)
+      if (job_type[c] == OMQ_TYPE_STRING) job_type[c] = OMQ_TYPE_INT32;
+    end else begin
+      set_job($urandom_range(1, 8), $urandom_range(1, 2500));
+      random_types(job_ncols, 40);
+      if (i % 6 == 5) begin
+        job_type[0]  = OMQ_TYPE_STRING;
+        job_like_col = 0;
+      end
+    end
+    set_knobs(2);
+    name = view_opcode == OMQ_OP_JOIN ? "part_join" : "part_groupby";
+    name = {name, view_side ? "_side_1" : "_side_0"};
+    name = {name, scan_mode == OMQ_MODE_HISTOGRAM ? "_histogram" : "_scatter"};
+    run_scan(name);
+  end
+  view_opcode = OMQ_OP_FILTER;
+  view_side   = 1'b0;
+  scan_mode   = OMQ_MODE_SCAN;
+  set_job(3, 700);
+  random_types(3, 40);
+  set_knobs(2);
+  run_scan("part_views_then_scan");
+endtask
+
+// ============================================================================
+// Second-pass phases
+// ============================================================================
+
+// One region of partition records read as the single run of context 0
+task automatic spill_knobs(input bit [3:0] mode);
+  merge_knobs(POP_ANY, 0);
+  spill_on   = 1'b1;
+  spill_mode = mode;
+endtask
+
+function automatic bit [3:0] spill_pick();
+  case ($urandom_range(2))
+    0:       return OMQ_MODE_BUILD_A;
+    1:       return OMQ_MODE_PROBE;
+    default: return OMQ_MODE_AGGREGATE;
+  endcase
+endfunction
+
+function automatic void spill_none();
+  mrg_addr.delete();
+  mrg_bytes.delete();
+  mrg_groups.delete();
+  regions.delete();
+endfunction
+
+// Beat rate at a 200-cycle memory, in order and with out-of-order
+// interleaved returns, then every beat checked in order under stalls of the
+// memory and of the consumer. The budget of one beat a cycle is checked with
+// returns in order. Random interleaving of a saturated R channel delays the
+// oldest tag, and the reorder buffer holds too few tags to hide that, so
+// that figure is only printed.
+task automatic test_spill_read();
+  int beats[7] = '{1, 3, 4, 5, 130, 2001, 4096};
+  for (int order = 0; order < 2; order++) begin
+    real   rate;
+    real   cycles;
+    string name;
+    name = order == 0 ? "in_order" : "out_of_order";
+    spill_knobs(OMQ_MODE_BUILD_A);
+    set_knobs(0);
+    u_mem.reorder    = order == 1;
+    u_mem.interleave = order == 1;
+    gen_merge(1, 1, 8192, 8192);
+    ids_used   = '0;
+    rate_reads = 0;
+    run_merge({"spill_rate_", name}, 1'b1);
+    cycles = real'(rec_last_cycle - rec_first + 1);
+    rate   = real'(rec_count - rec_first_base) / cycles;
+    $display("RD_SPILL_RATE %s %0.3f beats a cycle, %0d beats, %0d tags used, %0.1f reads in flight",
+             name, rate, rec_count - rec_first_base, $countones(ids_used),
+             real'(rate_reads) / cycles);
+    if (order == 0 && rate < REC_RATE_TARGET)
+      fail($sformatf("spill_rate: %0.3f beats a cycle, below %0.2f", rate, REC_RATE_TARGET));
+  end
+
+  for (int i = 0; i < 14; i++) begin
+    spill_knobs(spill_pick());
+    set_knobs(i < 2 ? 0 : 2);
+    if (i >= 2) begin
+      u_mem.rd_latency = chance(50) ? 200 : $urandom_range(1, 80);
+      u_mem.reorder    = 1'b1;
+    end
+    pop_pct   = i < 2 ? 100 : (chance(50) ? 100 : $urandom_range(20, 90));
+    pop_delay = $urandom_range(0, 8);
+    gen_merge(1, 1, beats[i%7], beats[i%7]);
+    run_merge($sformatf("spill_read_%0d", i));
+  end
+  merge_end();
+endtask
+
+// A partition without records sends the end entry only
+task automatic test_spill_empty();
+  for (int i = 0; i < 6; i++) begin
+    spill_knobs(spill_pick());
+    set_knobs(2);
+    spill_none();
+    run_merge("spill_empty");
+    if (i % 2 == 1) begin
+      spill_knobs(spill_pick());
+      gen_merge(1, 1, 1, 40);
+      run_merge("spill_after_empty");
+    end
+  end
+  merge_end();
+  set_job(2, 300);
+  set_knobs(2);
+  run_scan("spill_empty_then_scan");
+endtask
+
+// Flush at a random point of the read, then a scan and a clean phase
+task automatic test_spill_flush();
+  for (int i = 0; i < 8; i++) begin
+    string name;
+    name = $sformatf("spill_flush_%0d", i);
+    spill_knobs(spill_pick());
+    set_knobs(2);
+    pop_pct = chance(50) ? 100 : 30;
+    gen_merge(1, 1, 50, 3000);
+    mrg_flush_after = i == 0 ? 1 : (i == 1 ? 4 : $urandom_range(5, 3000));
+    run_merge(name);
+    merge_end();
+    set_job($urandom_range(1, 8), $urandom_range(1, 1500));
+    random_types(job_ncols, 40);
+    run_scan({name, "_scan"});
+    spill_knobs(spill_pick());
+    gen_merge(1, 1, 1, 300);
+    run_merge({name, "_clean"});
+  end
+  merge_end();
+endtask
+
+// A record read that fails ends the phase with READ_SLVERR
+task automatic test_spill_error();
+  for (int i = 0; i < 6; i++) begin
+    string           name;
+    longint unsigned block;
+    name = $sformatf("spill_err_%0d", i);
+    spill_knobs(spill_pick());
+    set_knobs(2);
+    gen_merge(1, 1, 20, 2000);
+    block = (regions[0].first + $urandom_range(regions[0].last - regions[0].first - 1)) << 7;
+    err_clear();
+    err_add(block, 128, OMQ_RESP_SLVERR, 1'b0);
+    mrg_expect_err = 1'b1;
+    run_merge(name);
+    if (err_count == 0) fail($sformatf("%s: no rd_err with block 0x%0h failing", name, block));
+    else if (err_code_seen != OMQ_ST_READ_SLVERR)
+      fail($sformatf("%s: rd_err code %02h, expected %02h", name, err_code_seen,
+                     OMQ_ST_READ_SLVERR));
+    step($urandom_range(0, 20));
+    flush_and_check(name);
+    err_clear();
+    spill_knobs(spill_pick());
+    gen_merge(1, 1, 1, 200);
+    run_merge({name, "_clean"});
+  end
+  merge_end();
+endtask
+
+// Phases of one partition after another, some empty, then a scan and a
+// merge pass, which must keep the pool rules of several runs
+task automatic test_spill_back();
+  for (int i = 0; i < 16; i++) begin
+    spill_knobs(spill_pick());
+    set_knobs(i % 4 == 0 ? 0 : 2);
+    pop_delay = $urandom_range(0, 3);
+    if (chance(25)) spill_none();
+    else gen_merge(1, 1, 1, chance(30) ? 2500 : 60);
+    run_merge($sformatf("spill_back_%0d", i));
+  end
+  merge_end();
+  set_job($urandom_range(1, 8), $urandom_range(1, 1500));
+  random_types(job_ncols, 40);
+  set_knobs(2);
+  run_scan("spill_back_scan");
+  merge_knobs(POP_SHUFFLE, 2);
+  gen_merge(16, 16, 1, 300);
+  run_merge("spill_back_merge");
+  merge_end();
+endtask
+
 task automatic run_test(input string test);
   case (test)
     "ctl_basic":       test_ctl(1'b0);
@@ -645,6 +849,12 @@ task automatic run_test(input string test);
     "merge_rate_mix":   test_merge_rate("shuffle_delay_4", POP_SHUFFLE, 4);
     "merge_rate_runs":  test_merge_rate("runs_delay_4", POP_RUNS, 4);
     "merge_rate_equal": test_merge_rate("runs_at_once", POP_RUNS, 0);
+    "part_views":       test_part_views();
+    "spill_read":       test_spill_read();
+    "spill_empty":      test_spill_empty();
+    "spill_flush":      test_spill_flush();
+    "spill_slverr":     test_spill_error();
+    "spill_back":       test_spill_back();
     default:           fail($sformatf("unknown test +TEST=%s", test));
   endcase
 endtask

@@ -10,6 +10,8 @@ module omq_flt (
   cmd_cfg_data_i,
   cmd_phase_start_i,
   cmd_phase_mode_i,
+  cmd_phase_side_i,
+  cmd_phase_spill_i,
   cmd_phase_flush_i,
   flt_done_o,
   flt_ack_o,
@@ -49,6 +51,8 @@ module omq_flt (
   input wire [OMQ_DATA_W-1:0] cmd_cfg_data_i;
   input wire cmd_phase_start_i;
   input wire [OMQ_MODE_W-1:0] cmd_phase_mode_i;
+  input wire cmd_phase_side_i;
+  input wire cmd_phase_spill_i;
   input wire cmd_phase_flush_i;
   output wire flt_done_o;
   output wire flt_ack_o;
@@ -101,6 +105,7 @@ module omq_flt (
   wire                                     flt_rows_zero;
   wire                                     flt_rows_b_zero;
   reg                                      flt_phase_rows;
+  reg                                      flt_phase_rows_q;
 
   // Phase
   reg                                      flt_run_q;
@@ -173,7 +178,9 @@ module omq_flt (
   // Phase control
   // ==========================================================================
 
-  // Phases that read rows, with their row counts
+  // Phases that read rows, with their row counts. The mode and its
+  // attributes hold for four cycles before the start, so the decode is
+  // registered. A second-pass phase reads partition records only.
   always @(*) begin
     case (cmd_phase_mode_i)
       OMQ_MODE_SCAN:      flt_phase_rows = !flt_rows_zero;
@@ -181,8 +188,18 @@ module omq_flt (
       OMQ_MODE_AGGREGATE: flt_phase_rows = !flt_rows_zero;
       OMQ_MODE_RUN_GEN:   flt_phase_rows = !flt_rows_zero;
       OMQ_MODE_PROBE:     flt_phase_rows = !flt_rows_b_zero;
+      OMQ_MODE_HISTOGRAM: flt_phase_rows = cmd_phase_side_i ? !flt_rows_b_zero : !flt_rows_zero;
+      OMQ_MODE_SCATTER:   flt_phase_rows = cmd_phase_side_i ? !flt_rows_b_zero : !flt_rows_zero;
       default:            flt_phase_rows = 1'b0;
     endcase
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flt_phase_rows_q <= 1'b0;
+    end else begin
+      flt_phase_rows_q <= flt_phase_rows && !cmd_phase_spill_i;
+    end
   end
 
   assign flt_out_last = flt_sel_valid_o && flt_sel_ready_i && flt_sel_last_beat_o &&
@@ -202,7 +219,7 @@ module omq_flt (
         flt_wait_last_q <= 1'b0;
       end else if (cmd_phase_start_i) begin
         flt_run_q <= 1'b1;
-        if (flt_phase_rows) begin
+        if (flt_phase_rows_q) begin
           flt_wait_last_q <= 1'b1;
         end else begin
           flt_done_q <= 1'b1;

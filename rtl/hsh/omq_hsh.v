@@ -10,6 +10,8 @@ module omq_hsh (
   cmd_cfg_data_i,
   cmd_phase_start_i,
   cmd_phase_mode_i,
+  cmd_phase_side_i,
+  cmd_phase_spill_i,
   cmd_phase_flush_i,
   hsh_done_o,
   hsh_ack_o,
@@ -32,7 +34,13 @@ module omq_hsh (
   hsh_key_agg_o,
   hsh_key_agg_null_o,
   hsh_key_last_o,
-  hsh_key_ready_i
+  hsh_key_ready_i,
+  rd_rec_valid_i,
+  rd_rec_ctx_i,
+  rd_rec_data_i,
+  rd_rec_last_i,
+  hsh_rec_pop_o,
+  prt_rows_i
 );
 
   `include "omq_cfg.vh"
@@ -65,6 +73,13 @@ module omq_hsh (
   localparam integer FIFO_LEVEL_W = 4;
   localparam integer HASH_PAIR_W  = L2 * OMQ_HASH_W;
 
+  // Partition record FIFO, one entry per credit of context 0
+  localparam integer REC_DEPTH   = OMQ_PART_HSH_DEPTH;
+  localparam integer REC_LEVEL_W = $clog2(OMQ_PART_HSH_DEPTH + 1);
+  localparam integer REC_HOLD_W  = OMQ_PREC_AGG_NULL_LO + AGGS;
+  localparam integer AGG_ALL_W   = AGGS * OMQ_AGG_W;
+  localparam [OMQ_PART_COUNT_W-1:0] REC_ROWS_ONE = 1;
+
   input  wire                         clk;
   input  wire                         rst_n;
   input  wire                         cmd_cfg_valid_i;
@@ -72,6 +87,8 @@ module omq_hsh (
   input  wire         [SECTION_W-1:0] cmd_cfg_data_i;
   input  wire                         cmd_phase_start_i;
   input  wire        [OMQ_MODE_W-1:0] cmd_phase_mode_i;
+  input  wire                         cmd_phase_side_i;
+  input  wire                         cmd_phase_spill_i;
   input  wire                         cmd_phase_flush_i;
   output wire                         hsh_done_o;
   output wire                         hsh_ack_o;
@@ -98,9 +115,20 @@ module omq_hsh (
   output wire           [L2*AGGS-1:0] hsh_key_agg_null_o;
   output wire                         hsh_key_last_o;
   input  wire                         hsh_key_ready_i;
+  input  wire                         rd_rec_valid_i;
+  input  wire     [OMQ_SRT_WAY_W-1:0] rd_rec_ctx_i;
+  input  wire     [OMQ_SRT_REC_W-1:0] rd_rec_data_i;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The row count of the partition ends the stream
+  input  wire                         rd_rec_last_i;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output wire                         hsh_rec_pop_o;
+  input  wire  [OMQ_PART_COUNT_W-1:0] prt_rows_i;
 
   // Tables
   wire                              hsh_part;
+  wire                              hsh_spill;
+  wire                              hsh_group;
   wire                              hsh_rows_zero;
   wire    [KEY_BYTES*KEY_COL_W-1:0] hsh_key_col;
   wire    [   KEY_BYTES*BEAT_W-1:0] hsh_key_beat;
@@ -127,6 +155,7 @@ module omq_hsh (
   wire                              hsh_out_take;
   wire                              hsh_idle;
   wire                              hsh_buf_idle;
+  wire                              hsh_rec_idle;
 
   // Issue
   wire                              hsh_issue_valid;
@@ -170,7 +199,11 @@ module omq_hsh (
     .cmd_cfg_index_i   (cmd_cfg_index_i),
     .cmd_cfg_data_i    (cmd_cfg_data_i),
     .cmd_phase_mode_i  (cmd_phase_mode_i),
+    .cmd_phase_side_i  (cmd_phase_side_i),
+    .cmd_phase_spill_i (cmd_phase_spill_i),
     .cfg_part_o        (hsh_part),
+    .cfg_spill_o       (hsh_spill),
+    .cfg_group_o       (hsh_group),
     .cfg_rows_zero_o   (hsh_rows_zero),
     .cfg_key_col_o     (hsh_key_col),
     .cfg_key_beat_o    (hsh_key_beat),
@@ -194,7 +227,8 @@ module omq_hsh (
   assign hsh_zero_start = cmd_phase_start_i && !cmd_phase_flush_i && hsh_part && hsh_rows_zero;
   assign hsh_take       = flt_sel_valid_i && hsh_sel_ready_o;
   assign hsh_out_take   = hsh_key_valid_o && hsh_key_ready_i;
-  assign hsh_idle       = hsh_buf_idle && !hsh_valid_s1 && (hsh_valid_mul == {MUL_LAT{1'b0}}) &&
+  assign hsh_idle       = hsh_buf_idle && hsh_rec_idle && !hsh_valid_s1 &&
+                          (hsh_valid_mul == {MUL_LAT{1'b0}}) &&
                           (hsh_side_level == {FIFO_LEVEL_W{1'b0}}) &&
                           (hsh_hash_level == {FIFO_LEVEL_W{1'b0}});
 
@@ -215,9 +249,9 @@ module omq_hsh (
           hsh_purge_q <= 1'b0;
         end
         if (cmd_phase_start_i) begin
-          hsh_run_q  <= hsh_part;
+          hsh_run_q  <= hsh_part || hsh_spill;
           hsh_open_q <= hsh_part && !hsh_rows_zero;
-          hsh_done_q <= !hsh_part;
+          hsh_done_q <= !hsh_part && !hsh_spill;
         end else begin
           if (hsh_take && flt_sel_last_beat_i && flt_sel_last_batch_i) begin
             hsh_open_q <= 1'b0;
@@ -378,14 +412,187 @@ module omq_hsh (
   assign hsh_side_ready = hsh_purge_q || (hsh_hash_valid && hsh_key_ready_i);
   assign hsh_hash_ready = hsh_purge_q || (hsh_side_valid && hsh_key_ready_i);
 
-  assign hsh_key_valid_o    = hsh_hash_valid && hsh_side_valid && !hsh_purge_q;
-  assign hsh_key_hash_o     = hsh_hash_data;
-  assign hsh_key_data_o     = hsh_side_data[KEY_LO+:L2*OMQ_KEY_W];
-  assign hsh_key_null_o     = hsh_side_data[NULL_LO+:L2*OMQ_KEY_NULL_W];
-  assign hsh_key_row_o      = hsh_side_data[ROW_LO+:L2*OMQ_ROW_W];
-  assign hsh_key_agg_o      = hsh_side_data[AGG_LO+:L2*AGGS*OMQ_AGG_W];
-  assign hsh_key_agg_null_o = hsh_side_data[AGG_NULL_LO+:L2*AGGS];
-  assign hsh_key_lanes_o    = hsh_side_data[LANES_LO+:L2];
-  assign hsh_key_last_o     = hsh_side_data[LAST_BIT];
+  // ==========================================================================
+  // Partition records of a second-pass phase
+  // ==========================================================================
+
+  // omq_rd sends a beat of context 0 only against a credit, so the FIFO
+  // never refuses one. Each freed entry returns a credit.
+  reg                               rec_run_q;
+  reg                               rec_open_q;
+  reg                               rec_empty_q;
+  reg     [   OMQ_PART_COUNT_W-1:0] rec_left_q;
+  reg                               rec_hold_valid_q;
+  reg     [         REC_HOLD_W-1:0] rec_hold_q;
+  reg                               rec_pop_q;
+  reg                               rec_out_valid_q;
+  reg     [         OMQ_HASH_W-1:0] rec_out_hash_q;
+  reg     [          OMQ_KEY_W-1:0] rec_out_key_q;
+  reg     [     OMQ_KEY_NULL_W-1:0] rec_out_null_q;
+  reg     [          OMQ_ROW_W-1:0] rec_out_row_q;
+  reg     [          AGG_ALL_W-1:0] rec_out_agg_q;
+  reg     [               AGGS-1:0] rec_out_agg_null_q;
+  reg                               rec_out_lane_q;
+  reg                               rec_out_last_q;
+  wire                              rec_push;
+  wire                              rec_head_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Record bits above the row id are zero
+  wire    [      OMQ_SRT_REC_W-1:0] rec_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire    [        REC_LEVEL_W-1:0] rec_level;
+  wire                              rec_can_load;
+  wire                              rec_hold_take;
+  wire                              rec_load;
+  wire                              rec_load_empty;
+  wire                              rec_pop;
+  wire                              rec_last;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Credits keep room for every beat, which the checker asserts
+  wire                              rec_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign rec_push = rd_rec_valid_i && (rd_rec_ctx_i == {OMQ_SRT_WAY_W{1'b0}}) && rec_run_q &&
+                    !cmd_phase_flush_i;
+
+  omq_fifo #(
+    .WIDTH  (OMQ_SRT_REC_W),
+    .DEPTH  (REC_DEPTH),
+    .LEVEL_W(REC_LEVEL_W)
+  ) u_rec_fifo (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .in_valid_i (rec_push),
+    .in_ready_o (rec_in_ready),
+    .in_data_i  (rd_rec_data_i),
+    .out_valid_o(rec_head_valid),
+    .out_ready_i(rec_pop),
+    .out_data_o (rec_head),
+    .level_o    (rec_level)
+  );
+
+  // A group-by record waits in the hold register for its second beat
+  assign rec_can_load   = (!rec_out_valid_q || hsh_key_ready_i) && !hsh_purge_q &&
+                          !cmd_phase_flush_i;
+  assign rec_hold_take  = rec_head_valid && rec_open_q && hsh_group && !rec_hold_valid_q &&
+                          !hsh_purge_q && !cmd_phase_flush_i;
+  assign rec_load       = rec_head_valid && rec_open_q && (!hsh_group || rec_hold_valid_q) &&
+                          rec_can_load;
+  assign rec_load_empty = rec_empty_q && rec_can_load;
+  assign rec_pop        = hsh_purge_q ? rec_head_valid : (rec_load || rec_hold_take);
+  assign rec_last       = (rec_left_q == REC_ROWS_ONE);
+  assign hsh_rec_idle   = (rec_level == {REC_LEVEL_W{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_run_q        <= 1'b0;
+      rec_open_q       <= 1'b0;
+      rec_empty_q      <= 1'b0;
+      rec_hold_valid_q <= 1'b0;
+      rec_pop_q        <= 1'b0;
+      rec_out_valid_q  <= 1'b0;
+    end else if (cmd_phase_flush_i) begin
+      rec_run_q        <= 1'b0;
+      rec_open_q       <= 1'b0;
+      rec_empty_q      <= 1'b0;
+      rec_hold_valid_q <= 1'b0;
+      rec_pop_q        <= 1'b0;
+      rec_out_valid_q  <= 1'b0;
+    end else begin
+      rec_pop_q <= rec_pop && !hsh_purge_q;
+      if (cmd_phase_start_i) begin
+        rec_run_q   <= hsh_spill;
+        rec_open_q  <= hsh_spill && (prt_rows_i != {OMQ_PART_COUNT_W{1'b0}});
+        rec_empty_q <= hsh_spill && (prt_rows_i == {OMQ_PART_COUNT_W{1'b0}});
+      end else begin
+        if (rec_load && rec_last) begin
+          rec_open_q <= 1'b0;
+        end
+        if (rec_load_empty) begin
+          rec_empty_q <= 1'b0;
+        end
+        if (hsh_run_q && hsh_out_take && hsh_key_last_o) begin
+          rec_run_q <= 1'b0;
+        end
+      end
+      if (rec_hold_take) begin
+        rec_hold_valid_q <= 1'b1;
+      end else if (rec_load) begin
+        rec_hold_valid_q <= 1'b0;
+      end
+      if (rec_load || rec_load_empty) begin
+        rec_out_valid_q <= 1'b1;
+      end else if (hsh_key_ready_i) begin
+        rec_out_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cmd_phase_start_i) begin
+      rec_left_q <= prt_rows_i;
+    end else if (rec_load) begin
+      rec_left_q <= rec_left_q - REC_ROWS_ONE;
+    end
+    if (rec_hold_take) begin
+      rec_hold_q <= rec_head[REC_HOLD_W-1:0];
+    end
+  end
+
+  // Join records carry the row id, group-by records the aggregate inputs in
+  // their second beat
+  always @(posedge clk) begin
+    if (rec_load_empty) begin
+      rec_out_hash_q     <= {OMQ_HASH_W{1'b0}};
+      rec_out_key_q      <= {OMQ_KEY_W{1'b0}};
+      rec_out_null_q     <= {OMQ_KEY_NULL_W{1'b0}};
+      rec_out_row_q      <= {OMQ_ROW_W{1'b0}};
+      rec_out_agg_q      <= {AGG_ALL_W{1'b0}};
+      rec_out_agg_null_q <= {AGGS{1'b0}};
+      rec_out_lane_q     <= 1'b0;
+      rec_out_last_q     <= 1'b1;
+    end else if (rec_load && hsh_group) begin
+      rec_out_hash_q     <= rec_hold_q[OMQ_PREC_HASH_LO+:OMQ_HASH_W];
+      rec_out_key_q      <= rec_hold_q[OMQ_PREC_KEY_LO+:OMQ_KEY_W];
+      rec_out_null_q     <= rec_hold_q[OMQ_PREC_NULL_LO+:OMQ_KEY_NULL_W];
+      rec_out_row_q      <= {OMQ_ROW_W{1'b0}};
+      rec_out_agg_q      <= rec_head[OMQ_PREC_AGG_LO+:AGG_ALL_W];
+      rec_out_agg_null_q <= rec_hold_q[OMQ_PREC_AGG_NULL_LO+:AGGS];
+      rec_out_lane_q     <= 1'b1;
+      rec_out_last_q     <= rec_last;
+    end else if (rec_load) begin
+      rec_out_hash_q     <= rec_head[OMQ_PREC_HASH_LO+:OMQ_HASH_W];
+      rec_out_key_q      <= rec_head[OMQ_PREC_KEY_LO+:OMQ_KEY_W];
+      rec_out_null_q     <= rec_head[OMQ_PREC_NULL_LO+:OMQ_KEY_NULL_W];
+      rec_out_row_q      <= rec_head[OMQ_PREC_ROW_LO+:OMQ_ROW_W];
+      rec_out_agg_q      <= {AGG_ALL_W{1'b0}};
+      rec_out_agg_null_q <= {AGGS{1'b0}};
+      rec_out_lane_q     <= 1'b1;
+      rec_out_last_q     <= rec_last;
+    end
+  end
+
+  assign hsh_rec_pop_o = rec_pop_q;
+
+  // ==========================================================================
+  // Key stream
+  // ==========================================================================
+
+  // The record lane is lane 0, and the hash pipeline is empty while it runs
+  assign hsh_key_valid_o = ((hsh_hash_valid && hsh_side_valid) || rec_out_valid_q) && !hsh_purge_q;
+  assign hsh_key_hash_o = rec_out_valid_q ? {{OMQ_HASH_W{1'b0}}, rec_out_hash_q} : hsh_hash_data;
+  assign hsh_key_data_o = rec_out_valid_q ? {{OMQ_KEY_W{1'b0}}, rec_out_key_q} :
+                                            hsh_side_data[KEY_LO+:L2*OMQ_KEY_W];
+  assign hsh_key_null_o = rec_out_valid_q ? {{OMQ_KEY_NULL_W{1'b0}}, rec_out_null_q} :
+                                            hsh_side_data[NULL_LO+:L2*OMQ_KEY_NULL_W];
+  assign hsh_key_row_o = rec_out_valid_q ? {{OMQ_ROW_W{1'b0}}, rec_out_row_q} :
+                                           hsh_side_data[ROW_LO+:L2*OMQ_ROW_W];
+  assign hsh_key_agg_o = rec_out_valid_q ? {{AGG_ALL_W{1'b0}}, rec_out_agg_q} :
+                                           hsh_side_data[AGG_LO+:L2*AGGS*OMQ_AGG_W];
+  assign hsh_key_agg_null_o = rec_out_valid_q ? {{AGGS{1'b0}}, rec_out_agg_null_q} :
+                                                hsh_side_data[AGG_NULL_LO+:L2*AGGS];
+  assign hsh_key_lanes_o = rec_out_valid_q ? {1'b0, rec_out_lane_q} :
+                                             hsh_side_data[LANES_LO+:L2];
+  assign hsh_key_last_o = rec_out_valid_q ? rec_out_last_q : hsh_side_data[LAST_BIT];
 
 endmodule

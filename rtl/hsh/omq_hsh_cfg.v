@@ -9,7 +9,11 @@ module omq_hsh_cfg (
   cmd_cfg_index_i,
   cmd_cfg_data_i,
   cmd_phase_mode_i,
+  cmd_phase_side_i,
+  cmd_phase_spill_i,
   cfg_part_o,
+  cfg_spill_o,
+  cfg_group_o,
   cfg_rows_zero_o,
   cfg_key_col_o,
   cfg_key_beat_o,
@@ -49,7 +53,11 @@ module omq_hsh_cfg (
   input  wire           [SECTION_W-1:0] cmd_cfg_data_i;
   /* verilator lint_on UNUSEDSIGNAL */
   input  wire          [OMQ_MODE_W-1:0] cmd_phase_mode_i;
+  input  wire                           cmd_phase_side_i;
+  input  wire                           cmd_phase_spill_i;
   output reg                            cfg_part_o;
+  output reg                            cfg_spill_o;
+  output reg                            cfg_group_o;
   output reg                            cfg_rows_zero_o;
   output reg  [KEY_BYTES*KEY_COL_W-1:0] cfg_key_col_o;
   output reg     [KEY_BYTES*BEAT_W-1:0] cfg_key_beat_o;
@@ -91,6 +99,8 @@ module omq_hsh_cfg (
 
   // Phase view, first stage
   reg                               cfg_part_d;
+  reg                               cfg_join_d;
+  reg                               cfg_spill_d;
   reg                               cfg_aggregate_d;
   reg                               cfg_rows_zero_d;
   reg     [OMQ_MAX_COLS*TYPE_W-1:0] cfg_view_types_d;
@@ -267,7 +277,11 @@ module omq_hsh_cfg (
                                cfg_types_q[KEY_COLS*TYPE_W+:KEY_COLS*TYPE_W]};
   assign cfg_probe_nullable = {{KEY_COLS{1'b0}}, cfg_nullable_q[KEY_COLS+:KEY_COLS]};
 
+  // HISTOGRAM and SCATTER take the view of BUILD_A on side 0 of a JOIN, of
+  // PROBE on side 1 and of AGGREGATE in a GROUPBY. A second-pass phase takes
+  // partition records instead of batches.
   always @(*) begin
+    cfg_join_d          = (cfg_opcode_q == OMQ_OP_JOIN);
     cfg_part_d          = 1'b0;
     cfg_aggregate_d     = 1'b0;
     cfg_rows_zero_d     = cfg_rows_a_zero_q;
@@ -276,10 +290,10 @@ module omq_hsh_cfg (
     cfg_view_ncols_d    = {1'b0, cfg_keys_q};
     case (cmd_phase_mode_i)
       OMQ_MODE_BUILD_A: begin
-        cfg_part_d = (cfg_opcode_q == OMQ_OP_JOIN);
+        cfg_part_d = cfg_join_d;
       end
       OMQ_MODE_PROBE: begin
-        cfg_part_d          = (cfg_opcode_q == OMQ_OP_JOIN);
+        cfg_part_d          = cfg_join_d;
         cfg_rows_zero_d     = cfg_rows_b_zero_q;
         cfg_view_types_d    = cfg_probe_types;
         cfg_view_nullable_d = cfg_probe_nullable;
@@ -289,22 +303,39 @@ module omq_hsh_cfg (
         cfg_aggregate_d  = cfg_part_d;
         cfg_view_ncols_d = cfg_ncols_q;
       end
+      OMQ_MODE_HISTOGRAM, OMQ_MODE_SCATTER: begin
+        cfg_part_d = cfg_join_d || (cfg_opcode_q == OMQ_OP_GROUPBY);
+        if (cmd_phase_side_i) begin
+          cfg_rows_zero_d     = cfg_rows_b_zero_q;
+          cfg_view_types_d    = cfg_probe_types;
+          cfg_view_nullable_d = cfg_probe_nullable;
+        end else if (!cfg_join_d) begin
+          cfg_aggregate_d  = cfg_part_d;
+          cfg_view_ncols_d = cfg_ncols_q;
+        end
+      end
       default: begin
         cfg_part_d = 1'b0;
       end
     endcase
+    cfg_spill_d = cmd_phase_spill_i && cfg_part_d && (cmd_phase_mode_i != OMQ_MODE_HISTOGRAM) &&
+                  (cmd_phase_mode_i != OMQ_MODE_SCATTER);
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cfg_part_o           <= 1'b0;
+      cfg_spill_o          <= 1'b0;
+      cfg_group_o          <= 1'b0;
       cfg_rows_zero_o      <= 1'b1;
       cfg_aggregate_s1     <= 1'b0;
       cfg_view_types_s1    <= {(OMQ_MAX_COLS * TYPE_W) {1'b0}};
       cfg_view_nullable_s1 <= {OMQ_MAX_COLS{1'b0}};
       cfg_view_ncols_s1    <= 4'd0;
     end else begin
-      cfg_part_o           <= cfg_part_d;
+      cfg_part_o           <= cfg_part_d && !cfg_spill_d;
+      cfg_spill_o          <= cfg_spill_d;
+      cfg_group_o          <= (cfg_opcode_q == OMQ_OP_GROUPBY);
       cfg_rows_zero_o      <= cfg_rows_zero_d;
       cfg_aggregate_s1     <= cfg_aggregate_d;
       cfg_view_types_s1    <= cfg_view_types_d;

@@ -25,6 +25,8 @@ module omq_rd (
   cmd_cfg_data_i,
   cmd_phase_start_i,
   cmd_phase_mode_i,
+  cmd_phase_side_i,
+  cmd_phase_spill_i,
   cmd_phase_flush_i,
   rd_done_o,
   rd_ack_o,
@@ -105,6 +107,8 @@ module omq_rd (
   input wire [OMQ_DATA_W-1:0] cmd_cfg_data_i;
   input wire cmd_phase_start_i;
   input wire [OMQ_MODE_W-1:0] cmd_phase_mode_i;
+  input wire cmd_phase_side_i;
+  input wire cmd_phase_spill_i;
   input wire cmd_phase_flush_i;
   output wire rd_done_o;
   output wire rd_ack_o;
@@ -141,7 +145,7 @@ module omq_rd (
   output wire [OMQ_STR_BYTES-1:0] rd_str_end_o;
   output wire [OMQ_STR_BYTES-1:0] rd_str_null_o;
 
-  // Run contexts and records of a merge pass
+  // Run contexts and records of a merge pass or a second-pass phase
   input wire srt_ctx_valid_i;
   output wire srt_ctx_ready_o;
   input wire [OMQ_SRT_WAY_W-1:0] srt_ctx_idx_i;
@@ -218,6 +222,8 @@ module omq_rd (
     .cmd_cfg_data_i     (cmd_cfg_data_i),
     .cmd_phase_start_i  (cmd_phase_start_i),
     .cmd_phase_mode_i   (cmd_phase_mode_i),
+    .cmd_phase_side_i   (cmd_phase_side_i),
+    .cmd_phase_spill_i  (cmd_phase_spill_i),
     .cmd_phase_flush_i  (cmd_phase_flush_i),
     .rd_done_o          (rd_done_o),
     .rd_ack_o           (rd_ack_o),

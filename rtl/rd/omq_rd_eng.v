@@ -25,6 +25,8 @@ module omq_rd_eng (
   cmd_cfg_data_i,
   cmd_phase_start_i,
   cmd_phase_mode_i,
+  cmd_phase_side_i,
+  cmd_phase_spill_i,
   cmd_phase_flush_i,
   rd_done_o,
   rd_ack_o,
@@ -106,6 +108,8 @@ module omq_rd_eng (
   /* verilator lint_on UNUSEDSIGNAL */
   input wire cmd_phase_start_i;
   input wire [OMQ_MODE_W-1:0] cmd_phase_mode_i;
+  input wire cmd_phase_side_i;
+  input wire cmd_phase_spill_i;
   input wire cmd_phase_flush_i;
   output wire rd_done_o;
   output wire rd_ack_o;
@@ -198,6 +202,7 @@ module omq_rd_eng (
   reg     [          31:0] rd_rows_q;
   reg     [          31:0] rd_rows_b_q;
   reg     [           7:0] rd_keys_q;
+  reg                      rd_join_q;
   wire    [           6:0] rd_leaf_index;
   wire    [           7:0] rd_leaf_oper;
   wire    [           6:0] rd_col_index;
@@ -219,6 +224,7 @@ module omq_rd_eng (
       rd_rows_q       <= 32'd0;
       rd_rows_b_q     <= 32'd0;
       rd_keys_q       <= 8'd0;
+      rd_join_q       <= 1'b0;
     end else if (cmd_cfg_valid_i) begin
       if (cmd_cfg_index_i == OMQ_SEC_HEADER[6:0]) begin
         rd_ncols_q      <= cmd_cfg_data_i[OMQ_HDR_NCOLS*8+:8];
@@ -236,6 +242,7 @@ module omq_rd_eng (
       if (cmd_cfg_index_i == OMQ_CFG_DESC_LO) begin
         rd_rows_q   <= cmd_cfg_data_i[OMQ_DESC_ROWS_A*8+:32];
         rd_rows_b_q <= cmd_cfg_data_i[OMQ_DESC_ROWS_B*8+:32];
+        rd_join_q   <= cmd_cfg_data_i[OMQ_DESC_OPCODE*8+:8] == OMQ_OP_JOIN;
       end
       if (cmd_cfg_index_i == OMQ_SEC_OPER[6:0]) begin
         rd_keys_q <= cmd_cfg_data_i[OMQ_OPER_KEYS*8+:8];
@@ -271,18 +278,27 @@ module omq_rd_eng (
   reg     [          31:0] ph_rows_q;
   reg                      ph_like_q;
   reg                      ph_merge_q;
+  reg                      ph_single_q;
   reg                      rd_run_q;
+  reg                      ph_part;
+  reg                      ph_spilled;
   reg                      ph_probe;
   reg                      ph_keys_only;
   reg                      ph_reading;
   integer                  ph_col;
 
+  // HISTOGRAM and SCATTER read as BUILD_A, PROBE or AGGREGATE by side and
+  // opcode. A second-pass phase reads partition records, no columns.
   always @(*) begin
-    ph_probe = cmd_phase_mode_i == OMQ_MODE_PROBE;
-    ph_keys_only = (cmd_phase_mode_i == OMQ_MODE_BUILD_A) || ph_probe;
-    ph_reading   = ph_keys_only || (cmd_phase_mode_i == OMQ_MODE_SCAN) ||
-                   (cmd_phase_mode_i == OMQ_MODE_AGGREGATE) ||
-                   (cmd_phase_mode_i == OMQ_MODE_RUN_GEN);
+    ph_part = (cmd_phase_mode_i == OMQ_MODE_HISTOGRAM) || (cmd_phase_mode_i == OMQ_MODE_SCATTER);
+    ph_spilled = cmd_phase_spill_i && ((cmd_phase_mode_i == OMQ_MODE_BUILD_A) ||
+                                       (cmd_phase_mode_i == OMQ_MODE_PROBE) ||
+                                       (cmd_phase_mode_i == OMQ_MODE_AGGREGATE));
+    ph_probe = (cmd_phase_mode_i == OMQ_MODE_PROBE) || (ph_part && cmd_phase_side_i);
+    ph_keys_only = (cmd_phase_mode_i == OMQ_MODE_BUILD_A) || ph_probe || (ph_part && rd_join_q);
+    ph_reading   = !ph_spilled && (ph_keys_only || ph_part || (cmd_phase_mode_i == OMQ_MODE_SCAN) ||
+                                   (cmd_phase_mode_i == OMQ_MODE_AGGREGATE) ||
+                                   (cmd_phase_mode_i == OMQ_MODE_RUN_GEN));
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -292,12 +308,14 @@ module omq_rd_eng (
       ph_rows_q     <= 32'd0;
       ph_like_q     <= 1'b0;
       ph_merge_q    <= 1'b0;
+      ph_single_q   <= 1'b0;
     end else if (!rd_run_q) begin
       ph_ncols_q    <= !ph_reading ? 8'd0 : ph_keys_only ? rd_keys_q : rd_ncols_q;
       ph_col_type_q <= ph_probe ? {32'd0, rd_col_type_q[63:32]} : rd_col_type_q;
       ph_rows_q     <= !ph_reading ? 32'd0 : ph_probe ? rd_rows_b_q : rd_rows_q;
       ph_like_q     <= rd_like_valid_q && !ph_keys_only;
-      ph_merge_q    <= cmd_phase_mode_i == OMQ_MODE_MERGE;
+      ph_merge_q    <= (cmd_phase_mode_i == OMQ_MODE_MERGE) || ph_spilled;
+      ph_single_q   <= ph_spilled;
     end
   end
 
@@ -547,6 +565,7 @@ module omq_rd_eng (
     .rd_str_first_i   (unp_str_first_i[31:7]),
     .rd_str_limit_i   (unp_str_limit_i),
     .rd_merge_i       (ph_merge_q),
+    .rd_single_i      (ph_single_q),
     .rd_run_load_i    (rec_run_load_i),
     .rd_run_addr_i    (rec_run_addr_i),
     .rd_run_blocks_i  (rec_run_blocks_i),

@@ -21,6 +21,7 @@ module omq_rd_req (
   rd_str_first_i,
   rd_str_limit_i,
   rd_merge_i,
+  rd_single_i,
   rd_run_load_i,
   rd_run_addr_i,
   rd_run_blocks_i,
@@ -82,6 +83,7 @@ module omq_rd_req (
 
   // Run contexts of a merge pass on walkers 0 to 15
   input wire rd_merge_i;
+  input wire rd_single_i;
   input wire [OMQ_SRT_WAYS-1:0] rd_run_load_i;
   input wire [OMQ_BLK_W-1:0] rd_run_addr_i;
   input wire [OMQ_SRT_BYTES_W-OMQ_BURST_LOG2-1:0] rd_run_blocks_i;
@@ -538,7 +540,9 @@ module omq_rd_req (
   // Sorted or equal keys drain the runs in context order. While the tree
   // pops only runs that are fully requested, and no run with blocks left has
   // been popped for HOT_SPAN cycles, the lowest run still reading may take
-  // the pool, so that it is ready when the tree reaches it.
+  // the pool, so that it is ready when the tree reaches it. The one run of a
+  // second-pass phase always ranks so, because its consumer pops in order
+  // and needs every tag of the pool to cover the memory latency.
   reg  [15:0] rd_spare_q;
   wire [15:0] rd_first_active;
 
@@ -548,8 +552,8 @@ module omq_rd_req (
     if (!rst_n) begin
       rd_spare_q <= 16'd0;
     end else begin
-      rd_spare_q <= (rd_merge_i && (|(~rd_active[15:0] & rd_hot)) &&
-                     !(|(rd_active[15:0] & rd_hot))) ? rd_first_active : 16'd0;
+      rd_spare_q <= (rd_single_i || (rd_merge_i && (|(~rd_active[15:0] & rd_hot)) &&
+                                     !(|(rd_active[15:0] & rd_hot)))) ? rd_first_active : 16'd0;
     end
   end
 
