@@ -1331,8 +1331,9 @@ while the mode is held before the start and drives prt_rows below. After
 the start it sends omq_rd one entry on the run context port (8.5.5), with
 context 0, the region's address, count x R bytes and srt_ctx_last set,
 unless the count is zero, and then the srt_ctx_end entry. omq_part drives
-the port only in these phases and omq_srt only in MERGE, and the top level
-ORs them.
+the port only in these phases and omq_srt only in MERGE. omq_srt keeps the
+fields of its last entry after a pass, so the top level ORs the two sources
+each gated by its own valid.
 
 ================= ===== =================================================
 Signal            Width Description

@@ -115,5 +115,10 @@ rtl/srt/omq_srt_run.v
 rtl/srt/omq_srt_sub.v
 rtl/srt/omq_srt_tree.v
 
+// Partitioning
+rtl/part/omq_part.v
+rtl/part/omq_part_hist.v
+rtl/part/omq_part_scat.v
+
 // Top level
 rtl/top/omq_top.v

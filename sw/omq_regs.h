@@ -58,7 +58,8 @@
 #define OMQ_CAPS_LIKE              (1u << 4)
 #define OMQ_CAPS_QCHANNEL          (1u << 5)
 #define OMQ_CAPS_PARTITION         (1u << 6)
-#define OMQ_CAPS_VALUE             (OMQ_CAPS_FILTER | OMQ_CAPS_JOIN)
+#define OMQ_CAPS_VALUE             (OMQ_CAPS_FILTER | OMQ_CAPS_JOIN | OMQ_CAPS_GROUPBY | \
+                                    OMQ_CAPS_SORT | OMQ_CAPS_PARTITION)
 
 #define OMQ_SIZE_LOG2_MASK         0xFu
 
@@ -93,6 +94,15 @@ enum omq_join_type {
 
 #define OMQ_FLAG_JOIN_TYPE_MASK    0x3u
 #define OMQ_FLAG_PARTITION         (1u << 2)
+
+/* A JOIN with more build rows than this is partitioned */
+#define OMQ_JOIN_TABLE_ROWS        16384u
+
+/* Scratch bytes of a partitioned JOIN, and of a GROUPBY that restarts
+ * partitioned */
+#define OMQ_SCR_JOIN_BYTES(rows_a, rows_b) \
+  (32ull * ((uint64_t)(rows_a) + (uint64_t)(rows_b)) + 16384ull)
+#define OMQ_SCR_GROUP_BYTES(rows_a) (64ull * (uint64_t)(rows_a) + 8192ull)
 
 enum omq_status {
   OMQ_ST_OK              = 0x00,

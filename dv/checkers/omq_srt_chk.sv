@@ -142,6 +142,7 @@ module omq_srt_chk (
   logic             ctx_take;
   logic             ctx_entry;
   logic [CMP_W-1:0] rec_key;
+  logic             rec_merge;
   logic [ WAYS-1:0] ctx_open_q;
   logic [ WAYS-1:0] ctx_fresh_q;
   logic [ WAYS-1:0] mrg_pop_q;
@@ -155,6 +156,11 @@ module omq_srt_chk (
   assign ctx_take  = srt_ctx_valid_o && srt_ctx_ready_i;
   assign ctx_entry = ctx_take && !srt_ctx_end_o;
   assign rec_key   = order_key(rd_rec_data_i);
+
+  // The record stream also carries partition records to omq_hsh in the
+  // second pass of a partitioned job, which omq_srt ignores, so only the
+  // records of a MERGE phase are followed
+  assign rec_merge = rd_rec_valid_i && srt_merge_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -190,7 +196,7 @@ module omq_srt_chk (
         int used;
         credit = ctx_credit_q[way] + int'(srt_rec_pop_o[way]);
         used   = leaf_used_q[way];
-        if (rd_rec_valid_i && int'(rd_rec_ctx_i) == way) begin
+        if (rec_merge && int'(rd_rec_ctx_i) == way) begin
           credit--;
           used++;
           omq_srt_chk_pkg::leaf_pushes++;
@@ -248,18 +254,18 @@ module omq_srt_chk (
   // never after the last record of its run
   a_rec_credit :
   assert property (@(posedge clk) disable iff (!rst_n || cmd_phase_flush_i)
-    rd_rec_valid_i |-> ctx_credit_q[rd_rec_ctx_i] > 0)
+    rec_merge |-> ctx_credit_q[rd_rec_ctx_i] > 0)
   else report("rec_credit", $sformatf("context %0d record with no credit", rd_rec_ctx_i));
 
   a_rec_open :
   assert property (@(posedge clk) disable iff (!rst_n || cmd_phase_flush_i)
-    rd_rec_valid_i |-> srt_merge_q && ctx_open_q[rd_rec_ctx_i])
+    rec_merge |-> ctx_open_q[rd_rec_ctx_i])
   else report("rec_open", $sformatf("context %0d record after the end of its run", rd_rec_ctx_i));
 
   // Records of one run arrive in order
   a_rec_order :
   assert property (@(posedge clk) disable iff (!rst_n || cmd_phase_flush_i)
-    rd_rec_valid_i && ctx_order_seen_q[rd_rec_ctx_i] |->
+    rec_merge && ctx_order_seen_q[rd_rec_ctx_i] |->
       rec_key >= ctx_order_last_q[rd_rec_ctx_i])
   else report("rec_order", $sformatf("context %0d record out of order", rd_rec_ctx_i));
 

@@ -45,6 +45,8 @@ dv/checkers/omq_agg_chk.sv
 dv/checkers/omq_agg_bind.sv
 dv/checkers/omq_srt_chk.sv
 dv/checkers/omq_srt_bind.sv
+dv/checkers/omq_part_chk.sv
+dv/checkers/omq_part_bind.sv
 
 // Bus-functional models and bench
 dv/top/omq_tb_pkg.sv

@@ -131,6 +131,10 @@ module omq_top (
   wire [                          OMQ_DATA_W-1:0] cmd_cfg_data;
   wire                                            cmd_phase_start;
   wire [                          OMQ_MODE_W-1:0] cmd_phase_mode;
+  wire                                            cmd_phase_side;
+  wire                                            cmd_phase_spill;
+  wire [                          OMQ_PART_W-1:0] cmd_phase_part;
+  wire                                            cmd_phase_keep;
   wire                                            cmd_phase_drain;
   wire                                            cmd_phase_flush;
   wire                                            cmd_wr_flush;
@@ -204,8 +208,12 @@ module omq_top (
   wire [                          OMQ_DATA_W-1:0] srt_rec_data;
   wire [                     OMQ_REC_BYTES_W-1:0] srt_rec_bytes;
   wire [                     OMQ_REC_COUNT_W-1:0] srt_rec_count;
+  wire                                            prt_rec_valid;
+  wire [                          OMQ_DATA_W-1:0] prt_rec_data;
+  wire [                     OMQ_REC_BYTES_W-1:0] prt_rec_bytes;
+  wire [                     OMQ_REC_COUNT_W-1:0] prt_rec_count;
 
-  // Sort run contexts, run records and scratch records
+  // Run contexts of omq_srt and omq_part, run records and scratch records
   wire                                            srt_ctx_valid;
   wire                                            srt_ctx_ready;
   wire [                       OMQ_SRT_WAY_W-1:0] srt_ctx_idx;
@@ -213,11 +221,34 @@ module omq_top (
   wire [                     OMQ_SRT_BYTES_W-1:0] srt_ctx_bytes;
   wire                                            srt_ctx_last;
   wire                                            srt_ctx_end;
+  wire                                            sort_ctx_valid;
+  wire [                       OMQ_SRT_WAY_W-1:0] sort_ctx_idx;
+  wire [                          OMQ_ADDR_W-1:0] sort_ctx_addr;
+  wire [                     OMQ_SRT_BYTES_W-1:0] sort_ctx_bytes;
+  wire                                            sort_ctx_last;
+  wire                                            sort_ctx_end;
+  wire                                            prt_ctx_valid;
+  wire [                       OMQ_SRT_WAY_W-1:0] prt_ctx_idx;
+  wire [                          OMQ_ADDR_W-1:0] prt_ctx_addr;
+  wire [                     OMQ_SRT_BYTES_W-1:0] prt_ctx_bytes;
+  wire                                            prt_ctx_last;
+  wire                                            prt_ctx_end;
   wire                                            rd_rec_valid;
   wire [                       OMQ_SRT_WAY_W-1:0] rd_rec_ctx;
   wire [                       OMQ_SRT_REC_W-1:0] rd_rec_data;
   wire                                            rd_rec_last;
   wire [                        OMQ_SRT_WAYS-1:0] srt_rec_pop;
+  wire [                        OMQ_SRT_WAYS-1:0] sort_rec_pop;
+  wire                                            hsh_rec_pop;
+  wire [                    OMQ_PART_COUNT_W-1:0] prt_rows;
+
+  // Partition write port
+  wire                                            prt_wr_valid;
+  wire                                            prt_wr_ready;
+  wire [                          OMQ_PART_W-1:0] prt_wr_stream;
+  wire [                           OMQ_BLK_W-1:0] prt_wr_block;
+  wire [                    OMQ_BURST_BEAT_W-1:0] prt_wr_beat;
+  wire [                          OMQ_DATA_W-1:0] prt_wr_data;
   wire                                            srt_scr_valid;
   wire                                            srt_scr_ready;
   wire [                       OMQ_SRT_REC_W-1:0] srt_scr_data;
@@ -236,6 +267,7 @@ module omq_top (
   wire                                            hsh_key_last;
   wire                                            join_key_ready;
   wire                                            agg_key_ready;
+  wire                                            prt_key_ready;
 
   // Hash table ports
   wire [                       OMQ_TBL_PORTS-1:0] tbl_req_valid;
@@ -304,21 +336,41 @@ module omq_top (
   wire                                            srt_err;
   wire [                                     7:0] srt_err_code;
   wire                                            srt_more;
+  wire                                            prt_done;
+  wire                                            prt_ack;
+  wire                                            prt_err;
+  wire [                                     7:0] prt_err_code;
 
-  // Units of later releases acknowledge at once
+  // The LIKE unit of a later release acknowledges at once
   assign unit_done = {
-    1'b1, srt_done, agg_done, join_done, hsh_done, 1'b1, wr_done, flt_done, rd_done
+    prt_done, srt_done, agg_done, join_done, hsh_done, 1'b1, wr_done, flt_done, rd_done
   };
-  assign unit_ack = {1'b1, srt_ack, agg_ack, join_ack, hsh_ack, 1'b1, wr_ack, flt_ack, rd_ack};
-  assign unit_err = {1'b0, srt_err, agg_err, 3'b000, wr_err, 1'b0, rd_err};
-  assign unit_err_code = {8'd0, srt_err_code, agg_err_code, 24'd0, wr_err_code, 8'd0, rd_err_code};
+  assign unit_ack = {prt_ack, srt_ack, agg_ack, join_ack, hsh_ack, 1'b1, wr_ack, flt_ack, rd_ack};
+  assign unit_err = {prt_err, srt_err, agg_err, 3'b000, wr_err, 1'b0, rd_err};
+  assign unit_err_code = {
+    prt_err_code, srt_err_code, agg_err_code, 24'd0, wr_err_code, 8'd0, rd_err_code
+  };
 
   assign rd_str_ready = 1'b1;
 
   // Only the receiver that takes part in a phase raises its ready
   assign flt_sel_ready = wr_sel_ready || hsh_sel_ready || srt_sel_ready;
 
-  assign hsh_key_ready = join_key_ready || agg_key_ready;
+  assign hsh_key_ready = join_key_ready || agg_key_ready || prt_key_ready;
+
+  // omq_srt drives the run context port only in MERGE and omq_part only in
+  // the second pass. omq_srt keeps the end flag of its last entry after a
+  // pass, so each source is gated by its own valid.
+  assign srt_ctx_valid = sort_ctx_valid | prt_ctx_valid;
+  assign srt_ctx_idx    = ({OMQ_SRT_WAY_W{sort_ctx_valid}} & sort_ctx_idx) |
+                          ({OMQ_SRT_WAY_W{prt_ctx_valid}} & prt_ctx_idx);
+  assign srt_ctx_addr   = ({OMQ_ADDR_W{sort_ctx_valid}} & sort_ctx_addr) |
+                          ({OMQ_ADDR_W{prt_ctx_valid}} & prt_ctx_addr);
+  assign srt_ctx_bytes  = ({OMQ_SRT_BYTES_W{sort_ctx_valid}} & sort_ctx_bytes) |
+                          ({OMQ_SRT_BYTES_W{prt_ctx_valid}} & prt_ctx_bytes);
+  assign srt_ctx_last = (sort_ctx_valid & sort_ctx_last) | (prt_ctx_valid & prt_ctx_last);
+  assign srt_ctx_end = (sort_ctx_valid & sort_ctx_end) | (prt_ctx_valid & prt_ctx_end);
+  assign srt_rec_pop = sort_rec_pop | {{(OMQ_SRT_WAYS - 1) {1'b0}}, hsh_rec_pop};
 
   // Table clients and record sinks, each idle outside its own phases
   assign tbl_req_valid = join_req_valid | agg_req_valid;
@@ -334,16 +386,19 @@ module omq_top (
 
   // A record source may hold its last fields while valid is low, so each
   // one is gated by its own valid
-  assign snk_rec_valid = join_rec_valid | agg_rec_valid | srt_rec_valid;
+  assign snk_rec_valid = join_rec_valid | agg_rec_valid | srt_rec_valid | prt_rec_valid;
   assign snk_rec_data   = ({OMQ_DATA_W{join_rec_valid}} & join_rec_data) |
                           ({OMQ_DATA_W{agg_rec_valid}} & agg_rec_data) |
-                          ({OMQ_DATA_W{srt_rec_valid}} & srt_rec_data);
+                          ({OMQ_DATA_W{srt_rec_valid}} & srt_rec_data) |
+                          ({OMQ_DATA_W{prt_rec_valid}} & prt_rec_data);
   assign snk_rec_bytes  = ({OMQ_REC_BYTES_W{join_rec_valid}} & join_rec_bytes) |
                           ({OMQ_REC_BYTES_W{agg_rec_valid}} & agg_rec_bytes) |
-                          ({OMQ_REC_BYTES_W{srt_rec_valid}} & srt_rec_bytes);
+                          ({OMQ_REC_BYTES_W{srt_rec_valid}} & srt_rec_bytes) |
+                          ({OMQ_REC_BYTES_W{prt_rec_valid}} & prt_rec_bytes);
   assign snk_rec_count  = ({OMQ_REC_COUNT_W{join_rec_valid}} & join_rec_count) |
                           ({OMQ_REC_COUNT_W{agg_rec_valid}} & agg_rec_count) |
-                          ({OMQ_REC_COUNT_W{srt_rec_valid}} & srt_rec_count);
+                          ({OMQ_REC_COUNT_W{srt_rec_valid}} & srt_rec_count) |
+                          ({OMQ_REC_COUNT_W{prt_rec_valid}} & prt_rec_count);
 
   // ==========================================================================
   // Command unit
@@ -388,6 +443,10 @@ module omq_top (
     .cmd_cfg_data_o     (cmd_cfg_data),
     .cmd_phase_start_o  (cmd_phase_start),
     .cmd_phase_mode_o   (cmd_phase_mode),
+    .cmd_phase_side_o   (cmd_phase_side),
+    .cmd_phase_spill_o  (cmd_phase_spill),
+    .cmd_phase_part_o   (cmd_phase_part),
+    .cmd_phase_keep_o   (cmd_phase_keep),
     .cmd_phase_drain_o  (cmd_phase_drain),
     .cmd_phase_flush_o  (cmd_phase_flush),
     .cmd_wr_flush_o     (cmd_wr_flush),
@@ -432,6 +491,8 @@ module omq_top (
     .cmd_cfg_data_i     (cmd_cfg_data),
     .cmd_phase_start_i  (cmd_phase_start),
     .cmd_phase_mode_i   (cmd_phase_mode),
+    .cmd_phase_side_i   (cmd_phase_side),
+    .cmd_phase_spill_i  (cmd_phase_spill),
     .cmd_phase_flush_i  (cmd_phase_flush),
     .rd_done_o          (rd_done),
     .rd_ack_o           (rd_ack),
@@ -487,6 +548,8 @@ module omq_top (
     .cmd_cfg_data_i      (cmd_cfg_data),
     .cmd_phase_start_i   (cmd_phase_start),
     .cmd_phase_mode_i    (cmd_phase_mode),
+    .cmd_phase_side_i    (cmd_phase_side),
+    .cmd_phase_spill_i   (cmd_phase_spill),
     .cmd_phase_flush_i   (cmd_phase_flush),
     .flt_done_o          (flt_done),
     .flt_ack_o           (flt_ack),
@@ -527,6 +590,8 @@ module omq_top (
     .cmd_cfg_data_i      (cmd_cfg_data),
     .cmd_phase_start_i   (cmd_phase_start),
     .cmd_phase_mode_i    (cmd_phase_mode),
+    .cmd_phase_side_i    (cmd_phase_side),
+    .cmd_phase_spill_i   (cmd_phase_spill),
     .cmd_phase_flush_i   (cmd_phase_flush),
     .hsh_done_o          (hsh_done),
     .hsh_ack_o           (hsh_ack),
@@ -549,7 +614,13 @@ module omq_top (
     .hsh_key_agg_o       (hsh_key_agg),
     .hsh_key_agg_null_o  (hsh_key_agg_null),
     .hsh_key_last_o      (hsh_key_last),
-    .hsh_key_ready_i     (hsh_key_ready)
+    .hsh_key_ready_i     (hsh_key_ready),
+    .rd_rec_valid_i      (rd_rec_valid),
+    .rd_rec_ctx_i        (rd_rec_ctx),
+    .rd_rec_data_i       (rd_rec_data),
+    .rd_rec_last_i       (rd_rec_last),
+    .hsh_rec_pop_o       (hsh_rec_pop),
+    .prt_rows_i          (prt_rows)
   );
 
   // ==========================================================================
@@ -711,18 +782,18 @@ module omq_top (
     .flt_sel_last_beat_i (flt_sel_last_beat),
     .flt_sel_last_batch_i(flt_sel_last_batch),
     .srt_sel_ready_o     (srt_sel_ready),
-    .srt_ctx_valid_o     (srt_ctx_valid),
+    .srt_ctx_valid_o     (sort_ctx_valid),
     .srt_ctx_ready_i     (srt_ctx_ready),
-    .srt_ctx_idx_o       (srt_ctx_idx),
-    .srt_ctx_addr_o      (srt_ctx_addr),
-    .srt_ctx_bytes_o     (srt_ctx_bytes),
-    .srt_ctx_last_o      (srt_ctx_last),
-    .srt_ctx_end_o       (srt_ctx_end),
+    .srt_ctx_idx_o       (sort_ctx_idx),
+    .srt_ctx_addr_o      (sort_ctx_addr),
+    .srt_ctx_bytes_o     (sort_ctx_bytes),
+    .srt_ctx_last_o      (sort_ctx_last),
+    .srt_ctx_end_o       (sort_ctx_end),
     .rd_rec_valid_i      (rd_rec_valid),
     .rd_rec_ctx_i        (rd_rec_ctx),
     .rd_rec_data_i       (rd_rec_data),
     .rd_rec_last_i       (rd_rec_last),
-    .srt_rec_pop_o       (srt_rec_pop),
+    .srt_rec_pop_o       (sort_rec_pop),
     .srt_scr_valid_o     (srt_scr_valid),
     .srt_scr_ready_i     (srt_scr_ready),
     .srt_scr_data_o      (srt_scr_data),
@@ -732,6 +803,57 @@ module omq_top (
     .snk_rec_data_o      (srt_rec_data),
     .snk_rec_bytes_o     (srt_rec_bytes),
     .snk_rec_count_o     (srt_rec_count)
+  );
+
+  // ==========================================================================
+  // Partitioning
+  // ==========================================================================
+
+  omq_part u_part (
+    .clk               (clk),
+    .rst_n             (top_rst_n),
+    .cmd_cfg_valid_i   (cmd_cfg_valid),
+    .cmd_cfg_index_i   (cmd_cfg_index),
+    .cmd_cfg_data_i    (cmd_cfg_data),
+    .cmd_phase_start_i (cmd_phase_start),
+    .cmd_phase_mode_i  (cmd_phase_mode),
+    .cmd_phase_side_i  (cmd_phase_side),
+    .cmd_phase_spill_i (cmd_phase_spill),
+    .cmd_phase_part_i  (cmd_phase_part),
+    .cmd_phase_flush_i (cmd_phase_flush),
+    .prt_done_o        (prt_done),
+    .prt_ack_o         (prt_ack),
+    .prt_err_o         (prt_err),
+    .prt_err_code_o    (prt_err_code),
+    .hsh_key_valid_i   (hsh_key_valid),
+    .hsh_key_lanes_i   (hsh_key_lanes),
+    .hsh_key_hash_i    (hsh_key_hash),
+    .hsh_key_data_i    (hsh_key_data),
+    .hsh_key_null_i    (hsh_key_null),
+    .hsh_key_row_i     (hsh_key_row),
+    .hsh_key_agg_i     (hsh_key_agg),
+    .hsh_key_agg_null_i(hsh_key_agg_null),
+    .hsh_key_last_i    (hsh_key_last),
+    .prt_key_ready_o   (prt_key_ready),
+    .prt_wr_valid_o    (prt_wr_valid),
+    .prt_wr_ready_i    (prt_wr_ready),
+    .prt_wr_stream_o   (prt_wr_stream),
+    .prt_wr_block_o    (prt_wr_block),
+    .prt_wr_beat_o     (prt_wr_beat),
+    .prt_wr_data_o     (prt_wr_data),
+    .snk_rec_valid_o   (prt_rec_valid),
+    .snk_rec_ready_i   (snk_rec_ready),
+    .snk_rec_data_o    (prt_rec_data),
+    .snk_rec_bytes_o   (prt_rec_bytes),
+    .snk_rec_count_o   (prt_rec_count),
+    .prt_ctx_valid_o   (prt_ctx_valid),
+    .prt_ctx_ready_i   (srt_ctx_ready),
+    .prt_ctx_idx_o     (prt_ctx_idx),
+    .prt_ctx_addr_o    (prt_ctx_addr),
+    .prt_ctx_bytes_o   (prt_ctx_bytes),
+    .prt_ctx_last_o    (prt_ctx_last),
+    .prt_ctx_end_o     (prt_ctx_end),
+    .prt_rows_o        (prt_rows)
   );
 
   // ==========================================================================
@@ -764,6 +886,7 @@ module omq_top (
     .cmd_cfg_data_i      (cmd_cfg_data),
     .cmd_phase_start_i   (cmd_phase_start),
     .cmd_phase_mode_i    (cmd_phase_mode),
+    .cmd_phase_keep_i    (cmd_phase_keep),
     .cmd_phase_drain_i   (cmd_phase_drain),
     .cmd_wr_flush_i      (cmd_wr_flush),
     .wr_done_o           (wr_done),
@@ -789,6 +912,12 @@ module omq_top (
     .scr_rec_ready_o     (srt_scr_ready),
     .scr_rec_data_i      (srt_scr_data),
     .scr_rec_base_i      (srt_scr_base),
+    .prt_wr_valid_i      (prt_wr_valid),
+    .prt_wr_ready_o      (prt_wr_ready),
+    .prt_wr_stream_i     (prt_wr_stream),
+    .prt_wr_block_i      (prt_wr_block),
+    .prt_wr_beat_i       (prt_wr_beat),
+    .prt_wr_data_i       (prt_wr_data),
     .cmd_cmpl_valid_i    (cmd_cmpl_valid),
     .cmd_cmpl_ready_o    (cmd_cmpl_ready),
     .cmd_cmpl_addr_i     (cmd_cmpl_addr),
