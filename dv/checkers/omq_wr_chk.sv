@@ -28,6 +28,7 @@ module omq_wr_chk (
   input logic [255:0] cmd_cfg_data_i,
   input logic         cmd_phase_start_i,
   input logic [  3:0] cmd_phase_mode_i,
+  input logic         cmd_phase_keep_i,
   input logic         cmd_phase_drain_i,
   input logic         cmd_wr_flush_i,
   input logic         wr_done_o,
@@ -48,6 +49,12 @@ module omq_wr_chk (
   input logic         scr_rec_ready_o,
   input logic [255:0] scr_rec_data_i,
   input logic [ 47:0] scr_rec_base_i,
+  input logic         prt_wr_valid_i,
+  input logic         prt_wr_ready_o,
+  input logic [  5:0] prt_wr_stream_i,
+  input logic [ 40:0] prt_wr_block_i,
+  input logic [  1:0] prt_wr_beat_i,
+  input logic [255:0] prt_wr_data_i,
   input logic         cmd_cmpl_valid_i,
   input logic         cmd_cmpl_ready_o,
   input logic [ 47:0] cmd_cmpl_addr_i,
@@ -64,18 +71,21 @@ module omq_wr_chk (
   localparam logic [7:0] OP_SORT = 8'h04;
   localparam logic [3:0] MODE_RUN_GEN = 4'd8;
   localparam logic [3:0] MODE_MERGE = 4'd9;
+  localparam logic [3:0] MODE_SCATTER = 4'd5;
 
   logic aw_hs;
   logic w_hs;
   logic b_hs;
   logic rec_hs;
   logic scr_hs;
+  logic prt_hs;
 
   assign aw_hs  = m_axi_awvalid && m_axi_awready;
   assign w_hs   = m_axi_wvalid && m_axi_wready;
   assign b_hs   = m_axi_bvalid && m_axi_bready;
   assign rec_hs = cmd_cmpl_valid_i && cmd_cmpl_ready_o;
   assign scr_hs = scr_rec_valid_i && scr_rec_ready_o;
+  assign prt_hs = prt_wr_valid_i && prt_wr_ready_o;
 
   // ==========================================================================
   // Channel rules
@@ -85,7 +95,7 @@ module omq_wr_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid &&
       $stable(
-    {m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst}
+      {m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst}
   ))
   else $error("omq_wr_chk: AW changed or dropped before AWREADY");
 
@@ -93,7 +103,7 @@ module omq_wr_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid &&
       $stable(
-    {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
+      {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
   ))
   else $error("omq_wr_chk: W changed or dropped before WREADY");
 
@@ -120,7 +130,7 @@ module omq_wr_chk (
   a_cmpl_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     cmd_cmpl_valid_i && !cmd_cmpl_ready_o |=> cmd_cmpl_valid_i && $stable(
-    cmd_cmpl_addr_i
+      cmd_cmpl_addr_i
   ))
   else $error("omq_wr_chk: completion record address changed or valid dropped before ready");
 
@@ -289,6 +299,7 @@ module omq_wr_chk (
         assert (wb.beats == aw.len + 1)
         else
           $error("omq_wr_chk: AW at %h has AWLEN %0d but %0d W beats", aw.addr, aw.len, wb.beats);
+        prt_burst(aw.addr, wb);
         for (int beat = 0; beat < wb.beats && beat < 4; beat++) begin
           scr_beat(aw.addr + 48'(beat * 32), wb.strb[beat], wb.data[beat]);
           for (int lane = 0; lane < 32; lane++) begin
@@ -297,8 +308,8 @@ module omq_wr_chk (
               assert (!past_capacity(aw.addr + 48'(beat * 32 + lane)))
               else
                 $error(
-                  "omq_wr_chk: byte %h written past the stream capacity",
-                  aw.addr + 48'(beat * 32 + lane)
+                    "omq_wr_chk: byte %h written past the stream capacity",
+                    aw.addr + 48'(beat * 32 + lane)
                 );
             end
           end
@@ -314,7 +325,7 @@ module omq_wr_chk (
   // Record k of a phase must reach base + 32 x k whole and exactly once.
   // Every other beat between the base and the end of the last slot of the
   // phase would be a write past the phase end.
-  logic [255:0] scr_expect [logic [47:0]];
+  logic [255:0] scr_expect[logic [47:0]];
   logic [ 47:0] scr_base;
   logic [ 47:0] scr_next;
   logic         scr_seen;
@@ -350,7 +361,7 @@ module omq_wr_chk (
           scr_seen = 1'b1;
         end
         scr_expect[scr_next] = scr_rec_data_i;
-        scr_next = scr_next + 48'd32;
+        scr_next             = scr_next + 48'd32;
       end
     end
   end
@@ -360,7 +371,7 @@ module omq_wr_chk (
   a_scr_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     scr_rec_valid_i && !scr_rec_ready_o |=> !scr_rec_valid_i || $stable(
-    {scr_rec_data_i, scr_rec_base_i}
+      {scr_rec_data_i, scr_rec_base_i}
   ))
   else $error("omq_wr_chk: scratch record changed while waiting");
 
@@ -373,6 +384,97 @@ module omq_wr_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     scr_rec_ready_o |-> (opcode == OP_SORT) && (cmd_phase_mode_i inside {MODE_RUN_GEN, MODE_MERGE}))
   else $error("omq_wr_chk: scratch port ready outside a sort phase");
+
+  // ==========================================================================
+  // Partition beats
+  // ==========================================================================
+
+  // Every beat taken on the partition port must leave in a burst that starts
+  // at beat 0 of its block, with full strobes, its own data and exactly once.
+  // Strobes on a beat of such a block that was never taken are a write of
+  // stale buffer contents.
+  typedef struct {
+    logic [3:0]   mask;
+    logic [255:0] data[4];
+  } prt_block_t;
+
+  prt_block_t        prt_blocks  [logic [40:0]];
+  logic       [47:0] prt_next    [64];
+  logic       [63:0] prt_started;
+
+  task automatic prt_burst(logic [47:0] addr, w_entry_t wb);
+    logic [40:0] block;
+    block = addr[47:7];
+    if (!prt_blocks.exists(block)) return;
+    a_prt_burst_start :
+    assert (addr[6:0] == 7'd0)
+    else $error("omq_wr_chk: partition burst at %h does not start at beat 0 of its block", addr);
+    for (int beat = 0; beat < wb.beats && beat < 4; beat++) begin
+      int slot;
+      slot = int'(addr[6:5]) + beat;
+      if (wb.strb[beat] == 32'd0) continue;
+      a_prt_burst_beat :
+      assert ((slot < 4) && prt_blocks[block].mask[slot] && (wb.strb[beat] == 32'hffff_ffff) &&
+              (wb.data[beat] == prt_blocks[block].data[slot]))
+      else
+        $error(
+            "omq_wr_chk: partition burst beat at %h with strobes %h was not taken or has wrong data",
+            addr + 48'(beat * 32),
+            wb.strb[beat]
+        );
+      if (slot < 4) prt_blocks[block].mask[slot] = 1'b0;
+    end
+    if (prt_blocks[block].mask == 4'd0) prt_blocks.delete(block);
+  endtask
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prt_blocks.delete();
+      prt_started = 64'd0;
+    end else begin
+      if (cmd_phase_start_i || wr_ack_o) begin
+        prt_blocks.delete();
+        prt_started = 64'd0;
+      end
+      if (prt_hs) begin
+        logic [47:0] addr;
+        addr = {prt_wr_block_i, prt_wr_beat_i, 5'd0};
+        a_prt_order :
+        assert (prt_started[prt_wr_stream_i] ? (addr == prt_next[prt_wr_stream_i]) :
+                                               (prt_wr_beat_i == 2'd0))
+        else
+          $error(
+              "omq_wr_chk: partition stream %0d beat at %h does not follow its last beat",
+              prt_wr_stream_i,
+              addr
+          );
+        a_prt_once :
+        assert (!(prt_blocks.exists(
+            prt_wr_block_i
+        ) && prt_blocks[prt_wr_block_i].mask[prt_wr_beat_i]))
+        else $error("omq_wr_chk: partition beat at %h taken twice", addr);
+        if (!prt_blocks.exists(prt_wr_block_i))
+          prt_blocks[prt_wr_block_i] = '{mask: 4'd0, data: '{default: '0}};
+        prt_blocks[prt_wr_block_i].mask[prt_wr_beat_i] = 1'b1;
+        prt_blocks[prt_wr_block_i].data[prt_wr_beat_i] = prt_wr_data_i;
+        prt_started[prt_wr_stream_i]                   = 1'b1;
+        prt_next[prt_wr_stream_i]                      = addr + 48'd32;
+      end
+    end
+  end
+
+  // As on the scratch port, a flush may drop valid without a transfer
+  a_prt_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    prt_wr_valid_i && !prt_wr_ready_o |=> !prt_wr_valid_i || $stable(
+      {prt_wr_stream_i, prt_wr_block_i, prt_wr_beat_i, prt_wr_data_i}
+  ))
+  else $error("omq_wr_chk: partition beat changed while waiting");
+
+  a_prt_mode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    prt_wr_ready_o |-> (cmd_phase_mode_i == MODE_SCATTER))
+  else $error("omq_wr_chk: partition port ready outside SCATTER");
 
   // ==========================================================================
   // Phase end
@@ -399,6 +501,18 @@ module omq_wr_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     scr_rec_ready_o |-> in_phase && !drain_seen && !cmd_phase_start_i)
   else $error("omq_wr_chk: scratch port ready after the drain or outside a phase");
+
+  a_prt_in_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    prt_wr_ready_o |-> in_phase && !drain_seen && !cmd_phase_start_i)
+  else $error("omq_wr_chk: partition port ready after the drain or outside a phase");
+
+  a_prt_all_written :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_done_o |-> prt_blocks.size() == 0)
+  else
+    $error(
+        "omq_wr_chk: phase done with partition beats of %0d blocks not written", prt_blocks.size()
+    );
 
   a_scr_before_drain :
   assert property (@(posedge clk) disable iff (!rst_n) scr_hs |-> !cmd_phase_drain_i)

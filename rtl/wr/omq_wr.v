@@ -28,6 +28,7 @@ module omq_wr (
   cmd_cfg_data_i,
   cmd_phase_start_i,
   cmd_phase_mode_i,
+  cmd_phase_keep_i,
   cmd_phase_drain_i,
   cmd_wr_flush_i,
   wr_done_o,
@@ -53,6 +54,12 @@ module omq_wr (
   scr_rec_ready_o,
   scr_rec_data_i,
   scr_rec_base_i,
+  prt_wr_valid_i,
+  prt_wr_ready_o,
+  prt_wr_stream_i,
+  prt_wr_block_i,
+  prt_wr_beat_i,
+  prt_wr_data_i,
   cmd_cmpl_valid_i,
   cmd_cmpl_ready_o,
   cmd_cmpl_addr_i,
@@ -102,6 +109,7 @@ module omq_wr (
   input wire [OMQ_DATA_W-1:0] cmd_cfg_data_i;
   input wire cmd_phase_start_i;
   input wire [OMQ_MODE_W-1:0] cmd_phase_mode_i;
+  input wire cmd_phase_keep_i;
   input wire cmd_phase_drain_i;
   input wire cmd_wr_flush_i;
   output wire wr_done_o;
@@ -133,6 +141,14 @@ module omq_wr (
   output wire scr_rec_ready_o;
   input wire [OMQ_SRT_REC_W-1:0] scr_rec_data_i;
   input wire [OMQ_ADDR_W-1:0] scr_rec_base_i;
+
+  // Partition beats
+  input wire prt_wr_valid_i;
+  output wire prt_wr_ready_o;
+  input wire [OMQ_PART_W-1:0] prt_wr_stream_i;
+  input wire [OMQ_BLK_W-1:0] prt_wr_block_i;
+  input wire [OMQ_BURST_BEAT_W-1:0] prt_wr_beat_i;
+  input wire [OMQ_DATA_W-1:0] prt_wr_data_i;
 
   // Completion record
   input wire cmd_cmpl_valid_i;
@@ -293,6 +309,8 @@ module omq_wr (
   reg        wr_filter_q;
   reg        wr_sink_q;
   reg        wr_scr_q;
+  reg        wr_part_q;
+  reg        wr_keep_q;
   reg        wr_drain_q;
   reg        wr_err_q;
   reg        wr_err_out_q;
@@ -302,9 +320,10 @@ module omq_wr (
 
   wire       cmp_empty;
   wire       snk_empty;
+  wire       part_empty;
   wire       snk_cap_err;
   wire       cmp_cap_err;
-  wire       pack_idle;
+  wire       pack_settled;
   wire       buf_busy;
   wire       buf_pending;
   wire       buf_rd_idle;
@@ -330,6 +349,8 @@ module omq_wr (
       wr_filter_q   <= 1'b0;
       wr_sink_q     <= 1'b0;
       wr_scr_q      <= 1'b0;
+      wr_part_q     <= 1'b0;
+      wr_keep_q     <= 1'b0;
       wr_drain_q    <= 1'b0;
       wr_err_q      <= 1'b0;
       wr_err_out_q  <= 1'b0;
@@ -357,19 +378,23 @@ module omq_wr (
               wr_state_q <= ST_RUN;
               wr_drain_q <= 1'b0;
               wr_filter_q <= (wr_opcode_q == OMQ_OP_FILTER) && (cmd_phase_mode_i == OMQ_MODE_SCAN);
-              wr_sink_q   <= ((wr_opcode_q == OMQ_OP_JOIN) && (cmd_phase_mode_i == OMQ_MODE_PROBE)) ||
+              wr_sink_q   <= ((wr_opcode_q == OMQ_OP_JOIN) &&
+                              ((cmd_phase_mode_i == OMQ_MODE_PROBE) ||
+                               (cmd_phase_mode_i == OMQ_MODE_SCATTER))) ||
                              ((wr_opcode_q == OMQ_OP_GROUPBY) &&
                               (cmd_phase_mode_i == OMQ_MODE_GROUP_OUT)) || sort_phase;
               wr_scr_q <= sort_phase;
+              wr_part_q <= (cmd_phase_mode_i == OMQ_MODE_SCATTER);
+              wr_keep_q <= cmd_phase_keep_i;
             end
           end
           ST_RUN: begin
-            if (wr_drain_q && cmp_empty && snk_empty) begin
+            if (wr_drain_q && cmp_empty && snk_empty && part_empty) begin
               wr_state_q <= ST_FINAL;
             end
           end
           ST_FINAL: begin
-            if (pack_idle && !buf_busy) begin
+            if (pack_settled && !buf_busy) begin
               wr_state_q <= ST_WALK;
             end
           end
@@ -527,6 +552,42 @@ module omq_wr (
   end
 
   // ==========================================================================
+  // Partition beats
+  // ==========================================================================
+
+  // A register slice keeps the stream mux of the slot busy bits out of
+  // prt_wr_ready. After an error the beats are taken and dropped.
+  localparam integer PART_REC_W = OMQ_PART_W + OMQ_BLK_W + OMQ_BURST_BEAT_W + OMQ_DATA_W;
+
+  wire                        part_on;
+  wire                        part_in_ready;
+  wire                        part_valid;
+  wire                        part_take;
+  wire [      OMQ_PART_W-1:0] part_stream;
+  wire [       OMQ_BLK_W-1:0] part_block;
+  wire [OMQ_BURST_BEAT_W-1:0] part_beat;
+  wire [      OMQ_DATA_W-1:0] part_data;
+
+  assign part_on        = wr_part_q && (wr_state_q == ST_RUN) && !wr_drain_q;
+  assign prt_wr_ready_o = part_in_ready && part_on;
+
+  omq_skid #(
+    .WIDTH(PART_REC_W)
+  ) u_part_skid (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .clear_i    (flushing),
+    .in_valid_i (prt_wr_valid_i && part_on),
+    .in_ready_o (part_in_ready),
+    .in_data_i  ({prt_wr_stream_i, prt_wr_block_i, prt_wr_beat_i, prt_wr_data_i}),
+    .out_valid_o(part_valid),
+    .out_ready_i(part_take || wr_err_q),
+    .out_data_o ({part_stream, part_block, part_beat, part_data})
+  );
+
+  assign part_empty = !part_valid;
+
+  // ==========================================================================
   // Packing registers
   // ==========================================================================
 
@@ -545,7 +606,7 @@ module omq_wr (
   wire [  BYTE_PACKS*6-1:0] byte_bytes;
 
   // Sink records share the primary stream with the selection vector, and
-  // the two never run in the same phase. A whole sink beat skips the packing
+  // the two never run in the same job. A whole sink beat skips the packing
   // register while that register is empty, which keeps one beat a cycle.
   wire                      snk_whole;
   wire                      snk_direct_ready;
@@ -568,7 +629,7 @@ module omq_wr (
         .pk_en_i     (byte_en[pack]),
         .pk_data_i   (byte_data[pack*256+:256]),
         .pk_bytes_i  (byte_bytes[pack*6+:6]),
-        .pk_final_i  (wr_state_q == ST_FINAL),
+        .pk_final_i  ((wr_state_q == ST_FINAL) && !((pack == 0) && wr_keep_q)),
         .pk_stall_o  (pack_stall[pack]),
         .pk_idle_o   (pack_idle_each[pack]),
         .pk_half_o   (pack_half[pack]),
@@ -618,7 +679,10 @@ module omq_wr (
       wr_stall_q <= pack_stall;
     end
   end
-  assign pack_idle = &pack_idle_each;
+  // A kept drain leaves the primary packing register partly filled for the
+  // next phase, and only waits for its holding register to empty.
+  assign pack_settled = &{pack_idle_each[SOURCES-1:1],
+                          pack_idle_each[0] || (wr_keep_q && !hold_valid[0])};
 
   // ==========================================================================
   // Combining buffer and AXI channels
@@ -652,6 +716,7 @@ module omq_wr (
     .buf_ld_b_addr_i  (ld_b_addr),
     .buf_run_i        (!flushing),
     .buf_walk_i       (wr_state_q == ST_WALK),
+    .buf_keep_i       (wr_keep_q),
     .buf_clear_i      (wr_ack_q),
     .buf_pending_o    (buf_pending),
     .buf_busy_o       (buf_busy),
@@ -674,7 +739,13 @@ module omq_wr (
     .buf_scr_addr_i   (scr_rec_base_i[OMQ_ADDR_W-1:OMQ_BURST_LOG2]),
     .buf_snk_valid_i  (snk_whole),
     .buf_snk_ready_o  (snk_direct_ready),
-    .buf_snk_data_i   (snk_data)
+    .buf_snk_data_i   (snk_data),
+    .buf_part_valid_i (part_valid && !wr_err_q),
+    .buf_part_take_o  (part_take),
+    .buf_part_stream_i(part_stream),
+    .buf_part_block_i (part_block),
+    .buf_part_beat_i  (part_beat),
+    .buf_part_data_i  (part_data)
   );
 
   omq_wr_axi u_axi (

@@ -19,6 +19,7 @@ module omq_wr_buf (
   buf_ld_b_addr_i,
   buf_run_i,
   buf_walk_i,
+  buf_keep_i,
   buf_clear_i,
   buf_pending_o,
   buf_busy_o,
@@ -41,7 +42,13 @@ module omq_wr_buf (
   buf_scr_addr_i,
   buf_snk_valid_i,
   buf_snk_ready_o,
-  buf_snk_data_i
+  buf_snk_data_i,
+  buf_part_valid_i,
+  buf_part_take_o,
+  buf_part_stream_i,
+  buf_part_block_i,
+  buf_part_beat_i,
+  buf_part_data_i
 );
 
   `include "omq_cfg.vh"
@@ -69,6 +76,7 @@ module omq_wr_buf (
   // Control
   input wire buf_run_i;
   input wire buf_walk_i;
+  input wire buf_keep_i;
   input wire buf_clear_i;
   output wire buf_pending_o;
   output wire buf_busy_o;
@@ -102,6 +110,14 @@ module omq_wr_buf (
   input wire buf_snk_valid_i;
   output wire buf_snk_ready_o;
   input wire [OMQ_DATA_W-1:0] buf_snk_data_i;
+
+  // Partition beats for streams 0 to 63
+  input wire buf_part_valid_i;
+  output wire buf_part_take_o;
+  input wire [OMQ_PART_W-1:0] buf_part_stream_i;
+  input wire [OMQ_BLK_W-1:0] buf_part_block_i;
+  input wire [OMQ_BURST_BEAT_W-1:0] buf_part_beat_i;
+  input wire [OMQ_DATA_W-1:0] buf_part_data_i;
 
   localparam integer STREAMS = OMQ_WR_STREAMS;
   localparam integer STREAM_W = OMQ_WR_STREAM_W;
@@ -281,6 +297,28 @@ module omq_wr_buf (
   assign snk_take = buf_snk_valid_i && buf_snk_ready_o;
   assign snk_issue = snk_take && (buf_count_q[OMQ_WS_PRIMARY] == COUNT_LAST);
 
+  // Partition beats take the write port last. They never meet scratch
+  // records, which come only in sort phases, and yield to a whole sink beat
+  // by its valid alone, which keeps the scratch input out of their path. A
+  // partition stream has one slot, so a beat 0 waits until the reader has
+  // taken the first beat of the stream's previous burst. Stream 0 fills
+  // whichever of its two slots the scratch port would fill next, and waits
+  // for both, which keeps the pair in step for a later sort job.
+  wire              part_busy;
+  wire              part_take;
+  wire              part_issue;
+  wire [SLOT_W-1:0] part_slot;
+
+  assign part_busy  = (buf_part_stream_i == {OMQ_PART_W{1'b0}}) ?
+                      (buf_slot_busy_q[SCR_MAIN_SLOT] || buf_slot_busy_q[SCR_SPARE]) :
+                      buf_slot_busy_q[{1'b0, buf_part_stream_i}];
+  assign part_take  = buf_part_valid_i && buf_run_i && !exec_valid && !buf_snk_valid_i &&
+                      !((buf_part_beat_i == 2'd0) && part_busy);
+  assign part_issue = part_take && (buf_part_beat_i == COUNT_LAST[1:0]);
+  assign part_slot  = (buf_part_stream_i == {OMQ_PART_W{1'b0}}) ? scr_fill_slot :
+                                                                  {1'b0, buf_part_stream_i};
+  assign buf_part_take_o = part_take;
+
   reg [   COUNT_W-1:0] grant_count;
   reg [OMQ_DATA_W-1:0] grant_data;
   reg [           5:0] grant_bytes;
@@ -452,8 +490,11 @@ module omq_wr_buf (
 
       assign stream_grant = grant_issue && (grant_stream == STREAM_ID);
       assign stream_direct = ((STREAM_ID == OMQ_WS_PART0) && scr_issue) ||
-                             ((STREAM_ID == OMQ_WS_PRIMARY) && snk_issue);
-      assign stream_walk = buf_walk_i && (buf_count_q[STREAM] != {COUNT_W{1'b0}});
+                             ((STREAM_ID == OMQ_WS_PRIMARY) && snk_issue) ||
+                             ((STREAM < OMQ_PARTS) && part_issue &&
+                              (buf_part_stream_i == STREAM_ID[OMQ_PART_W-1:0]));
+      assign stream_walk = buf_walk_i && (buf_count_q[STREAM] != {COUNT_W{1'b0}}) &&
+                           !(buf_keep_i && (STREAM_ID == OMQ_WS_PRIMARY));
 
       if (slot_index == SCR_SPARE) begin : g_scr_spare
         assign slot_fill      = buf_scr_fill_spare_q;
@@ -509,7 +550,10 @@ module omq_wr_buf (
           buf_count_q[stream] <= scr_issue ? {COUNT_W{1'b0}} : buf_count_q[stream] + 3'd1;
         end else if (snk_take && (stream[STREAM_W-1:0] == OMQ_WS_PRIMARY)) begin
           buf_count_q[stream] <= snk_issue ? {COUNT_W{1'b0}} : buf_count_q[stream] + 3'd1;
-        end else if (buf_walk_i) begin
+        end else if (part_take && (stream < OMQ_PARTS) &&
+                     (buf_part_stream_i == stream[OMQ_PART_W-1:0])) begin
+          buf_count_q[stream] <= part_issue ? {COUNT_W{1'b0}} : {1'b0, buf_part_beat_i} + 3'd1;
+        end else if (buf_walk_i && !(buf_keep_i && (stream[STREAM_W-1:0] == OMQ_WS_PRIMARY))) begin
           buf_count_q[stream] <= {COUNT_W{1'b0}};
         end
       end
@@ -565,7 +609,7 @@ module omq_wr_buf (
     if (!rst_n) begin
       buf_ram_we_q <= 1'b0;
     end else begin
-      buf_ram_we_q <= exec_valid || scr_take || snk_take;
+      buf_ram_we_q <= exec_valid || scr_take || snk_take || part_take;
     end
   end
 
@@ -580,6 +624,9 @@ module omq_wr_buf (
     end else if (snk_take) begin
       buf_ram_waddr_q <= {snk_fill_slot, buf_count_q[OMQ_WS_PRIMARY][1:0]};
       buf_ram_wdata_q <= buf_snk_data_i;
+    end else if (part_take) begin
+      buf_ram_waddr_q <= {part_slot, buf_part_beat_i};
+      buf_ram_wdata_q <= buf_part_data_i;
     end
   end
 
@@ -675,6 +722,9 @@ module omq_wr_buf (
       if (scr_take && buf_scr_first_i) begin
         buf_addr_q[OMQ_WS_PART0] <= buf_scr_addr_i;
       end
+      if (part_take && (buf_part_beat_i == 2'd0)) begin
+        buf_addr_q[{1'b0, buf_part_stream_i}] <= buf_part_block_i;
+      end
     end
   end
 
@@ -760,12 +810,10 @@ module omq_wr_buf (
   assign buf_rd_idle_o = !buf_pick_valid_q && !buf_rd_valid_q && !buf_rd1_valid_q &&
                          (buf_wcredit_q == {WBUF_LEVEL_W{1'b0}});
 
-  // Levels are implied by the credit count. Partition streams 1 to 63 have
-  // no producer in this release.
+  // Levels are implied by the credit count
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_signals;
-  assign unused_signals = ^{aq_level, wbuf_level, wbuf_in_ready, rr_onehot,
-                            buf_slot_busy_q[FIRST_SOURCE-1:1]};
+  assign unused_signals = ^{aq_level, wbuf_level, wbuf_in_ready, rr_onehot};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
