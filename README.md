@@ -27,6 +27,10 @@ module-based SystemVerilog.
  omq_flt --selected batch--> omq_srt --row ids, scratch runs--> omq_wr
  omq_rd --run records------> (bitonic network, runs of 2,048 records
                               in 128 KiB, 16-way merge tree)
+
+ omq_hsh --keys--> omq_part --partition record beats (64 streams)--> omq_wr
+ omq_rd --partition records--> omq_hsh   (histogram, regions in scratch,
+                                          scatter, second-pass contexts)
  Q-channel <--> omq_qch
 ```
 
@@ -46,9 +50,10 @@ The table below lists what this release contains.
 | Hash table: eight banks of 2,048 x 256, four request ports, in-flight locks, epoch with sweep, allocator and parked walk | built |
 | GROUPBY: up to 8,192 groups, one to four key columns with null bits, COUNT(*), COUNT, SUM (96 bits, exact overflow flag), MIN and MAX on INT64 and DECIMAL64, 16-entry group cache and read-modify-write engine | built |
 | SORT: one to four keys of up to 24 bytes in all, ascending or descending, nulls first or last, stable, top-N, runs of 2,048 records in a 128 KiB sort buffer and 16-way merge passes through the scratch area | built |
-| GROUPBY with more than 8,192 groups (partitioned) | not built (PART_OVERFLOW status) |
-| Partitioned JOIN (more than 16,384 build rows, or forced) | not built (UNSUPPORTED status) |
-| LIKE and ILIKE, radix partitioning | not built (UNSUPPORTED status) |
+| Radix partitioning in omq_part: 64 partitions by hash bits 63 to 58, histogram and region table of both sides, scatter into the scratch area over 64 write streams, second pass per partition through omq_rd and omq_hsh | built |
+| Partitioned JOIN (more than 16,384 build rows, or forced by FLAGS bit 2): every join type, up to 16,384 non-null build rows per partition, scratch of 32 x (ROWS_A + ROWS_B) + 16,384 bytes | built |
+| GROUPBY with more than 8,192 groups: restart after the table overflows, up to 8,192 groups per partition, scratch of 64 x ROWS_A + 8,192 bytes | built |
+| LIKE and ILIKE | not built (UNSUPPORTED status) |
 | Q-channel power control | not built (every request is denied) |
 
 The open items are listed in the known-issues document
@@ -76,7 +81,7 @@ make lint test elab mutants
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator -Wall and slang on the shipped build (rtl/omq_top.f) |
-| `make test` | Header check, checker self-tests, leaf-module, reference-model, omq_rd, omq_hsh, omq_tbl, omq_join, omq_agg and omq_srt unit tests and top-level tests with assertions on |
+| `make test` | Header check, checker self-tests, leaf-module, reference-model, omq_rd, omq_hsh, omq_tbl, omq_join, omq_agg, omq_srt and omq_part unit tests and top-level tests with assertions on |
 | `make elab` | Yosys reads the whole design and fails on a latch, multiple drivers, an undriven net or a combinational loop |
 | `make mutants` | Deliberate test bugs: one-line RTL faults from dv/mutants/mutants.tsv, each applied to a copy and run against its test |
 | `make synth` | Outside CI: synthesis in the OpenROAD flow scripts for ASAP7 and OpenSTA at the slow corner before placement (syn/) |
@@ -112,6 +117,8 @@ selectivity, against the requirement of 90 percent of the read port.
 | Sort final merge pass of 16 runs, random keys | 1 record a cycle | 0.919 (known issue) | top sort_rate_merge |
 | The same with all-equal keys | 1 record a cycle | 0.986 (known issue) | top sort_rate_equal |
 | omq_rd alone, merge of 16 runs, random and all-equal keys | 1 record a cycle | 0.961, 0.978 (known issue) | rd merge_rate, rd merge_rate_equal |
+| Spilled inner join, 65,536 build and 65,536 probe INT64 rows (four times the table), equal to the model as a multiset | none stated | 3.661 cycles a row, from the descriptor read to the completion record's response | top join_spill_rate |
+| SCATTER of that join, build side and probe side | about 0.6 beats a cycle (32 bursts in flight) | 0.854 and 0.852 beats a cycle | top join_spill_rate |
 
 Probe rows a cycle are counted over the key-stream transfers into omq_join
 from the first to the last row of PROBE, and group-by rows a cycle over the
@@ -119,6 +126,9 @@ transfers into omq_agg from the first to the last row of AGGREGATE. Sort
 records a cycle are counted from the first to the last write burst of the
 phase (scratch runs for run generation, row ids for the final pass), less
 the records of the first burst.
+Partition figures are taken with a 200-cycle memory. A SCATTER rate is the
+W beats accepted on the AXI4 port from the start of the phase to the start
+of the next one, over the cycles between them.
 
 ## Synthesis
 
@@ -126,13 +136,14 @@ the records of the first burst.
 scripts for ASAP7, with the top-level glue and its units as black boxes, and
 times each netlist with OpenSTA at the slow corner before placement, with
 500 ps taken by the ports. The table below gives the figures of one such
-run of this release, except the omq_tbl row, which comes from
-`make synth SYNTH_TOP=omq_tbl` after its last change. Every unit meets
-2.5 ns before placement, and no layout exists yet.
+run of this release, except the omq_tbl, omq_cmd and omq_part rows, which
+come from `make synth SYNTH_TOP=<unit>` after the last change of the unit.
+The rows of omq_rd, omq_flt, omq_hsh and omq_wr predate their partitioning
+ports. Every unit meets 2.5 ns before placement, and no layout exists yet.
 
 | Unit | Cells | Flops | Macros | Worst slack at 2.5 ns |
 |---|---|---|---|---|
-| omq_cmd | 15,420 | 2,741 | 1 | +1,361 ps |
+| omq_cmd | 16,083 | 2,844 | 1 | +1,361 ps |
 | omq_rd | 232,284 | 33,961 | 8 | +945 ps |
 | omq_flt | 169,515 | 12,045 | 10 | +1,121 ps |
 | omq_hsh | 188,560 | 19,924 | 0 | +1,069 ps |
@@ -141,4 +152,5 @@ run of this release, except the omq_tbl row, which comes from
 | omq_agg | 339,687 | 34,083 | 0 | +529 ps |
 | omq_srt | 554,901 | 80,401 | 24 | +498 ps |
 | omq_wr | 178,326 | 23,983 | 12 | +443 ps |
+| omq_part | 40,030 | 7,266 | 2 | +1,407 ps |
 | Top-level glue | 2,524 | 7 | 0 | +1,890 ps |
