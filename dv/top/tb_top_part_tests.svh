@@ -470,11 +470,12 @@ task automatic test_groupby_restart_err();
     jobs.delete();
     err_clear();
     memory_stress(n % 2 ? 10 : 0);
-    part_restart_job(0, 9200, info);
+    part_restart_job(0, 12000, info);
     part_expect(info, OMQ_ST_OK, "restart job");
 
-    // Row of the failing burst, from well before the overflow to far past it
-    row  = n < 12 ? OMQ_MAX_GROUPS - 1600 + 200 * n : OMQ_MAX_GROUPS - 8000 + 1500 * (n - 12);
+    // Row of the failing burst, from well before the overflow to far past
+    // it. Reads run several hundred rows ahead of omq_agg.
+    row  = n < 12 ? OMQ_MAX_GROUPS - 400 + 250 * n : OMQ_MAX_GROUPS - 8000 + 1500 * (n - 12);
     if (row < 16) row = 16;
     addr = info.values_addr[0] + 8 * row;
     part_watch(next_desc(0));
@@ -512,12 +513,15 @@ task automatic test_groupby_restart_err();
     void'(check_jobs($sformatf("restart error %0d", n)));
     if (part_err_block != 0) tb_error($sformatf("restart error %0d: faulty burst never read", n));
   end
-  $display({"restart error: %0d read errors ahead of the overflow, %0d in its cycle, %0d drained ",
-            "by the restart, %0d in the partitioned pass"}, early, same, after, again);
+  $display("restart error: %0d read errors ahead of the overflow, %0d in its cycle", early, same);
+  $display("restart error: %0d drained by the restart, %0d in the partitioned pass", after, again);
   if (early == 0 || after == 0)
     tb_error("restart error: read errors did not fall on both sides of the overflow");
 
   // A clean restart afterwards
+  expect_clear();
+  mem_clear_data();
+  jobs.delete();
   err_clear();
   part_restart_job(1, 10000, info);
   post_job(1, info, 1'b0);
@@ -612,8 +616,8 @@ task automatic test_groupby_restart_abort();
     void'(check_jobs($sformatf("restart abort offset %0d", offsets[k])));
     u_host.ring_ctrl(ring, 0, 1'b1);
   end
-  $display({"restart abort: %0d aborts within 3 cycles of the overflow, %0d later but before ",
-            "HISTOGRAM, %0d in HISTOGRAM"}, at_overflow, before_hist, in_hist);
+  $display("restart abort: %0d aborts within 3 cycles of the overflow", at_overflow);
+  $display("restart abort: %0d later but before HISTOGRAM, %0d in HISTOGRAM", before_hist, in_hist);
   if (at_overflow == 0 || before_hist == 0)
     tb_error("restart abort: the sweep missed the overflow cycle or the time before HISTOGRAM");
 
