@@ -31,8 +31,8 @@ the sink consumes the marked rows.
 ========
 
 The units of this release are listed below. Units of later releases
-(omq_like, omq_agg, omq_srt, omq_part, omq_pwr) attach to the same
-configuration and phase interfaces.
+(omq_like, omq_pwr) attach to the same configuration and phase
+interfaces.
 
 ========= ================================================================
 Unit      Function
@@ -50,6 +50,10 @@ omq_hsh   Key normalization and two hash pipelines, key stream
 omq_tbl   Eight banks of 2,048 x 256, four request ports, in-flight locks,
           epoch and sweep, occupancy and parked bitmaps, allocator
 omq_join  Build engine, 32-context probe engine, output stage
+omq_agg   Group cache, update engine, group output
+omq_srt   Record build, bitonic network, run generation, merge tree
+omq_part  Histogram, region table, scatter of partition records, contexts
+          of the second pass
 omq_qch   Q-channel device state machine
 ========= ================================================================
 
@@ -90,6 +94,15 @@ Signal              Width Description
 =================== ===== =================================================
 cmd_phase_start     1     Pulse: start a phase
 cmd_phase_mode      4     Phase mode, valid with the start pulse
+cmd_phase_side      1     HISTOGRAM and SCATTER: 0 for the build side of a
+                          JOIN and the input of a GROUPBY, 1 for the probe
+                          side. Zero in other modes
+cmd_phase_spill     1     The phase belongs to the second pass of a
+                          partitioned job and reads partition records
+cmd_phase_part      6     Partition of a second-pass phase, else zero
+cmd_phase_keep      1     Drain to omq_wr keeps the primary stream's
+                          partial data, because a later phase of the job
+                          continues the stream (8.6.4)
 cmd_phase_drain     1     Pulse to omq_wr: every producer is done
 cmd_phase_flush     1     Pulse to every unit except omq_wr: drop state
 cmd_wr_flush        1     Pulse to omq_wr, after every other unit acked
@@ -118,7 +131,9 @@ in progress.
 
 cmd_phase_mode changes only while no phase runs, and it holds the mode of
 the next phase for at least four cycles before the start pulse, so a unit
-can derive its per-phase tables from it in registers.
+can derive its per-phase tables from it in registers. cmd_phase_side,
+cmd_phase_spill, cmd_phase_part and cmd_phase_keep change and hold with the
+mode.
 
 The units that take part in each phase are listed below. Every other unit
 pulses done in the cycle after the start.
@@ -135,7 +150,15 @@ AGGREGATE   omq_rd, omq_flt, omq_hsh, omq_agg     ROWS_A
 GROUP_OUT   omq_agg, omq_wr                       none
 RUN_GEN     omq_rd, omq_flt, omq_srt, omq_wr      ROWS_A
 MERGE       omq_rd, omq_srt, omq_wr               none (runs)
+HISTOGRAM   omq_rd, omq_flt, omq_hsh, omq_part    ROWS_A, ROWS_B on side 1
+SCATTER     omq_rd, omq_flt, omq_hsh, omq_part,   ROWS_A, ROWS_B on side 1
+            omq_wr
 =========== ===================================== =========================
+
+In a second-pass phase (cmd_phase_spill set) omq_flt has no work, and
+omq_rd, omq_hsh and omq_part take part in BUILD_A, PROBE and AGGREGATE,
+which read the records of one partition (8.6.4). BUILD_B and GROUP_OUT
+have the same units as in a job without partitioning.
 
 omq_wr takes part in every phase in the sense that it pulses done after the
 drain pulse once every write of the phase has its B response.
@@ -157,6 +180,8 @@ BUILD_A     c, for c below KEYS                     ROWS_A
 PROBE       4 + c, for c below KEYS                 ROWS_B
 AGGREGATE   c, for c below NCOLS                    ROWS_A
 RUN_GEN     c, for c below NCOLS                    ROWS_A
+HISTOGRAM,  As BUILD_A on side 0 of a JOIN, as PROBE    As the
+SCATTER     on side 1, as AGGREGATE in a GROUPBY        mode named
 =========== ======================================= =========
 
 omq_flt evaluates its tree in every reading phase. A JOIN has no leaves, so
@@ -166,7 +191,7 @@ every row of a batch is selected.
 ----------------
 
 The selected batch stream (5.2) goes to omq_wr, omq_hsh and omq_srt, and
-the key stream (8.2) to omq_join and omq_agg (and later omq_part). Exactly one
+the key stream (8.2) to omq_join, omq_agg and omq_part. Exactly one
 receiver takes part in a phase. The others hold ready low and ignore valid,
 and the top level ORs the readies.
 
@@ -720,8 +745,8 @@ runs from cmd_phase_flush to rd_str_ready, and the transfer pipeline has
 6.1 Write streams
 -----------------
 
-omq_wr has 81 write streams: 64 partition streams, the primary output
-(stream 64), projected values of columns 0 to 7 (65 to 72) and projected
+omq_wr has 81 write streams: 64 partition streams (8.6.3), the primary
+output (stream 64), projected values of columns 0 to 7 (65 to 72) and projected
 validity bitmaps of columns 0 to 7 (73 to 80). A stream has a base address,
 a write pointer and a capacity. Each output column and the selection vector
 first fills a 32-byte packing register, so the combining buffer is written
@@ -753,8 +778,8 @@ response is pending) as qactive.
 8. Operators
 ============
 
-This release contains omq_hsh, omq_tbl, omq_join, omq_agg and omq_srt.
-omq_part is specified here so that the interfaces fit it.
+The operators of this release are omq_hsh, omq_tbl, omq_join, omq_agg,
+omq_srt and omq_part.
 
 8.1 Phases
 ----------
@@ -766,10 +791,12 @@ Opcode    Phases
 ========= ==================================================================
 FILTER    SCAN
 JOIN      BUILD_A, BUILD_B, PROBE. Partitioned: HISTOGRAM and SCATTER of the
-          build side, then of the probe side, then BUILD_A, BUILD_B and
-          PROBE for each of the 64 partition pairs.
-GROUPBY   AGGREGATE, GROUP_OUT. On table overflow: CLEAR, HISTOGRAM,
-          SCATTER, then AGGREGATE and GROUP_OUT for each partition.
+          build side (side 0), HISTOGRAM and SCATTER of the probe side
+          (side 1), then BUILD_A, BUILD_B and PROBE for each of the 64
+          partitions in turn.
+GROUPBY   AGGREGATE, GROUP_OUT. On table overflow: a flush, HISTOGRAM and
+          SCATTER (side 0), then AGGREGATE and GROUP_OUT for each of the 64
+          partitions in turn.
 SORT      RUN_GEN per run, then MERGE passes of up to 16 runs. Top-N stops
           the last pass after N rows.
 ========= ==================================================================
@@ -777,37 +804,29 @@ SORT      RUN_GEN per run, then MERGE passes of up to 16 runs. Top-N stops
 A join is partitioned when the descriptor forces it or when ROWS_A exceeds
 the 16,384 table entries. A group-by finds overflow when the allocator has
 no free slot. No group record has been written at that point, so the job
-restarts partitioned.
+restarts partitioned (8.6.5).
 
 8.2 Keys and hash
 -----------------
 
 omq_hsh concatenates up to four key columns at their widths into a 16-byte
-key, with one null bit per column and the value of a null column set to zero.
-The hash must depend on every key bit in every bit range that is used. The
-key is split into its low and high 64-bit halves, each half is multiplied by
-its own odd constant to a full 128-bit product, and the two products are
-folded (upper half XOR lower half) and XORed into the 64-bit hash.
-
-==================== ======================
-Constant             Value
-==================== ======================
-Low half multiplier  0x9E3779B97F4A7C15
-High half multiplier 0xC2B2AE3D27D4EB4F
-==================== ======================
-
-Bits 63 to 58 of the hash select the partition, bits 13 to 0 the home slot
-(bits 2 to 0 the bank) and bits 21 to 14 the fingerprint. Each multiply is
-split into 16 x 16 partial products over several stages. The null bits do
-not enter the hash.
+key, with one null bit per column and the value of a null column set to zero,
+and computes the 64-bit hash of the Interface Specification, section 6.7.
+Each of its two 64 x 64 multiplies is split into 16 x 16 partial products
+over several stages. Bits 63 to 58 of the hash select the partition, bits
+13 to 0 the home slot (bits 2 to 0 the bank) and bits 21 to 14 the
+fingerprint.
 
 The key is built from phase columns 0 to KEYS - 1 (3.3), column 0 in the
 lowest bytes, each at its width and little-endian, and zero above the last
 column. A null column contributes zero bytes and sets its null bit.
 
-omq_hsh takes the selected batch stream in BUILD_A, PROBE and AGGREGATE,
-keeps the selected rows in row order and sends them two a cycle on the key
-stream below. Lane 0 holds the earlier row, and lane 1 is used only with
+omq_hsh takes the selected batch stream in BUILD_A, PROBE, AGGREGATE,
+HISTOGRAM and SCATTER, keeps the selected rows in row order and sends them
+two a cycle on the key stream below. In HISTOGRAM and SCATTER it works as in
+the mode of the side (3.3), so the SCATTER of a GROUPBY carries the
+aggregate inputs and their null bits as AGGREGATE does. In a second-pass
+phase it takes partition records instead (8.6.4). Lane 0 holds the earlier row, and lane 1 is used only with
 lane 0.
 
 ================= ===== ================================================
@@ -820,7 +839,7 @@ hsh_key_hash      128   64-bit hash per lane
 hsh_key_data      256   16-byte key per lane
 hsh_key_null      8     Four key null bits per lane, bit c for column c
 hsh_key_row       64    Row id per lane
-hsh_key_agg       384   Three 64-bit aggregate inputs per lane (AGGREGATE)
+hsh_key_agg       384   Three 64-bit aggregate inputs per lane
 hsh_key_agg_null  6     Three aggregate null bits per lane
 hsh_key_last      1     Last transfer of the phase
 ================= ===== ================================================
@@ -829,10 +848,12 @@ Lane l occupies bits l x w to l x w + w - 1 of each field of width 2w.
 Every phase in which omq_hsh takes part ends its stream with exactly one
 transfer with hsh_key_last set, which may carry no lane (hsh_key_lanes
 zero). Aggregate inputs are the aggregate's column sign-extended to 64 bits,
-zero for COUNT(*), and are zero outside AGGREGATE.
+zero for COUNT(*), and are zero in every phase of a job other than
+GROUPBY.
 
 In a join a key with any null column never matches. Build rows with a null
-key are dropped before the table and before the partition histogram. Probe
+key are dropped before the table and before the partition histogram
+(8.6.3). Probe
 rows with a null key skip the lookup and go straight to the output stage.
 Group-by compares the null bits as part of the key.
 
@@ -931,7 +952,9 @@ tbl_req_ready is combinational from the requests and from tbl_alloc_take,
 so a client must not derive its take from ready. A write can also be held
 while the bitmap update queue is short of room. Every BUILD_A or AGGREGATE
 start clears the lock table, the update queue and the allocator's buffer, so
-a job cut off by a flush leaves no lock behind.
+a job cut off by a flush leaves no lock behind. Such a start also starts a new
+epoch and marks every bitmap word unwritten (8.3.2), so each partition of a
+partitioned job sees an empty table.
 
 The epoch advances at the start of every BUILD_A and AGGREGATE phase. When
 it would pass 15, and after every reset, omq_tbl sweeps the table for 2,048
@@ -944,7 +967,8 @@ the table before the sweep ends.
 
 The occupancy and parked bitmaps hold one bit per entry in 1R1W register
 files of 64-bit words, with one flop per word that marks the word as
-written in this job, so a new job sees both bitmaps clear without a sweep.
+written since the last BUILD_A or AGGREGATE start, so a new job or partition
+sees both bitmaps clear without a sweep.
 A flop summary per word (not full, holds a parked bit) lets the allocator
 and the parked walk find the next word by priority encoding, and a second
 encoder finds the bit within the word. Neither ever searches a RAM.
@@ -1037,7 +1061,7 @@ Interface Specification section 6.3 and packs them for omq_wr.
 8.3.4 Sink record port
 ----------------------
 
-omq_join and omq_agg (and later omq_srt) hand finished output records to
+omq_join, omq_agg, omq_srt and omq_part hand finished output records to
 omq_wr, which appends them to the primary stream and counts them against
 CAPACITY.
 
@@ -1482,6 +1506,207 @@ omq_srt_mrg    Pass plan and run contexts of the merge passes
 omq_srt_out    Top-N count, row ids and scratch records
 ============== ==========================================================
 
+8.6 Partitioning
+----------------
+
+A partitioned job reads its input twice. HISTOGRAM counts the rows of each
+of the 64 partitions, given by hash bits 63 to 58, and omq_part turns the
+counts into one contiguous region of the scratch area per partition.
+SCATTER reads the input again and writes every row as a partition record
+into its region. The second pass then runs the table phases once per
+partition, reading that partition's records back through omq_rd. omq_hsh
+passes the stored hash through, so the home slot and fingerprint bits are
+the ones the row had in the first pass, and the table sees at most 1/64 of
+the keys of a uniform input.
+
+8.6.1 Records
+-------------
+
+The records below are stored in the scratch area. Their layout is internal.
+A join record is one 32-byte beat and a group-by record two beats.
+
+========== ========= =====================================================
+Record     Bits      Content
+========== ========= =====================================================
+Join       63:0      Hash
+           191:64    16-byte key
+           195:192   Key null bits, zero in a join record
+           227:196   Row id
+           255:228   Zero
+Group-by,  63:0      Hash
+beat 0     191:64    16-byte key
+           195:192   Key null bits
+           198:196   Aggregate null bits
+           255:199   Zero
+Group-by,  63:0      Aggregate input 0
+beat 1     127:64    Aggregate input 1
+           191:128   Aggregate input 2
+           255:192   Zero
+========== ========= =====================================================
+
+Aggregate inputs are the values of the key stream (8.2), zero for COUNT(*)
+and for aggregates at or above NAGGS.
+
+8.6.2 Histogram and regions
+---------------------------
+
+In HISTOGRAM omq_part takes the key stream, two rows a cycle, and counts
+rows in 64 counters of 32 bits. A join row with any key null bit set is
+not counted, because it never matches (8.2). A group-by row is always
+counted.
+
+After the last transfer omq_part walks the 64 counters in 64 cycles and
+gives each partition the next free part of the scratch area. A region
+starts on a 128-byte boundary and holds its count of records, so region p
+takes count x R bytes rounded up to a multiple of 128, where R is 32 for a
+join and 64 for a group-by. Side 0 starts at SCRATCH_ADDR and side 1 right
+after the last region of side 0. The block address of each region (address
+bits 47:7, 41 bits) and its count (32 bits) are written to the region
+table, a 1R1W register file of 128 entries of 73 bits, one per side and
+partition. The counters clear at every HISTOGRAM start, so neither the
+other side nor a flushed phase leaves counts behind.
+
+A build partition of a join with more than 16,384 rows cannot fit the
+table. omq_part reports PART_OVERFLOW at the end of the walk of side 0
+instead of pulsing done. Probe partitions have no limit.
+
+The regions of one side take at most 32 x rows + 64 x 96 bytes for a join
+and 64 x rows + 64 x 64 bytes for a group-by, so the scratch sizes of the
+Interface Specification, section 6.7, always hold every region, and the
+check that the scratch area ends below 2^48 keeps every block address in
+range.
+
+8.6.3 Scatter
+-------------
+
+In SCATTER omq_part first loads the write pointer of each partition of the
+side from the region table, one a cycle for 64 cycles, and only then takes
+the key stream. A pointer holds the block address and the beat within the
+block of the partition's next record beat. Each row becomes a record
+(8.6.1), and its beats go to omq_wr on the partition write port below, one
+beat a cycle, in row order within each partition. The pointer of a
+partition advances by one beat per beat sent, and consecutive beats of one
+partition must see the advanced pointer.
+
+================= ===== =================================================
+Signal            Width Description
+================= ===== =================================================
+prt_wr_valid      1
+prt_wr_ready      1
+prt_wr_stream     6     Write stream, the partition
+prt_wr_block      41    Address bits 47:7 of the beat
+prt_wr_beat       2     Beat within the 128-byte block, address bits 6:5
+prt_wr_data       256   Record beat
+================= ===== =================================================
+
+omq_wr writes the beat into the combining slot of the stream and issues the
+slot as a full burst when beat 3 is written. Beats of a stream arrive at
+consecutive addresses, and every region starts at beat 0 of a block, so
+a slot always fills from beat 0. At the drain of the phase omq_wr issues
+each partly filled slot with WSTRB set for the beats it holds. A stream has
+one slot, so the beat that starts the next block of a stream waits until
+the stream's last slot has been read for its burst. SCATTER is limited by
+the 32 write bursts that omq_wr keeps in flight, about 0.6 beats a cycle
+with a 200-cycle memory, rather than by the beat a cycle of the port.
+
+Null keys are resolved here, so no null-key row of a join reaches a
+partition. A build row with a null key is dropped. A probe row with a null
+key is dropped by inner and semi joins. Left outer and anti joins write its
+output record (Interface Specification, section 6.3) at once on the sink
+record port (8.3.4), with build id 0xFFFFFFFF for a left outer join, up to
+two records a transfer. omq_wr counts them against CAPACITY like every
+other record of the primary output.
+
+omq_part pulses done once every row of the stream has been sent and omq_wr
+has taken the last beat. In the second pass it pulses done once the
+srt_ctx_end entry has been taken.
+
+8.6.4 Second pass
+-----------------
+
+omq_cmd runs the table phases of partition p with cmd_phase_spill set and
+cmd_phase_part p. BUILD_A and AGGREGATE read region p of side 0 and PROBE
+reads region p of side 1. omq_part reads the region from the region table
+while the mode is held before the start and drives prt_rows below. After
+the start it sends omq_rd one entry on the run context port (8.5.5), with
+context 0, the region's address, count x R bytes and srt_ctx_last set,
+unless the count is zero, and then the srt_ctx_end entry. omq_part drives
+the port only in these phases and omq_srt only in MERGE. omq_srt keeps the
+fields of its last entry after a pass, so the top level ORs the two sources
+each gated by its own valid.
+
+================= ===== =================================================
+Signal            Width Description
+================= ===== =================================================
+prt_rows          32    Records of the partition read in this phase, valid
+                        from the start pulse to the end of the phase
+hsh_rec_pop       1     Pulse: omq_hsh freed one record beat of context 0
+================= ===== =================================================
+
+omq_rd reads the region as it reads a run in a merge pass, and returns its
+beats on the record stream (rd_rec) in order, one beat a cycle while omq_hsh
+has credits. omq_hsh holds 16 beats and returns a credit with each
+hsh_rec_pop, which the top level ORs into bit 0 of srt_rec_pop. A single
+run context must not be limited to the reads its credits cover, because the
+reorder buffer holds its data until omq_hsh takes it, so in a second-pass
+phase context 0 takes pool tags as the lowest run still reading.
+
+omq_hsh turns each join record, or pair of group-by beats, into one lane of
+the key stream with the stored hash, key, null bits, row id and aggregate
+inputs. It ends the stream with hsh_key_last after prt_rows rows, and with
+one transfer without lanes when prt_rows is zero. omq_join and omq_agg see a
+key stream like that of a job without partitioning, without null-key join
+rows. Each partition starts from an empty table, because omq_tbl starts a
+new epoch and new bitmaps at every BUILD_A and AGGREGATE start (8.3.1), so a
+partitioned job passes through four or five sweeps.
+
+Every output record goes to the primary output, and the records of all
+phases follow one another without a gap. omq_wr keeps the primary stream's
+pointer and record count from the job's configuration to its completion
+record, and CAPACITY counts them all. A drain normally writes the partial
+beat and partial slot of every stream. In every phase of a partitioned job
+but its last (the PROBE or GROUP_OUT of partition 63), omq_cmd sets
+cmd_phase_keep, and the drain leaves the primary stream's packing register
+and partial slot in place, so the next phase continues them. They have no
+AW, so omq_wr still pulses done once every issued write has its B
+response. The last phase drains them, and a flush drops them.
+
+8.6.5 Group-by restart
+----------------------
+
+A GROUPBY first runs AGGREGATE without partitioning. When omq_agg finds no
+free slot it reports PART_OVERFLOW (8.4.3). In this first AGGREGATE omq_cmd
+takes that code as the restart instead of an end, but only when it is the
+only error of its cycle and no abort is pending. It flushes every unit as
+for an error, clears the job status, and then checks the scratch area in
+the order of the Interface Specification, section 7: SCRATCH_SMALL, then
+BAD_JOB. Reads and writes drained by the restart flush are discarded with
+their responses, and the input is read again from its start. Otherwise the
+job goes on with HISTOGRAM, SCATTER and the second pass. No group record has
+been written, and the flush has left the primary stream empty. An abort in
+the overflow cycle, during the restart flush or before HISTOGRAM starts ends
+the job with ABORTED. A PART_OVERFLOW in a second-pass AGGREGATE, from a
+partition of more than 8,192 groups, ends the job. Any other error, and an
+abort, end the job as usual in every phase.
+
+A partitioned JOIN checks its scratch area with the other job-block checks
+(Interface Specification, section 7), because partitioning is decided from
+the descriptor.
+
+8.6.6 Units
+-----------
+
+omq_part contains the modules below.
+
+============== ==========================================================
+Module         Function
+============== ==========================================================
+omq_part       Configuration, phase control, region table and its walk
+omq_part_hist  Histogram counters
+omq_part_scat  Write pointers, record build, partition write port and
+               null-key output records
+============== ==========================================================
+
 9. Memories
 ===========
 
@@ -1499,6 +1724,7 @@ Hash table         8 banks of 2,048 x 256  64 x fakeram7_256x256
 Occupancy, parked  2 x 16,384 bits, 1R1W   4 x fakeregfile_128x64
 Sort buffer        8 banks of 512 x 256    16 x fakeram7_256x256
 Merge leaves       256 x 256, 1R1W         8 x fakeregfile_128x64
+Region table       128 x 73, 1R1W          2 x fakeregfile_128x64
 ================== ======================= ============================
 
 10. Budgets
@@ -1518,5 +1744,7 @@ Probe rate           At least 1.6 rows a cycle, 8,192-row build at  make test
 Reads per probe      At most 1.25 on the same run                   make test
 Run generation       One record a cycle into the sort buffer        make test
 Final merge pass     One record a cycle with a 200-cycle memory     make test
+Partition scatter    About 0.6 beats a cycle, bounded by 32 write   make test
+                     bursts in flight at a 200-cycle memory
 Clock                2.5 ns at the ASAP7 slow corner                make synth
 ==================== ============================================== ==========

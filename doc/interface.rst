@@ -174,7 +174,8 @@ Offset Name         Type Description
                          completion record write of the ring failed.
 0x014  INT_ENABLE   RW   Same bits as INT_STATUS. Reset 0.
 0x018  CAPS         RO   Bit 0 FILTER, bit 1 JOIN, bit 2 GROUPBY, bit 3 SORT,
-                         bit 4 LIKE, bit 5 Q-channel power control. A set
+                         bit 4 LIKE, bit 5 Q-channel power control, bit 6
+                         PARTITION (partitioned JOIN and GROUPBY). A set
                          bit means the feature is present in the build.
 ====== ============ ==== =================================================
 
@@ -523,9 +524,13 @@ Anti       nothing                       the probe id
 ========== ============================= =================================
 
 A JOIN is partitioned when ROWS_A is above 16,384 (the table's entries) or
-FLAGS bit 2 is set. This release has no partitioning, so such a JOIN ends
-with UNSUPPORTED. The decision is taken from the descriptor, so the job block
-is not read.
+FLAGS bit 2 is set. The decision is taken from the descriptor. A
+partitioned JOIN uses the scratch area (6.7), and a build without
+partitioning (CAPS bit 6 clear) ends such a JOIN with UNSUPPORTED without
+reading the job block. A partitioned JOIN gives the same records as one
+without partitioning, in another order, unless a partition is too large
+(PART_OVERFLOW, section 7). A build of more than 16,384 rows of one key
+therefore cannot be joined.
 
 6.4 Comparison semantics
 ------------------------
@@ -612,10 +617,38 @@ of the completion record is the number of row ids written.
 6.7 Partition records
 ---------------------
 
-Spilled JOIN and GROUPBY jobs write partition records into the scratch area.
-Their layout is internal and software does not read them. A JOIN needs a
-scratch area of at least 32 x (ROWS_A + ROWS_B) + 16384 bytes and a GROUPBY
-64 x ROWS_A + 8192 bytes.
+Partitioned JOIN and GROUPBY jobs write partition records into the scratch
+area and read them back. Their layout is internal and software does not
+read them. A row goes to partition p, given by bits 63 to 58 of the 64-bit
+hash h of its key:
+
+* The key K is the 128-bit little-endian value of the key columns
+  concatenated at their widths, column 0 in the lowest bytes and zero above
+  the last column. A null column contributes zero bytes. Null bits do not
+  enter the hash.
+* With L and H the low and high 64 bits of K, the full 128-bit products
+  P = L x 0x9E3779B97F4A7C15 and Q = H x 0xC2B2AE3D27D4EB4F give
+  h = P[127:64] ^ P[63:0] ^ Q[127:64] ^ Q[63:0].
+
+A partitioned JOIN needs a scratch area of at least 32 x (ROWS_A + ROWS_B)
++ 16384 bytes that ends at or below 2^48, and SCRATCH_ADDR must be 128-byte
+aligned. These are checked with the job block.
+
+A GROUPBY is partitioned only when it finds more than 8,192 groups. It then
+drops what it has aggregated, writes no group record, and starts again
+partitioned. Only at that point does it check that SCRATCH_SIZE is at least
+64 x ROWS_A + 8192 bytes (else SCRATCH_SMALL), and that SCRATCH_ADDR is
+128-byte aligned and the area of that size ends at or below 2^48 (else
+BAD_JOB), so a GROUPBY that needs no partitioning never uses its scratch
+area. A partitioned GROUPBY gives the same records as one without
+partitioning, in another order, unless a partition holds too many groups
+(PART_OVERFLOW, section 7). The restart is invisible to software: reads
+and writes that were in flight when it began are completed and their
+responses discarded, and the input is read again from its start.
+
+A job writes the scratch area only from SCRATCH_ADDR up to the size that
+this section requires, and software must not touch that range while the
+job runs.
 
 A SORT with ROWS_A above 2,048 writes sorted runs of 32-byte records into
 the scratch area, in two halves of 32 x ROWS_A bytes each rounded up to a
@@ -648,8 +681,8 @@ ROWS_IN and ROWS_OUT are zero for every status other than OK.
 ===============
 
 The table below lists the status codes. Where a job has several faults that
-are found before it starts, the code nearest the top of the table after OK
-and ABORTED is reported. Where faults arise while the job runs (codes 0x0C
+are found before it starts, or when a GROUPBY restarts partitioned (6.7),
+the code nearest the top of the table after OK and ABORTED is reported. Where faults arise while the job runs (codes 0x0C
 to 0x11), the record holds the first one seen, and the test must not depend
 on which of several simultaneous faults wins.
 
@@ -661,8 +694,9 @@ Code Name               Case
 0x02 BAD_OPCODE         OPCODE is not 1 to 4.
 0x03 UNSUPPORTED        The operator is not present in the build (CAPS),
                         a JOIN must be partitioned (6.3) and the build has
-                        no partitioning, or one of the first min(NLEAVES,
-                        16) leaves is LIKE or ILIKE and LIKE is not present.
+                        no partitioning (CAPS bit 6), or one of the first
+                        min(NLEAVES, 16) leaves is LIKE or ILIKE and LIKE
+                        is not present.
 0x04 BAD_JOB            Job block unusable: JOB_LEN zero, not a multiple
                         of 32 or above 2048, JOB_ADDR not 32-byte aligned,
                         or an address at or above 2^48 in the descriptor.
@@ -674,7 +708,9 @@ Code Name               Case
 0x09 SORT_KEY_WIDE      SORT key columns wider than 24 bytes in all.
 0x0A SUM_ON_DOUBLE      A SUM aggregate on a DOUBLE column.
 0x0B SCRATCH_SMALL      The scratch area is smaller than section 6.7
-                        requires (checked only when the job spills).
+                        requires (checked only for a partitioned JOIN, a
+                        SORT of more than 2,048 rows and a GROUPBY that
+                        restarts partitioned).
 0x04 BAD_JOB            Any other malformed field, checked after the codes
                         above: NCOLS zero; a type code above 7; PROJECT on
                         a string column; NNODES not NLEAVES - 1 (or not
@@ -695,9 +731,12 @@ Code Name               Case
 0x0E WRITE_SLVERR       A write of job output returned SLVERR.
 0x0F WRITE_DECERR       A write of job output returned DECERR.
 0x10 CAPACITY           The job produced more output records than CAPACITY.
-0x11 PART_OVERFLOW      A partition's build rows or groups do not fit the
-                        on-chip table. In a build without partitioning, a
-                        GROUPBY with more than 8,192 groups.
+0x11 PART_OVERFLOW      A partition (6.7) of a partitioned JOIN holds more
+                        than 16,384 build rows whose key columns are all
+                        non-null, or a partition of a partitioned GROUPBY
+                        more than 8,192 groups. In a build without
+                        partitioning, a GROUPBY with more than 8,192
+                        groups.
 ==== ================== =====================================================
 
 Doubles are filtered and sorted but not summed in this release: a SUM on a

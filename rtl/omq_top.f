@@ -21,6 +21,7 @@ rtl/common/omq_sync.v
 rtl/cmd/omq_cmd.v
 rtl/cmd/omq_cmd_arb.v
 rtl/cmd/omq_cmd_fetch.v
+rtl/cmd/omq_cmd_prog.v
 rtl/cmd/omq_cmd_regs.v
 rtl/cmd/omq_cmd_seq.v
 rtl/cmd/omq_cmd_val.v
@@ -113,6 +114,11 @@ rtl/srt/omq_srt_rec.v
 rtl/srt/omq_srt_run.v
 rtl/srt/omq_srt_sub.v
 rtl/srt/omq_srt_tree.v
+
+// Partitioning
+rtl/part/omq_part.v
+rtl/part/omq_part_hist.v
+rtl/part/omq_part_scat.v
 
 // Top level
 rtl/top/omq_top.v

@@ -52,6 +52,7 @@ localparam integer OMQ_CAPS_GROUPBY    = 2;
 localparam integer OMQ_CAPS_SORT       = 3;
 localparam integer OMQ_CAPS_LIKE       = 4;
 localparam integer OMQ_CAPS_QCHANNEL   = 5;
+localparam integer OMQ_CAPS_PARTITION  = 6;
 
 // Ring SIZE
 localparam integer OMQ_SIZE_LOG2_LO    = 0;
@@ -74,4 +75,4 @@ localparam integer OMQ_RERR_CODE_HI    = 23;
 localparam integer OMQ_RERR_VALID      = 31;
 
 // CAPS of this build
-localparam [31:0] OMQ_CAPS_VALUE       = 32'h0000_000F;
+localparam [31:0] OMQ_CAPS_VALUE       = 32'h0000_004F;
