@@ -47,10 +47,6 @@ target, with its reason.
      - The bench's +MUTATE option, which corrupts one expected row id or
        status, was run on 16 of the top sort tests. It was not run on
        sort_reset, on the row ids of sort_small or on the rate tests.
-   * - GROUPBY with more than 8,192 groups
-     - omq_part is not built yet, so such a job ends with PART_OVERFLOW
-       instead of restarting partitioned (Interface Specification, section
-       7).
    * - Group-by rate with many groups
      - The target is one row a cycle while the groups are resident. top
        groupby_rate_1k measures 0.980 rows a cycle with 1,000 groups and top
@@ -72,10 +68,6 @@ target, with its reason.
        rand_anti on 100 new seeds each (400 runs of three jobs, with random
        key-stream gaps and record-port stalls), and all 400 passed. The
        loss is kept here until its cause is found or ruled out.
-   * - Partitioned JOIN
-     - omq_part is not built yet, so a JOIN with more than 16,384 build rows
-       or with FLAGS bit 2 set ends with UNSUPPORTED (Interface
-       Specification, section 6.3).
    * - LIKE and ILIKE leaves
      - omq_like is built and passes its unit testbench (like), but it is
        not yet part of omq_top, and omq_rd and omq_flt do not yet have the
@@ -101,10 +93,6 @@ target, with its reason.
        bytes or less move at about one row a cycle, and it reads string bytes
        only as far ahead as about 24 buffered offsets allow, so a long memory
        latency limits the stream. Both matter once omq_like is built.
-   * - Record stream of omq_rd for partitions
-     - The record stream feeds omq_srt only. The partition contexts and the
-       record stream to omq_hsh for the second pass of a spilled job come
-       with omq_part.
    * - Surviving mutant m15 (omq_rd string-bytes pool eligibility)
      - The fault changes only when the string-bytes walker may take pool
        tags, which affects throughput alone. No string-stream throughput test
@@ -115,6 +103,31 @@ target, with its reason.
        equivalent by this reasoning but not proved. As with m42, the value
        reaches the outputs of omq_hsh_cfg, so eqy cannot prove it on that
        module alone.
+   * - Partition size limit
+     - A partition of a partitioned JOIN holds at most 16,384 build rows
+       with a non-null key, and one of a partitioned GROUPBY at most 8,192
+       groups, so a build with more than 16,384 rows of one key, or with
+       strongly skewed keys (Zipf 1.2 over 1,000 keys puts about 16,400 of
+       65,536 rows in one partition), ends with PART_OVERFLOW (Interface
+       Specification, sections 6.3 and 7). There is no second level of
+       partitioning or chunked build in this release.
+   * - Second-pass read with interleaved returns
+     - omq_rd reads a partition region at 1.000 beats a cycle with in-order
+       returns and 0.980 with out-of-order, interleaved returns from a
+       200-cycle memory (rd spill_read). The oldest tag waits while the R
+       channel is saturated. No target applies.
+   * - Scratch area end of a SORT
+     - A partitioned JOIN and a restarting GROUPBY check that their
+       scratch area ends at or below 2^48, but a SORT of more than 2,048
+       rows checks only SCRATCH_ADDR itself.
+   * - Partition write port checker
+     - The hold rule of omq_wr's partition write port cannot catch a valid
+       dropped without a transfer, because omq_wr does not see the phase
+       flush that allows it. The scratch record port has the same limit.
+   * - Header check of CAPS
+     - dv/header/check_header.py compares the numeric defines of
+       sw/omq_regs.h with the include files, but not OMQ_CAPS_VALUE, which
+       is an expression of other defines. Its value was corrected by hand.
    * - Layout and size
      - make synth meets 2.5 ns in every unit before placement, omq_tbl by
        51 ps, but no layout exists, so the figures hold no wire delay. The
