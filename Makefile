@@ -86,16 +86,25 @@ mutants:
 	CCACHE_DIR=$(CCACHE_DIR) MUTANT_DIR=$(MUTANT_DIR) QUICK_BENCHES="$(QUICK_BENCHES)" \
 	  dv/mutants/run.sh $(MUTANT_UNITS)
 
-# Equivalence proofs of the mutant rows waived as equivalent, one eqy run
-# each, outside CI. make formal-<id> runs one of them.
-FORMAL_MUTANTS ?= m12 m46
+# Equivalence proofs of the mutant rows waived as equivalent, outside CI.
+# The eqy rows are proved from reset on the module alone, the sby rows on a
+# miter that assumes the configuration protocol. make formal-<id> runs one
+# of them. The proofs of m45 and m54 have not closed, so they run only on
+# their own.
+FORMAL_EQY  ?= m12 m46
+FORMAL_SBY  ?= m21 m42 m44
+FORMAL_OPEN ?= m45 m54
+FORMAL_MUTANTS = $(FORMAL_EQY) $(FORMAL_SBY)
 
-.PHONY: formal-mutants $(addprefix formal-,$(FORMAL_MUTANTS))
+.PHONY: formal-mutants $(addprefix formal-,$(FORMAL_MUTANTS) $(FORMAL_OPEN))
 
 formal-mutants: $(addprefix formal-,$(FORMAL_MUTANTS))
 
-$(addprefix formal-,$(FORMAL_MUTANTS)): formal-%:
+$(addprefix formal-,$(FORMAL_EQY)): formal-%:
 	FORMAL_DIR=$(BUILD)/formal dv/formal/eqy_mutant.sh $*
+
+$(addprefix formal-,$(FORMAL_SBY) $(FORMAL_OPEN)): formal-%:
+	FORMAL_DIR=$(BUILD)/formal dv/formal/sby_mutant.sh $*
 
 # ----------------------------------------------------------------------------
 # Synthesis

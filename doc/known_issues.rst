@@ -35,14 +35,13 @@ target, with its reason.
        which covers a 200-cycle memory with little margin. The top-level
        figure for random keys is below the omq_rd figure for a reason not
        yet found.
-   * - Surviving mutants m42, m44 and m45 (omq_srt_cfg reset values)
-     - Each changes the reset value of a register that every job loads
-       before any phase reads it (mutant m42, mutant m44 and mutant m45), so
-       they are equivalent by this reasoning but not proved. eqy fails on
-       omq_srt_cfg alone, because the changed value reaches the module's
-       outputs (for m42 during reset, for m44 and m45 until the next
-       configuration), and no legal stimulus shows it at the top level, so
-       no test can kill them either.
+   * - Surviving mutant m45 (omq_srt_cfg key column reset value)
+     - The fault changes the reset value of cfg_key_col_q, which the
+       operator section of every job loads before any phase reads it, so no
+       test can kill it under the configuration protocol (mutant m45). make
+       formal-m45 uses the miter that proves m42 and m44, but PDR had not
+       closed after 27 minutes on a loaded machine, and the proof is not
+       part of make formal-mutants.
    * - Expected-value mutation of the sort tests
      - The bench's +MUTATE option, which corrupts one expected row id or
        status, was run on 16 of the top sort tests. It was not run on
@@ -89,10 +88,15 @@ target, with its reason.
        SYNTH_RTL pointed at a copy of rtl whose list names the files of
        rtl/like.
    * - Surviving mutant m54 (omq_like row count reset value)
-     - The fault changes the reset value of the row count, which every
-       job rewrites from the descriptor before a phase starts and which is
-       read only for a job with a LIKE leaf, so it is equivalent by this
-       reasoning but not proved (mutant m54).
+     - The fault changes the reset value of lk_rows_q, which the descriptor
+       half 64 of every job loads and which is read only with a phase
+       start, so no test can kill it under the configuration protocol
+       (mutant m54). make formal-m54 compares omq_like with the mutated
+       copy under that protocol, but PDR had not closed after 19 minutes
+       (frame 45), and the proof is not part of make formal-mutants. The
+       pipeline and FIFO data of omq_like have no reset, so the two copies
+       start from different data, which makes the miter much harder than
+       the configuration modules.
    * - Q-channel power control
      - omq_pwr and the clock gates in front of the units are not built yet.
        Every Q-channel request is denied (CAPS bit 5 reads zero).
@@ -109,12 +113,6 @@ target, with its reason.
      - The fault changes only when the string-bytes walker may take pool
        tags, which affects throughput alone. No string-stream throughput test
        exists until omq_like is built.
-   * - Surviving mutant m21 (omq_hsh aggregate column reset value)
-     - The register is loaded from the operator section of every job before
-       any phase reads it, so its reset value is never seen. The fault is
-       equivalent by this reasoning but not proved. As with m42, the value
-       reaches the outputs of omq_hsh_cfg, so eqy cannot prove it on that
-       module alone.
    * - Layout and size
      - make synth meets 2.5 ns in every unit before placement, omq_tbl by
        51 ps, but no layout exists, so the figures hold no wire delay. The
@@ -129,6 +127,12 @@ target, with its reason.
        which comes to about 85 minutes on two cores. Most of it is C++
        compilation of the top-level testbench and of the mutant copies.
    * - make coverage, make formal, make pnr
-     - Not yet set up. make formal-mutants proves mutants m12 and m46
-       equivalent and runs outside CI. CI runs make lint, make test, make
-       elab and make mutants.
+     - Not yet set up. make formal-mutants runs outside CI. It proves
+       mutants m12 and m46 equivalent from reset with eqy, and mutants m21,
+       m42 and m44 with sby on a miter that assumes the configuration
+       protocol (Microarchitecture, sections 3.1 and 3.2). Of that
+       protocol, the bound checker of omq_cmd checks only that no
+       configuration is sent while a phase runs. The index order and the
+       rule that a phase starts only after the descriptor half 65 are
+       assumed and not checked on omq_cmd. CI runs make lint, make test, make elab and
+       make mutants.

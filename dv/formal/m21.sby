@@ -1,0 +1,46 @@
+# ============================================================================
+# m21.sby : reset value of cfg_agg_col_q against omq_hsh_cfg
+# ============================================================================
+
+# The mutant changes the reset value of cfg_agg_col_q, which selects the
+# column of every aggregate output. The operator section (30) loads it, and
+# sections 31, 64 and 65 follow in index order, so the outputs have settled
+# before the earliest phase start.
+
+[tasks]
+prove
+cover
+control
+
+[options]
+prove:   mode prove
+control: mode prove
+cover:   mode cover
+cover:   depth 40
+
+[engines]
+prove:   abc pdr
+control: abc pdr
+cover:   smtbmc yices
+
+[script]
+read_verilog -I . omq_plan.v omq_hsh_cfg.v omq_hsh_cfg_gate.v
+read_verilog -formal -sv omq_cfg_protocol.sv omq_hsh_cfg_miter.sv
+prep -top omq_hsh_cfg_miter
+flatten
+# Out-of-range selects leave x bits, which the AIGER writer refuses. Each
+# becomes a free value of its own, so an x can only make the proof fail.
+techmap t:$shiftx t:$shift
+setundef -anyseq
+
+[files]
+@ROOT@/rtl/include/omq_cfg.vh
+@ROOT@/rtl/include/omq_job.vh
+@ROOT@/rtl/include/omq_stream.vh
+@ROOT@/rtl/common/omq_plan.v
+@ROOT@/rtl/hsh/omq_hsh_cfg.v
+@ROOT@/dv/formal/omq_cfg_protocol.sv
+@ROOT@/dv/formal/omq_hsh_cfg_miter.sv
+prove:   omq_hsh_cfg_gate.v @MUTANT@
+cover:   omq_hsh_cfg_gate.v @MUTANT@
+control: omq_hsh_cfg_gate.v @CONTROL@

@@ -80,7 +80,7 @@ make lint test elab mutants
 | `make elab` | Yosys reads the whole design and fails on a latch, multiple drivers, an undriven net or a combinational loop |
 | `make mutants` | Deliberate test bugs: one-line RTL faults from dv/mutants/mutants.tsv, each applied to a copy and run against its test |
 | `make synth` | Outside CI: synthesis in the OpenROAD flow scripts for ASAP7 and OpenSTA at the slow corner before placement (syn/) |
-| `make formal-m12` | Outside CI: eqy proof that mutant m12 is equivalent to the design |
+| `make formal-mutants` | Outside CI: proofs that the mutants waived as equivalent are equivalent (eqy, or sby under the configuration protocol) |
 
 ## Measured results
 
