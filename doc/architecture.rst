@@ -172,17 +172,18 @@ plan (4.4) is computed over the phase columns with their types and
 NULLABLE flags, so every consumer finds phase column c at the beat and slot
 that omq_plan gives for it.
 
-=========== ======================================= =========
+=========== ======================================= ================
 Mode        Phase column c is job column            Rows
-=========== ======================================= =========
+=========== ======================================= ================
 SCAN        c, for c below NCOLS                    ROWS_A
 BUILD_A     c, for c below KEYS                     ROWS_A
 PROBE       4 + c, for c below KEYS                 ROWS_B
 AGGREGATE   c, for c below NCOLS                    ROWS_A
 RUN_GEN     c, for c below NCOLS                    ROWS_A
-HISTOGRAM,  As BUILD_A on side 0 of a JOIN, as PROBE    As the
-SCATTER     on side 1, as AGGREGATE in a GROUPBY        mode named
-=========== ======================================= =========
+HISTOGRAM,  As BUILD_A on side 0 of a JOIN, as      As the mode named
+SCATTER     PROBE on side 1, as AGGREGATE in a
+            GROUPBY
+=========== ======================================= ================
 
 omq_flt evaluates its tree in every reading phase. A JOIN has no leaves, so
 every row of a batch is selected.
@@ -767,13 +768,532 @@ For FILTER, omq_wr compacts each selected batch into the selection vector
 (four bytes per selected row) and into each projected column (its width per
 selected row, and one validity bit per selected row).
 
-7. Reset and Q-channel
-======================
+7. Reset and power
+==================
 
-omq_rst_sync releases reset two cycles after rst_n rises. omq_qch holds the
-Q-channel, and the register slave accepts transfers only in its run state.
-omq_cmd reports busy (a job runs, an enabled ring holds work, or a register
-response is pending) as qactive.
+omq_pwr owns the clock of every unit. It drives one omq_cg clock gate per
+unit, holds each gate closed while its unit has nothing to do, and runs the
+Q-channel. omq_pwr, omq_rst_sync and the qreqn synchronizer are clocked by
+clk directly. Every other flop and every memory of the block sits behind a
+gate. omq_pwr is present in every build. In a build with CAPS bit 5 clear it
+holds every enable high and omq_qch denies every request, and it still
+supplies done and ack for the units that do not take part in a phase (7.2).
+Until omq_pwr is built, the top level clocks every unit, ties off the done
+and ack of absent units and denies every request.
+
+omq_pwr is not built in this release, and this section gives its design. The
+changes it brings to other sections (the mode held five cycles before a
+start, the table sweep moved from reset to the first BUILD_A or AGGREGATE,
+AXI4 readies driven from flops and the accepting Q-channel) come with it.
+Until then the other sections and the Interface Specification describe the
+block as built.
+
+7.1 Clock gates
+---------------
+
+omq_top places the gates below and connects each gclk_o to the clk port of
+the unit it names. test_en_i is tied low, because the block has no scan port
+in this release.
+
+====== ===================================================================
+Gate   Clocks
+====== ===================================================================
+cmd    omq_cmd: register slave, ring registers, arbiter, sequencer, fetch,
+       validation, job-block staging RAM and the interrupt flop
+rd     omq_rd and the read reorder buffer
+flt    omq_flt, the filter batch buffer and the mask queue
+wr     omq_wr and the write combining buffer
+like   omq_like
+hsh    omq_hsh
+join   omq_join
+agg    omq_agg and the group cache
+srt    omq_srt, the sort buffer and the merge leaves
+part   omq_part
+tbl    omq_tbl, the hash table banks and the bitmaps
+====== ===================================================================
+
+The logic below stays on clk, so it is all that toggles while the block is
+stopped.
+
+========================= ===============================================
+Ungated logic             Function
+========================= ===============================================
+omq_rst_sync              Reset release
+qreqn synchronizer        Two flops inside omq_qch
+omq_qch                   Q-channel state and the wait counter
+Enable flops              pwr_en_q, one per gate, and their hold flops
+AXI4 counters             Bursts outstanding on the master port
+AXI4-Lite wake-up         OR of the three AXI4-Lite valids into the cmd
+                          enable and into qactive
+qactive flop              The qactive port
+========================= ===============================================
+
+Each enable is a flop (pwr_en_q) wired to en_i without logic between. A
+reason for an enable that holds in cycle t sets the flop for cycle t + 1,
+and the gate passes the edge that ends cycle t + 1. The flop stays set for
+one more cycle after the last cycle with a reason, so the last two gated
+edges follow the last reason. The extra edge lets a unit that finished in
+its last clocked cycle take the handshake of its final output.
+
+Outside STOPPED a gate closes only on an idle unit (7.2), and a closed unit
+keeps the values of its last edge. In the first cycle after its enable rises its
+outputs are therefore those of its idle state, and its memories hold the
+read data of their last access, which no unit uses without a new read. An
+idle unit with no input must not change state when it is clocked, so that
+closing its gate is the same as clocking it. No counter, pointer or LFSR may
+run freely in a unit.
+
+In synthesis each omq_cg is one ICGx1_ASAP7_75t_R cell of the asap7sc7p5t
+SEQ library, with CLK on clk, ENA on en_i, SE on test_en_i and GCLK on
+gclk_o. make synth and make pnr read a synthesis-only omq_cg that
+instantiates the cell, while simulation, make lint and make elab read the
+latch model. The instance is written out rather than left to the flow's
+clock-gate map, because that map ties SE low, and because Yosys turns the
+latch model into a latch and an AND that clock-tree synthesis does not treat
+as a clock gate.
+
+The latch of the cell closes at the rising edge of CLK. The gates sit near
+the root of the clock tree and pwr_en_q at a leaf, so the path from pwr_en_q
+to ENA has one cycle less the amount by which the clock reaches pwr_en_q
+later than the gate's CLK pin.
+
+Every test clocks the units through the omq_cg model, so a wrong enable
+shows as a functional failure. The common testbench checks that a value
+sent at one edge arrives at the next edge from an ungated flop to a gated
+flop and from a flop behind one gate to a flop behind another, as it does
+in silicon, in Verilator and in Icarus.
+
+7.2 Enables
+-----------
+
+A unit's enable is high while the running job uses the unit and the unit
+takes part in the current step of the job, and while the unit has work of
+its own to drain. omq_pwr reads the steps of the job from omq_cmd as the
+windows below.
+
+================ ====================== ====================================
+Window           omq_cmd state          Units enabled
+================ ====================== ====================================
+Fetch            S_FETCH                cmd, rd
+Configuration    cmd_cfg_open           cmd and the job's units
+Phase            S_MODE to S_WACK       cmd and the job's units that take
+                                        part in the phase
+Record           S_RECORD to S_END      cmd, wr
+================ ====================== ====================================
+
+The job's units are given below per opcode. omq_cmd sends them on
+cmd_job_units once validation is done, with one bit per unit numbered as on
+the phase interface. omq_tbl is used with omq_join and omq_agg. A job that
+completes without configuration (a failed fetch or validation, or an abort
+before configuration) uses only omq_rd for the fetch and omq_wr for the
+record.
+
+======== ===================================================================
+Opcode   Units
+======== ===================================================================
+FILTER   omq_rd, omq_flt, omq_wr, and omq_like with a LIKE or ILIKE leaf
+JOIN     omq_rd, omq_flt, omq_wr, omq_hsh, omq_join, omq_tbl, and
+         omq_part when the join is partitioned
+GROUPBY  omq_rd, omq_flt, omq_wr, omq_hsh, omq_agg, omq_tbl, omq_part, and
+         omq_like with a LIKE or ILIKE leaf
+SORT     omq_rd, omq_flt, omq_wr, omq_srt, and omq_like with a LIKE or ILIKE
+         leaf
+======== ===================================================================
+
+The units that take part in a phase depend on cmd_phase_mode and
+cmd_phase_spill, as given below (x enabled, L enabled in a job with a LIKE
+or ILIKE leaf, - gated). omq_cmd is enabled in every window. A phase of the
+second pass (spill 1) reads partition records, so omq_flt and omq_like have
+no work in it, and omq_part feeds omq_rd the partition's region. Other
+combinations of mode and spill do not occur.
+
+========== ===== ==== ==== ==== ==== ==== ==== ==== ==== ==== ====
+Mode       Spill rd   flt  wr   like hsh  join agg  srt  part tbl
+========== ===== ==== ==== ==== ==== ==== ==== ==== ==== ==== ====
+SCAN       0     x    x    x    L    \-   \-   \-   \-   \-   \-
+BUILD_A    0     x    x    \-   \-   x    x    \-   \-   \-   x
+BUILD_A    1     x    \-   \-   \-   x    x    \-   \-   x    x
+BUILD_B    0, 1  \-   \-   \-   \-   \-   x    \-   \-   \-   x
+PROBE      0     x    x    x    \-   x    x    \-   \-   \-   x
+PROBE      1     x    \-   x    \-   x    x    \-   \-   x    x
+AGGREGATE  0     x    x    \-   L    x    \-   x    \-   \-   x
+AGGREGATE  1     x    \-   \-   \-   x    \-   x    \-   x    x
+GROUP_OUT  0, 1  \-   \-   x    \-   \-   \-   x    \-   \-   x
+RUN_GEN    0     x    x    x    L    \-   \-   \-   x    \-   \-
+MERGE      0     x    \-   x    \-   \-   \-   \-   x    \-   \-
+HISTOGRAM  0     x    x    \-   L    x    \-   \-   \-   x    \-
+SCATTER    0     x    x    x    L    x    \-   \-   \-   x    \-
+========== ===== ==== ==== ==== ==== ==== ==== ==== ==== ==== ====
+
+omq_part is a unit of every GROUPBY, so that it latches SCRATCH_ADDR with the
+rest of the job's configuration. It takes part only in HISTOGRAM, SCATTER
+and the second pass, so a group-by that never restarts clocks it in the
+configuration window alone. The restart itself is a flush, a status clear
+and the scratch checks, with no second configuration window, and
+cmd_job_units does not change.
+
+omq_wr is gated in phases that write nothing, and omq_pwr supplies its done.
+Every write of a phase has its B response before the phase ends, so the busy
+of omq_wr is low at every phase start. Its gate must stay closed in such a
+phase, because its idle state answers any start pulse.
+
+Work to drain is work that a unit advances without a new input: an
+outstanding transaction, a valid pipeline stage, a FIFO that is not empty, a
+walk or a sweep. Data kept for a later phase, such as runs in the sort
+buffer, table entries, configuration, the output row count or the partial
+data that cmd_phase_keep leaves in omq_wr, is not work, because a closed gate
+keeps it. Each unit reports work on a registered busy output (rd_busy,
+flt_busy and so on), and omq_pwr holds the unit's enable while busy is high,
+in every window. The conditions are listed below.
+
+====== ======================================================================
+Unit   Busy while
+====== ======================================================================
+rd     A tag is held, a control read is in progress, or the unpacker or the
+       string side holds data
+flt    A beat is in the batch buffer, the mask queue or a pipeline stage
+wr     The AW and W queue holds data, a B response is owed, or the combining
+       buffer holds data whose AW has been issued
+like   The pattern walk runs, or the pipeline or the verdict FIFO holds a row
+hsh    A pipeline stage or the row buffer holds a row
+join   A build or probe context is active, or the output stage holds a
+       record
+agg    The group cache holds a group, an update context is active, or the
+       output stage holds a record
+srt    A record is in the network, a leaf, a sub-run, the run writer or the
+       output stage
+part   The region walk or the write pointer load runs, or a beat on the
+       partition write port or an entry on the run context port waits for
+       its handshake
+tbl    A sweep runs, the bitmap update queue is not empty, or a read is in
+       the response pipeline
+====== ======================================================================
+
+Busy matters only where work outlives its window, as for an omq_like walk
+that runs past the configuration window or an omq_tbl sweep that an abort
+leaves running. Such work may run on into the next phase or job, because
+busy keeps the gate open and the unit takes no new input until it is done.
+
+omq_cmd has no busy output. Its own reasons are an AXI4-Lite valid at the
+port, an AXI4-Lite transfer in progress (regs_lite_busy), a running job
+(seq_active), and an enabled ring holding work while CTRL.RUN is set. An
+idle engine therefore has every enable low.
+
+A unit that is gated misses the start, drain and flush pulses of the phase,
+so omq_pwr gives omq_cmd its done and ack. unit_done and unit_ack come from
+the unit when it takes part in the phase and from omq_pwr otherwise, as
+listed below. omq_pwr latches this choice from cmd_phase_mode and
+cmd_phase_spill in S_MODE. A unit absent from the build never takes part,
+which replaces the tie-offs of 3.2.
+
+============ ================================ ==============================
+Signal       From omq_pwr, for a unit that    Timing
+             does not take part
+============ ================================ ==============================
+unit_done    Every unit except omq_wr         Cycle after cmd_phase_start
+unit_done    omq_wr                           Cycle after cmd_phase_drain
+unit_ack     Every unit except omq_wr         Cycle after cmd_phase_flush
+unit_ack     omq_wr                           Cycle after cmd_wr_flush
+unit_err     Every unit                       Never
+============ ================================ ==============================
+
+A unit must not depend on the start pulses of phases it does not take part
+in. Every table it derives from the mode is derived from the mode of its own
+phases.
+
+A unit latches configuration only while it is clocked. omq_cmd_fetch
+registers cmd_cfg_open and cmd_job_units at the edge that leaves F_VWAIT with
+val_done, so both are valid from the first F_CFG cycle, the enables rise in
+the next cycle, and the first cmd_cfg_valid follows one cycle later. No extra
+F_VWAIT cycle is needed. Both are held until fch_end, so every unit of the
+job is clocked for at least two edges after the one that carries descriptor
+half 65. A unit that derives tables from its configuration for longer holds
+busy meanwhile, as omq_like does during its walk.
+
+The phase-window enables are decoded from the live cmd_phase_mode and
+cmd_phase_spill in every cycle of the window, not from the choice latched for
+done and ack, so a unit whose gate opens for a phase is first clocked one
+cycle after S_MODE is entered. MODE_HOLD in omq_cmd_seq grows from two to
+three, so the mode is on the bus for five cycles before the start pulse and
+the unit sees it at four clocked edges, as 3.2 promises. The latched choice
+is one cycle late and would give only three.
+
+omq_pwr has the ports below besides the Q-channel, the phase pulses,
+unit_done and unit_ack of 3.2, and the monitored AXI4 and AXI4-Lite signals.
+
+=================== ===== ==================================================
+Signal              Width Description
+=================== ===== ==================================================
+cmd_job             1     seq_active
+cmd_work            1     An enabled ring holds work, from the ring
+                          registers of this cycle
+cmd_run             1     CTRL.RUN
+cmd_lite_busy       1     regs_lite_busy
+cmd_fetch           1     S_FETCH
+cmd_cfg_open        1     Configuration window
+cmd_job_units       9     The job's units, valid from the first cycle of
+                          cmd_cfg_open until the job ends
+cmd_phase           1     S_MODE to S_WACK
+cmd_phase_mode      4     Mode of the current or next phase
+cmd_phase_spill     1     The phase belongs to the second pass of a
+                          partitioned job
+cmd_record          1     S_RECORD to S_END
+unit_busy           10    One bit per unit, omq_tbl in bit 9
+pwr_en              11    Gate enables, cmd in bit 10
+pwr_qch_run         1     The register slave may take a new transfer and
+                          the sequencer may start a job
+pwr_lite_open       1     The cmd enable flop
+=================== ===== ==================================================
+
+omq_cmd_regs ANDs each of its three AXI4-Lite readies with pwr_lite_open, so
+a transfer is never taken while the cmd gate is closed. The fence term stays
+in the slave as it is: AWREADY needs pwr_qch_run or a held W, WREADY needs
+pwr_qch_run or a held AW, and ARREADY needs pwr_qch_run. A write whose first
+half was taken before the fence therefore takes its second half in REQUEST.
+A valid that arrives while the engine is idle raises the cmd enable in the
+next cycle, and the transfer is taken from that cycle on. The readies depend
+on flops only, so no path runs from an AXI4-Lite input to an output.
+
+7.3 Operand isolation
+---------------------
+
+A lane that carries no valid row holds the operand registers in front of its
+wide logic, so that logic does not toggle. The registers load only when the
+lane carries a row, as listed below. A result of a lane without a row comes
+from stale operands, so every consumer masks it with the lane's valid bit
+and never relies on zero operands (the zero lanes of 5.1 are produced by
+that mask).
+
+====== ================================ ====================================
+Unit   Held operands                    Loaded when
+====== ================================ ====================================
+flt    Ordered-encoding inputs and      The beat is valid, the lane holds a
+       compare inputs of each leaf      row and the leaf is below NLEAVES
+like   Byte registers of each slot      The transfer is valid and the slot
+                                        holds a byte
+hsh    Key registers and multiplier     The lane holds a selected row
+       inputs of each lane
+join   Key compare inputs of each       A table response belongs to an
+       probe context                    active context
+agg    Adder and MIN/MAX compare        An update is valid, and per
+       inputs of each aggregate         aggregate below the job's count
+srt    Compare inputs of the bitonic    A record or an end marker enters
+       network and of the merge tree    the stage
+       nodes
+====== ================================ ====================================
+
+A bound checker asserts for each held register that it keeps its value in
+every cycle in which its load condition is false.
+
+7.4 Q-channel
+-------------
+
+omq_qch, inside omq_pwr, holds the device side of the Q-channel in the
+states below. While the fence is on, pwr_qch_run is low, so the register
+slave takes no new transfer (7.2) and the ring arbiter cannot start a job
+(seq_start_job needs pwr_qch_run).
+
+========= ======== ===== ===== ============================================
+State     qacceptn qdeny Fence Gates
+========= ======== ===== ===== ============================================
+RUN       1        0     Off   Enabled by 7.2
+REQUEST   1        0     On    Enabled by 7.2
+DENIED    1        1     Off   Enabled by 7.2
+STOPPED   0        0     On    Closed
+========= ======== ===== ===== ============================================
+
+The transitions are listed below, with q the synchronized qreqn. The rows of
+REQUEST are taken in table order.
+
+========= ================================================ ==========
+From      Condition                                        To
+========= ================================================ ==========
+RUN       q low                                            REQUEST
+REQUEST   q high (the controller withdrew)                 RUN
+REQUEST   cmd_job or cmd_work                              DENIED
+REQUEST   Wait count at 4,095, cmd_lite_busy and no burst  DENIED
+          outstanding
+REQUEST   cmd_lite_busy or an AXI4 burst outstanding       REQUEST
+REQUEST   Otherwise                                        STOPPED
+DENIED    q high                                           RUN
+STOPPED   q high                                           RUN
+Any       Reset                                            STOPPED
+========= ================================================ ==========
+
+The fence is on from the first REQUEST cycle. A transfer taken before it
+completes, because cmd_lite_busy keeps the cmd gate open. No new transfer is
+taken and no job starts, so once REQUEST sees the block quiet it stays
+quiet. A job started in the last RUN cycle shows as cmd_job in the first
+REQUEST cycle.
+
+The wait count is a 12-bit counter of REQUEST cycles that saturates at 4,095
+and is cleared in every other state. It bounds the wait of the Interface
+Specification, section 9.2, for a host that holds up its own AXI4-Lite
+transfer, for example with s_axil_rready low. A burst outstanding on the
+AXI4 port is waited for without a bound, because it ends once the memory
+answers.
+
+cmd_work is taken from the ring registers of the cycle (the inputs of the
+arbiter's first stage), not from arb_pending. A TAIL or CTRL write updates
+the ring registers at the edge that sets BVALID, so the ring's work is seen
+while the write still counts as in progress and the request is denied, never
+accepted. A ring with ENABLE clear holds no work whatever its HEAD and TAIL,
+and CTRL.RUN does not enter the decision.
+
+omq_pwr counts bursts at the AXI4 port: AR handshakes less R handshakes with
+RLAST (0 to 64), and AW handshakes less B handshakes (0 to 32). A burst is
+outstanding while either count is above zero or ARVALID, AWVALID or WVALID is
+high. The count is independent of the units, so the invariant that the
+Q-channel never accepts with a burst in flight does not rest on their busy
+outputs.
+
+omq_wr drives BREADY from a flop that is set after reset, ANDed with the wr
+enable flop, and omq_rd drives RREADY in the same way with the rd enable. A
+B or R beat is therefore never taken during reset, in the first cycle after
+it, while the unit's gate is closed or in STOPPED. The unit's busy holds its
+enable high while a response is owed.
+
+On the move to STOPPED, every pwr_en_q is cleared for the next cycle, so the
+last gated edge ends the decision cycle and every gate is closed in the first
+cycle with qacceptn low. The whole block stops at one edge with nothing
+outstanding at its ports, which is the same as pausing time. Work inside a
+unit, such as an omq_tbl sweep, an omq_like walk or the arbiter pipeline
+after a register write, stops where it is and resumes after the exit.
+
+In STOPPED the AXI4-Lite readies are low, irq keeps its level and every
+register keeps its value. An AXI4-Lite valid raises qactive in the next
+cycle and nothing else. On q high, omq_qch moves to RUN, qacceptn rises and
+the enables follow 7.2 from the same cycle. A valid that waited through
+STOPPED raised the cmd enable in the cycle before, so the transfer is taken
+in the first RUN cycle.
+
+qactive is a flop in omq_pwr, set in the cycle after any of cmd_job,
+cmd_work, cmd_lite_busy or an AXI4-Lite valid. In STOPPED only the valid can
+be high.
+
+7.5 Reset
+---------
+
+omq_rst_sync releases reset two cycles after rst_n rises, and assertion is
+asynchronous. Reset reaches every flop whether its gate is open or not, and
+pwr_en_q resets low, so each unit holds its reset values until its first
+enable. omq_qch resets to STOPPED and the qreqn synchronizer to low, so the
+block leaves reset stopped and moves to RUN three cycles after release once
+the synchronized qreqn is high. rst_n may be asserted alone only while the
+Q-channel is stopped or exiting (Interface Specification, section 9.1), so
+no reset cuts a handshake short.
+
+The omq_tbl sweep that follows reset waits for the first table phase (8.3),
+so an idle engine leaves reset with every gate closed.
+
+7.6 Cases
+---------
+
+The cases below were worked through the design cycle by cycle. The cycle
+in which omq_qch first sees q low is r, so the fence is on from r + 1.
+
+======================================= ======================================
+Case                                    Outcome
+======================================= ======================================
+TAIL write to an enabled ring taken in  The write fires in REQUEST. cmd_work
+cycle r                                 rises with BVALID while cmd_lite_busy
+                                        is high, so the request is denied.
+TAIL write to a disabled ring in r      REQUEST waits for the B handshake,
+                                        then accepts.
+AR taken in r, RREADY held low          REQUEST waits while RVALID is held,
+                                        then accepts, or denies when the wait
+                                        count runs out.
+AR presented from r + 1                 Not taken. The request is accepted,
+                                        qactive rises in STOPPED, and the read
+                                        completes after the exit.
+ABORT written while the ring's job      cmd_job is high until S_END, so the
+runs                                    request is denied. A request after
+                                        S_END accepts if no other enabled
+                                        ring holds work.
+Job started in r                        cmd_job is high in r + 1. Denied.
+Job would start in r + 1                The fence blocks it, and the ring's
+                                        work denies the request.
+Last data B and the record's AW in      The job runs until S_END, which
+flight                                  follows the record's B. Denied. The
+                                        burst counts are zero from the cycle
+                                        after that B.
+Only a disabled ring holds descriptors  cmd_work is low. Accepted once no
+                                        transfer is in progress.
+AW taken in r, W from r + 1, or W       The second half is taken through the
+taken in r, AW from r + 1               held term of the readies, and B
+                                        returns. REQUEST then decides as for
+                                        any write, or denies when the wait
+                                        count runs out first.
+======================================= ======================================
+
+7.7 Checks
+----------
+
+The bound checkers below cover power control. Each runs in every top-level
+test.
+
+=================== =========================================================
+Checker             Property
+=================== =========================================================
+Quiet               In STOPPED every en_i and test_en_i is low, no gclk_o
+                    edge occurs, and no AXI4 valid or ready driven by the
+                    block is high. The acceptance test holds STOPPED for
+                    10,000 cycles, with AXI4-Lite valids in some of them,
+                    then exits and runs a job that must match the model.
+Idle on close       A unit's busy is low in the cycle its enable falls,
+                    except on the move to STOPPED.
+Handshake           No transfer on a stream or table port involves a unit
+                    whose enable is low, and every unit in cmd_job_units has
+                    its enable high in each cycle of cmd_cfg_valid, so that
+                    it latches the broadcast beat.
+Job units           From job start to S_END, the enable of a unit outside
+                    cmd_job_units stays low, unless the unit's busy has been
+                    high since before the job started.
+Mode edges          A unit that takes part in a phase is clocked at four
+                    edges before the start pulse with cmd_phase_mode and
+                    cmd_phase_spill unchanged.
+Accept              qacceptn falls only from REQUEST, with both burst counts
+                    zero and no AXI4 valid high in the decision cycle.
+Handshake order     Outside reset, qacceptn and qdeny change only after q
+                    changes and never together, and qdeny is never high
+                    while qacceptn is low.
+=================== =========================================================
+
+The quiet rule holds for every unit. Nothing needs a clock in STOPPED except
+the ungated logic of 7.1: no unit has a timer or refresh, no transaction is
+outstanding, and internal work pauses without harm because the whole block
+stops at one edge. irq is a held level and qactive comes from omq_pwr.
+
+7.8 Quiescent power
+-------------------
+
+The quiescent instance must draw at most 3 percent of the dynamic power of
+the busy instance. The make pnr step quiescent_ratio measures the ratio with
+OpenSTA report_power on the make pnr netlist at the slow corner. It takes the
+whole instance, or, where the block is laid out unit by unit, every unit and
+the omq_top glue with their powers summed. Both sides of the ratio are
+dynamic power (internal plus switching). Leakage is reported beside the
+ratio but left out of it, because clock gating does not change it.
+
+The two activity windows below are dumped as VCD from simulations of that
+netlist and read with read_vcd -scope set to the instance. Each dump covers
+its window alone, so no other activity is averaged in. Gate-level activity is
+needed because OpenSTA gives an unannotated clock net the activity of its
+clock, which would count every gated clock as running.
+
+========== ================================================================
+Window     Activity
+========== ================================================================
+Quiescent  The 10,000 STOPPED cycles of the Q-channel acceptance test (7.7)
+Busy       top filter_random, from the first descriptor read to the B
+           response of the last completion record. Its random stalls
+           lower the busy power, which makes the ratio conservative.
+========== ================================================================
+
+While stopped, only the ungated logic of 7.1 (about 150 flops), the 11 gate
+cells and the clock trunk up to them toggle. The target is therefore
+expected to hold if clock-tree synthesis places the gates near the root, and
+one gate per unit is fine enough for it.
 
 8. Operators
 ============

@@ -414,3 +414,159 @@ not built yet.
        stated (Microarchitecture, sections 5.3.1 to 5.3.7).
      - like bubbles (random stalls in every test), like flush_mid_row, like
        flush_mid_walk. omq_rd parts: not built yet.
+
+7. Power control
+================
+
+The power-control plan (Microarchitecture, section 7, and Interface
+Specification, sections 2 and 9) was reviewed in the same way, and the plan
+was changed for each case below. No power-control RTL exists yet, so none of
+the tests named is built yet.
+
+.. list-table:: Power control
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 44
+     - AW is taken in the last RUN cycle and WVALID rises in the next. The
+       readies were gated with pwr_qch_run, so WREADY stays low, the
+       transfer stays in progress and REQUEST waits forever. W first and AW
+       later hangs the same way.
+     - high
+     - pwr_lite_open is the cmd enable flop alone. The register slave keeps
+       its own fence term, pwr_qch_run or the other half held on AWREADY
+       and WREADY and pwr_qch_run on ARREADY (Microarchitecture, section
+       7.2).
+     - top qch_half_write (AW in cycle r with W in r + 1 to r + 5, and W
+       first with AW later, each ending in B and then an accept or a
+       deny): not built yet.
+   * - 45
+     - The participation table was keyed on the mode alone, so omq_part was
+       gated in the second-pass BUILD_A, PROBE and AGGREGATE. It then sends
+       no run context and no prt_rows, and the phase never ends. The table
+       also listed a CLEAR mode that does not exist, and enabled omq_flt in
+       phases where it has no work.
+     - high
+     - The table is keyed on cmd_phase_mode and cmd_phase_spill. omq_part
+       takes part in the second-pass phases, omq_flt is gated in them, CLEAR
+       is deleted, and cmd_phase_spill is a port of omq_pwr
+       (Microarchitecture, section 7.2).
+     - The join_spill_* and groupby_spill_* top tests with omq_pwr and the
+       job-units checker bound: not built yet.
+   * - 46
+     - A GROUPBY that restarts partitioned relied on a second configuration
+       window that omq_cmd never sends. omq_part, gated through the only
+       window, kept the previous job's SCRATCH_ADDR, and cmd_job_units was
+       not updated at the restart.
+     - medium
+     - omq_part is a unit of every GROUPBY and latches the configuration
+       with the other units. Its gate opens in phases only after a restart.
+       No configuration is sent again (Microarchitecture, section 7.2).
+     - top groupby_restart_after_spill (a partitioned JOIN, then an
+       overflowing GROUPBY with another SCRATCH_ADDR, with the scratch
+       addresses written checked): not built yet.
+   * - 47
+     - Reset in Run, Request or Denied breaks the Q-channel protocol.
+       qacceptn falls with qreqn high, qdeny and qacceptn fall together, and
+       the controller reads an accept while bursts may still be held in
+       the interconnect.
+     - medium
+     - rst_n may be asserted alone only in Stopped or Exit. Otherwise the
+       Q-channel controller and the memory system are reset with the block.
+       The reset rows that read a low qacceptn as an accept are removed
+       (Interface Specification, section 9.1).
+     - top reset_qch_run, reset_qch_request and reset_qch_denied, with the
+       protocol checker of the controller BFM active through reset: not
+       built yet.
+   * - 48
+     - A build with CAPS bit 5 clear and no omq_pwr has no source for the
+       done and ack of units that are absent.
+     - medium
+     - omq_pwr is present in every build. CAPS bit 5 clear only holds every
+       enable high and makes omq_qch deny, and the done and ack substitution
+       stays (Microarchitecture, section 7).
+     - top filter_directed on every CAPS build variant: not built yet. The
+       review proposed filter_basic, which does not exist, and
+       filter_directed already runs every malformed and UNSUPPORTED case.
+   * - 49
+     - The busy of omq_wr counted the packing registers and all combining
+       data, so partial data kept by cmd_phase_keep held its gate open in
+       every second-pass BUILD_A and AGGREGATE, where its idle state
+       answers the start pulse.
+     - medium
+     - omq_wr's busy covers only the AW and W queue, owed B responses and
+       combining data whose AW has been issued. Kept data is not work
+       (Microarchitecture, section 7.2).
+     - Idle-on-close and job-units checkers in the join_spill_* and
+       groupby_spill_* top tests: not built yet.
+   * - 50
+     - BREADY is tied high, so a B is taken during reset and while omq_wr is
+       gated or the block is stopped.
+     - medium
+     - BREADY comes from a flop set after reset, ANDed with the wr enable
+       flop, and RREADY likewise with the rd enable. The quiet checker
+       also requires every AXI4 valid and ready of the block low in STOPPED
+       (Microarchitecture, section 7.4).
+     - top reset_first_cycle_b (a B presented during reset and in the first
+       cycle after it) and the quiet checker: not built yet.
+   * - 51
+     - The 3 percent quiescent target named no netlist, activity window or
+       way of reading the activity.
+     - medium
+     - The measurement is defined on the make pnr netlist, whole or as units
+       plus glue with their powers summed, with gate-level VCD of the
+       10,000 STOPPED cycles against the busy window of the filter test,
+       read with read_vcd -scope (Microarchitecture, section 7.8).
+     - make pnr step quiescent_ratio: not built yet.
+   * - 52
+     - Wording: "section 65" meant descriptor half 65, the F_VWAIT sentence
+       left open whether a cycle is added, and the enable path budget
+       ignored the clock latency of the launching flop.
+     - low
+     - Descriptor half 65 is named, cmd_cfg_open and cmd_job_units are
+       registered at val_done with no extra cycle, and the enable path has
+       the cycle less the latency difference between pwr_en_q and the
+       gate's clock pin (Microarchitecture, sections 7.1 and 7.2).
+     - Wording. The enable path is timed by make pnr, which is not built
+       yet.
+   * - 53
+     - Four clocked edges before the start hold only if the phase enables
+       use the live cmd_phase_mode. The choice latched in S_MODE is one
+       cycle late and gives three.
+     - low
+     - The enables are decoded from the live mode and spill, and the latched
+       choice serves only done and ack (Microarchitecture, section 7.2).
+     - common mode_edges checker: not built yet.
+   * - 54
+     - The handshake checker spoke of a configuration beat involving a unit,
+       but the bus is broadcast. The job-units checker needed cmd_job_units
+       to change at a group-by restart.
+     - low
+     - The checker requires the enable of every unit in cmd_job_units in
+       each configuration beat, and cmd_job_units no longer changes within
+       a job, as row 46 gives (Microarchitecture, section 7.7).
+     - Handshake and job-units checkers: not built yet.
+   * - 55
+     - REQUEST waits without a bound while an AXI4-Lite transfer is in
+       progress, so a host that holds s_axil_rready low keeps the
+       controller waiting forever.
+     - medium
+     - A saturating 12-bit count of REQUEST cycles denies the request when
+       only an AXI4-Lite transfer keeps it waiting from the 4,098th edge on
+       (Interface Specification, section 9.2, and Microarchitecture,
+       section 7.4).
+     - top qch_lite_stall (s_axil_rready low for 5,000 cycles ends in a
+       deny): not built yet.
+   * - 56
+     - Left to synthesis, the omq_cg model becomes a latch and an AND that
+       clock-tree synthesis does not treat as a clock gate.
+     - medium
+     - Synthesis reads an omq_cg that instantiates ICGx1_ASAP7_75t_R, with
+       SE on test_en_i. The flow's clock-gate map is not used because it
+       ties SE low (Microarchitecture, section 7.1).
+     - make synth cell report and make pnr clock tree: not built yet.

@@ -91,7 +91,9 @@ target, with its reason.
        the configuration modules.
    * - Q-channel power control
      - omq_pwr and the clock gates in front of the units are not built yet.
-       Every Q-channel request is denied (CAPS bit 5 reads zero).
+       Every Q-channel request is denied (CAPS bit 5 reads zero). Their
+       design is written and reviewed (Microarchitecture, section 7, and
+       Design Review, section 7), and none of its tests exist yet.
    * - String stream rate of omq_rd
      - The unpacker sends the bytes of one row per transfer, so strings of 12
        bytes or less move at about one row a cycle, and it reads string bytes
