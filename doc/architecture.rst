@@ -616,22 +616,86 @@ tbl_rsp_data    2048   Stale entries read as zero
 tbl_busy        1      Sweep in progress, no request is granted
 =============== ====== ===================================================
 
-A read granted after a write to the same entry returns the written data. A
-locking read is granted only when the entry is not locked and the lock
-table (32 places) has room. The entry stays locked from that grant until
-the grant of the write that unlocks it. Reads without a lock are never held
-by a lock. Two locking reads of one entry in one cycle are granted in port
-order. A request with tbl_req_unlock set and tbl_req_write clear releases
-the lock without a bank access and returns no data. A pair request locks
-its slot through its first entry, so every client of a group slot names
-the slot by that entry. The clients drive every request field to zero while they have no
-phase, and the top level ORs them.
+Requests are arbitrated in the cycle they are presented, and tbl_req_ready
+is the grant. A granted request then passes through the stages below, so its
+read data leaves OMQ_TBL_RD_LAT (3) cycles after the grant. Cycle G is the
+grant cycle.
+
+========= ====== ==========================================================
+Stage     Cycle  Work
+========= ====== ==========================================================
+Grant     G      Lock lookup, take check, lock room, bank priority,
+                 tbl_req_ready
+Request   G+1    Lock inserts and releases, bitmap updates, allocator
+                 filter, bank enables, rows and write data at the macros
+Read      G+2    Bank data, epoch check, response select
+Response  G+3    tbl_rsp_valid, tbl_rsp_tag and tbl_rsp_data
+========= ====== ==========================================================
+
+A read granted after a write to the same entry returns the written data,
+because every request reaches its bank in grant order. A locking read is
+granted only when the entry is not locked and the lock table (32 places) has
+room. The entry stays locked from that grant until the grant of the write
+that unlocks it. Reads without a lock are never held by a lock. Two locking
+reads of one entry in one cycle are granted in port order. A request with
+tbl_req_unlock set and tbl_req_write clear releases the lock without a bank
+access and returns no data. A pair request locks its slot through its first
+entry, so every client of a group slot names the slot by that entry. The
+clients drive every request field to zero while they have no phase, and the
+top level ORs them.
 
 tbl_req_ready is combinational from the requests and from tbl_alloc_take,
 so a client must not derive its take from ready. A write can also be held
 while the bitmap update queue is short of room. Every BUILD_A or AGGREGATE
 start clears the lock table, the update queue and the allocator's buffer, so
 a job cut off by a flush leaves no lock behind.
+
+The grant drives only tbl_req_ready, the valid bits of the request stage and
+the grant bits that the lock table registers. The request stage loads the
+fields of every port with tbl_req_valid set, granted or not, and a field is
+used only under its valid bit. The grant therefore enables no data flops.
+
+The lock table keeps no count that depends on the grant of the same cycle.
+At the grant it registers two 3-bit counts: the places taken (granted
+locking reads and takes) and the places freed (granted unlocks that find a
+lock, counted once per entry). It also registers, from its own state, a
+thermometer of the free places that the request stage will leave (more than
+j free, j = 0 to 11). In the next cycle the thermometer is shifted down by
+the places taken and up by the places freed. The room flags of the grant and
+the lane limit of the allocator come out of that shift from registers, and
+they must settle before the request ports, which arrive 500 ps into the
+cycle. The room is exact, so a locking read is held for room only when no
+place is left for it.
+
+The probe flush of omq_join and the drain count of omq_agg take their wait
+from OMQ_TBL_RD_LAT. The build engine tags its reads and does not depend on
+the latency.
+
+The outcomes below hold for requests that meet on entry E. Cycle C is the
+cycle in which the requests are first presented, and every lock place is
+assumed free.
+
+=========================== ===============================================
+Requests                    Outcome
+=========================== ===============================================
+Locking reads of E on ports Port 0 is granted in C, and its data arrives in
+0 and 1 in cycle C          C+3. Port 1 loses the bank in C and, from C+1,
+                            finds E locked through the request stage. It is
+                            granted no earlier than W+1, where W is the
+                            grant of the write that unlocks E, and it
+                            returns the written data in W+4.
+Write of E on port 2 in C,  The write is granted in C and written at the end
+read of E on port 1 in C+1  of C+1. The read is granted in C+1, reads in C+2
+                            and returns the written data in C+4. A read
+                            presented in C instead wins the bank, returns
+                            the old data, and the write is granted in C+1.
+Allocator offers E on lane  The take wins and port 0 is held in C. From C+1
+0 and the client takes it   the lock table holds E through the take, E is no
+in C, locking read of E on  longer offered, and its occupancy update is
+port 0 in C                 queued. The read is granted no earlier than
+                            W+1 after the taker's unlocking write W, and it
+                            returns that record in W+4.
+=========================== ===============================================
 
 The epoch advances at the start of every BUILD_A and AGGREGATE phase. When
 it would pass 15, and after every reset, omq_tbl sweeps the table for 2,048
@@ -705,7 +769,10 @@ places of the lock table. Port 0 carries locking home reads, port 1 the other
 reads and ports 2 and 3 the writes.
 
 The probe engine takes two rows a cycle from the key stream into 32
-contexts. A context reads its home and compares the key. On a match it
+contexts. A probe row holds its context for 12.1 cycles on average in the
+join probe_rate test (24.2 contexts busy at 1.999 rows a cycle), and each
+read adds OMQ_TBL_RD_LAT of that. By Little's law the 32 contexts carry up
+to 2.6 rows a cycle, and 1.6 rows a cycle needs 20 of them. A context reads its home and compares the key. On a match it
 reports the build row and follows the duplicate chain. On a mismatch it
 reads DIR0 when its fingerprint matches and DIR1 when its fingerprint matches
 or MORE is set, and follows NEXT from the DIR1 entry. A semi join ends the
@@ -1219,4 +1286,6 @@ Reads per probe      At most 1.25 on the same run                   make test
 Run generation       One record a cycle into the sort buffer        make test
 Final merge pass     One record a cycle with a 200-cycle memory     make test
 Clock                2.5 ns at the ASAP7 slow corner                make synth
+Table grant          At least 300 ps of slack in omq_tbl before     make synth
+                     placement
 ==================== ============================================== ==========
