@@ -43,7 +43,6 @@ module omq_tbl (
   localparam integer TAG_W = OMQ_TBL_TAG_W;
   localparam integer EPOCH_W = OMQ_TBL_EPOCH_W;
   localparam integer PLACES = OMQ_TBL_LOCKS;
-  localparam integer COUNT_W = $clog2(PLACES + 1);
   localparam integer MODE_W = OMQ_MODE_W;
   localparam integer WORD_W = 64;
   localparam integer WORDS = OMQ_TBL_ENTRIES / WORD_W;
@@ -98,7 +97,7 @@ module omq_tbl (
   wire    [       PORTS-1:0] tbl_bank_req;
   wire    [       PORTS-1:0] tbl_lock_hit;
   reg     [       PORTS-1:0] tbl_take_hit;
-  wire    [     COUNT_W-1:0] tbl_lock_free;
+  wire    [       LANES-1:0] tbl_lock_lanes;
   wire    [ LANES+PORTS-1:0] tbl_lock_room;
   wire                       tbl_bmp_room;
   reg     [       PORTS-1:0] tbl_grant;
@@ -262,7 +261,7 @@ module omq_tbl (
       if (tbl_release[need_port]) begin
         tbl_need[need_port*BANKS+:BANKS] = {BANKS{1'b0}};
       end
-      tbl_alone[need_port] = tbl_req_valid_i[need_port] && !tbl_sweep_q && !tbl_sweep_start &&
+      tbl_alone[need_port] = tbl_req_valid_i[need_port] && !tbl_sweep_q && !tbl_job_start &&
                              (!tbl_req_write_i[need_port] || tbl_bmp_room) &&
                              (!tbl_lock_read[need_port] ||
                               (!tbl_lock_hit[need_port] && !tbl_take_hit[need_port]));
@@ -309,8 +308,8 @@ module omq_tbl (
     .lck_unlock_i    (tbl_grant & tbl_req_unlock_i),
     .lck_take_i      (tbl_take),
     .lck_take_entry_i(tbl_alloc_entry_o),
-    .lck_free_o      (tbl_lock_free),
     .lck_room_o      (tbl_lock_room),
+    .lck_lane_o      (tbl_lock_lanes),
     .lck_valid_o     (tbl_lock_valid),
     .lck_entry_o     (tbl_lock_entry)
   );
@@ -329,9 +328,11 @@ module omq_tbl (
     end
   end
 
+  // Fields load under valid rather than the grant, so that the grant
+  // enables no data flops. They are used only under tbl_valid_s1.
   always @(posedge clk) begin
     for (stage_port = 0; stage_port < PORTS; stage_port = stage_port + 1) begin
-      if (tbl_grant[stage_port]) begin
+      if (tbl_req_valid_i[stage_port]) begin
         tbl_write_s1[stage_port]                <= tbl_req_write_i[stage_port];
         tbl_pair_s1[stage_port]                 <= tbl_req_pair_i[stage_port];
         tbl_lock_s1[stage_port]                 <= tbl_lock_read[stage_port];
@@ -471,6 +472,8 @@ module omq_tbl (
     .upd_take_i       (tbl_take_s1),
     .upd_take_entry_i (tbl_take_entry_s1),
     .upd_take_pair_i  (tbl_take_pair),
+    .grant_write_i    (tbl_grant & tbl_bank_req & tbl_req_write_i),
+    .grant_take_i     (tbl_take),
     .bmp_room_o       (tbl_bmp_room),
     .bmp_idle_o       (tbl_bmp_idle),
     .bmp_q_valid_o    (tbl_q_valid),
@@ -504,7 +507,7 @@ module omq_tbl (
     .clear_i            (tbl_job_start),
     .enable_i           (!tbl_sweep_q),
     .pair_i             (tbl_group_q),
-    .alc_free_i         (tbl_lock_free),
+    .alc_lane_room_i    (tbl_lock_lanes),
     .alc_room_i         (tbl_bmp_room),
     .alc_take_i         (tbl_take),
     .alc_s1_touch_i     (tbl_valid_s1 & (tbl_write_s1 | tbl_lock_s1)),
@@ -512,6 +515,9 @@ module omq_tbl (
     .alc_s1_entry_i     (tbl_entry_s1),
     .alc_s1_take_i      (tbl_take_s1),
     .alc_s1_take_entry_i(tbl_take_entry_s1),
+    .alc_now_touch_i    (tbl_grant & tbl_bank_req & (tbl_req_write_i | tbl_lock_read)),
+    .alc_now_pair_i     (tbl_req_pair_i),
+    .alc_now_entry_i    (tbl_entry),
     .alc_lock_valid_i   (tbl_lock_valid),
     .alc_lock_entry_i   (tbl_lock_entry),
     .alc_q_valid_i      (tbl_q_valid),

@@ -8,7 +8,7 @@ module omq_tbl_alloc (
   clear_i,
   enable_i,
   pair_i,
-  alc_free_i,
+  alc_lane_room_i,
   alc_room_i,
   alc_take_i,
   alc_s1_touch_i,
@@ -16,6 +16,9 @@ module omq_tbl_alloc (
   alc_s1_entry_i,
   alc_s1_take_i,
   alc_s1_take_entry_i,
+  alc_now_touch_i,
+  alc_now_pair_i,
+  alc_now_entry_i,
   alc_lock_valid_i,
   alc_lock_entry_i,
   alc_q_valid_i,
@@ -37,7 +40,6 @@ module omq_tbl_alloc (
   localparam integer LANES = OMQ_KEY_LANES;
   localparam integer PLACES = OMQ_TBL_LOCKS;
   localparam integer IDX_W = OMQ_TBL_IDX_W;
-  localparam integer COUNT_W = $clog2(PLACES + 1);
   localparam integer WORD_W = 64;
   localparam integer BIT_W = $clog2(WORD_W);
   localparam integer WORDS = OMQ_TBL_ENTRIES / WORD_W;
@@ -57,7 +59,7 @@ module omq_tbl_alloc (
   input wire clear_i;
   input wire enable_i;
   input wire pair_i;
-  input wire [COUNT_W-1:0] alc_free_i;
+  input wire [LANES-1:0] alc_lane_room_i;
   input wire alc_room_i;
   input wire [LANES-1:0] alc_take_i;
   input wire [PORTS-1:0] alc_s1_touch_i;
@@ -65,6 +67,9 @@ module omq_tbl_alloc (
   input wire [PORTS*IDX_W-1:0] alc_s1_entry_i;
   input wire [LANES-1:0] alc_s1_take_i;
   input wire [LANES*IDX_W-1:0] alc_s1_take_entry_i;
+  input wire [PORTS-1:0] alc_now_touch_i;
+  input wire [PORTS-1:0] alc_now_pair_i;
+  input wire [PORTS*IDX_W-1:0] alc_now_entry_i;
   input wire [PLACES-1:0] alc_lock_valid_i;
   input wire [PLACES*IDX_W-1:0] alc_lock_entry_i;
   input wire [DEPTH-1:0] alc_q_valid_i;
@@ -109,10 +114,13 @@ module omq_tbl_alloc (
   // Prefetch buffer
   reg     [  SLOTS-1:0] alc_buf_valid_q;
   reg     [  IDX_W-1:0] alc_buf_entry_q  [0:SLOTS-1];
+  reg     [  LANES-1:0] alc_buf_touch_q;
   reg     [  CANDS-1:0] alc_cand_valid;
+  reg     [  CANDS-1:0] alc_cand_touch;
   reg     [  IDX_W-1:0] alc_cand_entry   [0:CANDS-1];
   reg     [ SLOT_W-1:0] alc_cand_rank    [0:CANDS-1];
   reg     [  SLOTS-1:0] alc_buf_valid_d;
+  reg     [  LANES-1:0] alc_buf_touch_d;
   reg     [  IDX_W-1:0] alc_buf_entry_d  [0:SLOTS-1];
   reg     [ SLOT_W-1:0] alc_buf_count;
   wire                  alc_room_two;
@@ -342,6 +350,8 @@ module omq_tbl_alloc (
       if (touched(alc_cand_entry[next_cand], pair_i, alc_s1_touch_i, alc_s1_pair_i, alc_s1_entry_i)) begin
         alc_cand_valid[next_cand] = 1'b0;
       end
+      alc_cand_touch[next_cand] = touched(alc_cand_entry[next_cand], pair_i, alc_now_touch_i,
+                                          alc_now_pair_i, alc_now_entry_i);
     end
     alc_cand_rank[0] = {SLOT_W{1'b0}};
     for (next_cand = 1; next_cand < CANDS; next_cand = next_cand + 1) begin
@@ -357,15 +367,26 @@ module omq_tbl_alloc (
         end
       end
     end
+    for (next_slot = 0; next_slot < LANES; next_slot = next_slot + 1) begin
+      alc_buf_touch_d[next_slot] = 1'b0;
+      for (next_cand = 0; next_cand < CANDS; next_cand = next_cand + 1) begin
+        if (alc_cand_valid[next_cand] && (alc_cand_rank[next_cand] == next_slot[SLOT_W-1:0])) begin
+          alc_buf_touch_d[next_slot] = alc_cand_touch[next_cand];
+        end
+      end
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       alc_buf_valid_q <= {SLOTS{1'b0}};
+      alc_buf_touch_q <= {LANES{1'b0}};
     end else if (clear_i) begin
       alc_buf_valid_q <= {SLOTS{1'b0}};
+      alc_buf_touch_q <= {LANES{1'b0}};
     end else begin
       alc_buf_valid_q <= alc_buf_valid_d;
+      alc_buf_touch_q <= alc_buf_touch_d;
     end
   end
 
@@ -380,19 +401,21 @@ module omq_tbl_alloc (
   // ==========================================================================
 
   // An entry that a grant has just locked or written is no longer offered,
-  // and lane 1 goes with lane 0
+  // and lane 1 goes with lane 0. The match against the grants is made in
+  // their own cycle and registered with the buffer, so the offer leaves from
+  // flops. Nothing is offered in a job start cycle, whose takes would miss
+  // the cleared lock table.
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       wire clear;
 
-      assign clear = alc_buf_valid_q[lane] && !touched(
-          alc_buf_entry_q[lane], pair_i, alc_s1_touch_i, alc_s1_pair_i, alc_s1_entry_i
-      );
+      assign clear = alc_buf_valid_q[lane] && !alc_buf_touch_q[lane];
       if (lane == 0) begin : g_first
-        assign alc_valid_o[lane] = enable_i && alc_room_i && clear && (alc_free_i > lane);
+        assign alc_valid_o[lane] = enable_i && !clear_i && alc_room_i && clear &&
+                                   alc_lane_room_i[lane];
       end else begin : g_next
-        assign alc_valid_o[lane] = alc_valid_o[lane-1] && clear && (alc_free_i > lane);
+        assign alc_valid_o[lane] = alc_valid_o[lane-1] && clear && alc_lane_room_i[lane];
       end
       assign alc_entry_o[lane*IDX_W+:IDX_W] = alc_buf_entry_q[lane];
     end

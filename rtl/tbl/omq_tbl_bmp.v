@@ -13,6 +13,8 @@ module omq_tbl_bmp (
   upd_take_i,
   upd_take_entry_i,
   upd_take_pair_i,
+  grant_write_i,
+  grant_take_i,
   bmp_room_o,
   bmp_idle_o,
   bmp_q_valid_o,
@@ -47,6 +49,7 @@ module omq_tbl_bmp (
   localparam integer PTR_W = $clog2(DEPTH);
   localparam integer LEVEL_W = PTR_W + 1;
   localparam integer SUM_W = LEVEL_W + 1;
+  localparam integer COUNT_W = $clog2(UPDATES + 1);
 
   // Updates are taken only while a whole cycle of them fits after the ones
   // already queued. Side reads yield to the queue once it is half full.
@@ -66,6 +69,8 @@ module omq_tbl_bmp (
   input wire [LANES-1:0] upd_take_i;
   input wire [LANES*IDX_W-1:0] upd_take_entry_i;
   input wire [LANES-1:0] upd_take_pair_i;
+  input wire [PORTS-1:0] grant_write_i;
+  input wire [LANES-1:0] grant_take_i;
   output wire bmp_room_o;
   output wire bmp_idle_o;
   output wire [DEPTH-1:0] bmp_q_valid_o;
@@ -104,6 +109,7 @@ module omq_tbl_bmp (
   reg     [  PTR_W-1:0] bmp_in_slot       [0:UPDATES-1];
   wire                  bmp_pop;
   wire                  bmp_side;
+  wire    [LEVEL_W-1:0] bmp_q_level_d;
   integer               in_upd;
   integer               push_upd;
   integer               store_upd;
@@ -132,6 +138,14 @@ module omq_tbl_bmp (
   reg     [ WORD_W-1:0] bmp_park_s2;
   wire                  bmp_rd_en;
   wire    [WADDR_W-1:0] bmp_rd_addr;
+
+  // Room
+  reg     [  UPDATES:0] bmp_fit_q;
+  reg     [  UPDATES:0] bmp_fit_d;
+  reg     [COUNT_W-1:0] bmp_next_q;
+  reg     [COUNT_W-1:0] bmp_next_d;
+  integer               fit_count;
+  integer               next_upd;
 
   // Word flags and summaries
   reg     [  WORDS-1:0] bmp_written_q;
@@ -172,7 +186,6 @@ module omq_tbl_bmp (
     end
   end
 
-  assign bmp_room_o        = ({1'b0, bmp_q_level_q} + bmp_in_count) <= ROOM_LIMIT;
   assign bmp_idle_o        = (bmp_q_level_q == {LEVEL_W{1'b0}}) && !(|bmp_in_valid) && !bmp_upd_s1;
 
   // Read port: the walk, then the allocator, while the queue is short
@@ -202,10 +215,49 @@ module omq_tbl_bmp (
           bmp_q_valid_q[bmp_in_slot[push_upd]] <= 1'b1;
         end
       end
-      bmp_q_tail_q <= bmp_q_tail_q + bmp_in_count[PTR_W-1:0];
-      bmp_q_level_q <= bmp_q_level_q + bmp_in_count[LEVEL_W-1:0] - {{(LEVEL_W - 1) {1'b0}}, bmp_pop};
+      bmp_q_tail_q  <= bmp_q_tail_q + bmp_in_count[PTR_W-1:0];
+      bmp_q_level_q <= bmp_q_level_d;
     end
   end
+
+  assign bmp_q_level_d = bmp_q_level_q + bmp_in_count[LEVEL_W-1:0] -
+                         {{(LEVEL_W - 1) {1'b0}}, bmp_pop};
+
+  // ==========================================================================
+  // Room
+  // ==========================================================================
+
+  // Room is level plus the updates of the last grants, at most ROOM_LIMIT.
+  // The level part is registered for every possible count, and the grants
+  // register only their count, so the room flag comes from flops.
+  always @(*) begin
+    for (fit_count = 0; fit_count <= UPDATES; fit_count = fit_count + 1) begin
+      bmp_fit_d[fit_count] = ({1'b0, bmp_q_level_d} + fit_count[SUM_W-1:0]) <= ROOM_LIMIT;
+    end
+    bmp_next_d = {COUNT_W{1'b0}};
+    for (next_upd = 0; next_upd < UPDATES; next_upd = next_upd + 1) begin
+      if (next_upd < PORTS) begin
+        bmp_next_d = bmp_next_d + {{(COUNT_W - 1) {1'b0}}, grant_write_i[next_upd]};
+      end else begin
+        bmp_next_d = bmp_next_d + {{(COUNT_W - 1) {1'b0}}, grant_take_i[next_upd-PORTS]};
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bmp_fit_q  <= {(UPDATES + 1) {1'b1}};
+      bmp_next_q <= {COUNT_W{1'b0}};
+    end else if (clear_i) begin
+      bmp_fit_q  <= {(UPDATES + 1) {1'b1}};
+      bmp_next_q <= {COUNT_W{1'b0}};
+    end else begin
+      bmp_fit_q  <= bmp_fit_d;
+      bmp_next_q <= bmp_next_d;
+    end
+  end
+
+  assign bmp_room_o = bmp_fit_q[bmp_next_q];
 
   always @(posedge clk) begin
     for (store_upd = 0; store_upd < UPDATES; store_upd = store_upd + 1) begin

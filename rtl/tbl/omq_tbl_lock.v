@@ -12,8 +12,8 @@ module omq_tbl_lock (
   lck_unlock_i,
   lck_take_i,
   lck_take_entry_i,
-  lck_free_o,
   lck_room_o,
+  lck_lane_o,
   lck_valid_o,
   lck_entry_o
 );
@@ -26,7 +26,10 @@ module omq_tbl_lock (
   localparam integer IDX_W = OMQ_TBL_IDX_W;
   localparam integer COUNT_W = $clog2(PLACES + 1);
   localparam integer INSERTS = LANES + PORTS;
-  localparam [COUNT_W-1:0] FREE_ALL = PLACES[COUNT_W-1:0];
+  localparam integer TALLY_W = $clog2(INSERTS + 1);
+  localparam integer LEVELS = 2 * INSERTS;
+  localparam integer SHIFT_W = $clog2(LEVELS + PORTS);
+  localparam [SHIFT_W-1:0] SHIFT_BASE = PORTS[SHIFT_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -37,50 +40,61 @@ module omq_tbl_lock (
   input wire [PORTS-1:0] lck_unlock_i;
   input wire [LANES-1:0] lck_take_i;
   input wire [LANES*IDX_W-1:0] lck_take_entry_i;
-  output reg [COUNT_W-1:0] lck_free_o;
   output reg [INSERTS-1:0] lck_room_o;
+  output reg [LANES-1:0] lck_lane_o;
   output wire [PLACES-1:0] lck_valid_o;
   output wire [PLACES*IDX_W-1:0] lck_entry_o;
 
   // Table
-  reg     [     PLACES-1:0] lck_valid_q;
-  reg     [      IDX_W-1:0] lck_entry_q       [ 0:PLACES-1];
-  reg     [     PLACES-1:0] lck_valid_d;
-  reg     [      IDX_W-1:0] lck_entry_d       [ 0:PLACES-1];
+  reg     [             PLACES-1:0] lck_valid_q;
+  reg     [              IDX_W-1:0] lck_entry_q       [ 0:PLACES-1];
+  reg     [             PLACES-1:0] lck_valid_d;
+  reg     [              IDX_W-1:0] lck_entry_d       [ 0:PLACES-1];
 
   // Last cycle's grants, applied to the table in this cycle
-  reg     [      PORTS-1:0] lck_lock_s1;
-  reg     [      PORTS-1:0] lck_unlock_s1;
-  reg     [      LANES-1:0] lck_take_s1;
-  reg     [PORTS*IDX_W-1:0] lck_port_entry_s1;
-  reg     [LANES*IDX_W-1:0] lck_take_entry_s1;
-  reg     [    INSERTS-1:0] lck_ins_valid;
-  reg     [      IDX_W-1:0] lck_ins_entry     [0:INSERTS-1];
-  reg     [    COUNT_W-1:0] lck_ins_rank      [0:INSERTS-1];
-  reg     [     PLACES-1:0] lck_release;
-  reg     [    COUNT_W-1:0] lck_place_rank    [ 0:PLACES-1];
-  reg     [    COUNT_W-1:0] lck_open;
-  reg     [    COUNT_W-1:0] lck_grabs;
-  reg     [    COUNT_W-1:0] lck_frees;
-  reg                       lck_repeat;
-  reg     [    COUNT_W-1:0] lck_free_d;
-  reg     [    INSERTS-1:0] lck_room_d;
-  integer                   look_port;
-  integer                   look_place;
-  integer                   look_ins;
-  integer                   open_place;
-  integer                   grab_port;
-  integer                   grab_lane;
-  integer                   free_port;
-  integer                   prior_port;
-  integer                   room_ins;
-  integer                   rel_port;
-  integer                   rel_place;
-  integer                   rank_ins;
-  integer                   rank_place;
-  integer                   next_place;
-  integer                   next_ins;
-  integer                   store_place;
+  reg     [              PORTS-1:0] lck_lock_s1;
+  reg     [              PORTS-1:0] lck_unlock_s1;
+  reg     [              LANES-1:0] lck_take_s1;
+  reg     [        PORTS*IDX_W-1:0] lck_port_entry_s1;
+  reg     [        LANES*IDX_W-1:0] lck_take_entry_s1;
+  reg     [            INSERTS-1:0] lck_ins_valid;
+  reg     [              IDX_W-1:0] lck_ins_entry     [0:INSERTS-1];
+  reg     [            COUNT_W-1:0] lck_ins_rank      [0:INSERTS-1];
+  reg     [             PLACES-1:0] lck_release;
+  reg     [            COUNT_W-1:0] lck_place_rank    [ 0:PLACES-1];
+  reg     [            COUNT_W-1:0] lck_open;
+  reg     [             LEVELS-1:0] lck_level_d;
+  reg     [            TALLY_W-1:0] lck_taken_d;
+  reg     [            TALLY_W-1:0] lck_freed_d;
+  reg                               lck_repeat;
+
+  // Room
+  reg     [             LEVELS-1:0] lck_level_q;
+  reg     [            TALLY_W-1:0] lck_taken_q;
+  reg     [            TALLY_W-1:0] lck_freed_q;
+  wire    [            SHIFT_W-1:0] lck_shift;
+  wire    [       LEVELS+PORTS-1:0] lck_room_line;
+  wire    [LANES+INSERTS+PORTS-1:0] lck_lane_line;
+  integer                           room_ins;
+  integer                           room_lane;
+  integer                           lane_taken;
+  integer                           lane_freed;
+  integer                           look_port;
+  integer                           look_place;
+  integer                           look_ins;
+  integer                           open_place;
+  integer                           grab_port;
+  integer                           grab_lane;
+  integer                           free_port;
+  integer                           prior_port;
+  integer                           level;
+  integer                           rel_port;
+  integer                           rel_place;
+  integer                           rank_ins;
+  integer                           rank_place;
+  integer                           next_place;
+  integer                           next_ins;
+  integer                           store_place;
 
   // ==========================================================================
   // Grant stage
@@ -168,23 +182,32 @@ module omq_tbl_lock (
     end
   end
 
-  // The free count for the next cycle is registered to keep the release
-  // compare off the grant path. Next cycle's releases are counted here from
-  // this cycle's lookups, which see the table as it will stand then, and two
-  // ports releasing one entry free one place.
+  // ==========================================================================
+  // Room
+  // ==========================================================================
+
+  // Only the two small counts are taken from the grant. The level of free
+  // places comes from the table state alone, as the request stage will
+  // leave it, and is thermometer coded (bit j set when more than j are free).
+  // Two ports releasing one entry free one place.
   always @(*) begin
     lck_open = {COUNT_W{1'b0}};
     for (open_place = 0; open_place < PLACES; open_place = open_place + 1) begin
       lck_open = lck_open + {{(COUNT_W - 1) {1'b0}}, !lck_valid_d[open_place]};
     end
-    lck_grabs = {COUNT_W{1'b0}};
+    for (level = 0; level < LEVELS; level = level + 1) begin
+      lck_level_d[level] = lck_open > level[COUNT_W-1:0];
+    end
+
+    lck_taken_d = {TALLY_W{1'b0}};
     for (grab_port = 0; grab_port < PORTS; grab_port = grab_port + 1) begin
-      lck_grabs = lck_grabs + {{(COUNT_W - 1) {1'b0}}, lck_lock_i[grab_port]};
+      lck_taken_d = lck_taken_d + {{(TALLY_W - 1) {1'b0}}, lck_lock_i[grab_port]};
     end
     for (grab_lane = 0; grab_lane < LANES; grab_lane = grab_lane + 1) begin
-      lck_grabs = lck_grabs + {{(COUNT_W - 1) {1'b0}}, lck_take_i[grab_lane]};
+      lck_taken_d = lck_taken_d + {{(TALLY_W - 1) {1'b0}}, lck_take_i[grab_lane]};
     end
-    lck_frees = {COUNT_W{1'b0}};
+
+    lck_freed_d = {TALLY_W{1'b0}};
     for (free_port = 0; free_port < PORTS; free_port = free_port + 1) begin
       lck_repeat = 1'b0;
       for (prior_port = 0; prior_port < free_port; prior_port = prior_port + 1) begin
@@ -193,25 +216,52 @@ module omq_tbl_lock (
           lck_repeat = 1'b1;
         end
       end
-      lck_frees = lck_frees + {{(COUNT_W - 1) {1'b0}},
-                               lck_unlock_i[free_port] && lck_port_hit_o[free_port] && !lck_repeat};
-    end
-    lck_free_d = lck_open + lck_frees - lck_grabs;
-    for (room_ins = 0; room_ins < INSERTS; room_ins = room_ins + 1) begin
-      lck_room_d[room_ins] = lck_free_d > room_ins[COUNT_W-1:0];
+      lck_freed_d = lck_freed_d + {{(TALLY_W - 1) {1'b0}},
+                                   lck_unlock_i[free_port] && lck_port_hit_o[free_port] && !lck_repeat};
     end
   end
 
+  // A job start clears the table, and the clear wins over the counts of its
+  // cycle
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lck_free_o <= FREE_ALL;
-      lck_room_o <= {INSERTS{1'b1}};
+      lck_level_q <= {LEVELS{1'b1}};
+      lck_taken_q <= {TALLY_W{1'b0}};
+      lck_freed_q <= {TALLY_W{1'b0}};
     end else if (clear_i) begin
-      lck_free_o <= FREE_ALL;
-      lck_room_o <= {INSERTS{1'b1}};
+      lck_level_q <= {LEVELS{1'b1}};
+      lck_taken_q <= {TALLY_W{1'b0}};
+      lck_freed_q <= {TALLY_W{1'b0}};
     end else begin
-      lck_free_o <= lck_free_d;
-      lck_room_o <= lck_room_d;
+      lck_level_q <= lck_level_d;
+      lck_taken_q <= lck_taken_d;
+      lck_freed_q <= lck_freed_d;
+    end
+  end
+
+  // The level is shifted down by the places taken at the last grant and up
+  // by those freed, so room flag k is level bit k + taken - freed, and set
+  // below bit 0. The lane flags of the allocator are decoded from the two
+  // counts and the low level bits without the shift, so that tbl_alloc_valid
+  // leaves early.
+  assign lck_shift    = SHIFT_BASE + {{(SHIFT_W - TALLY_W) {1'b0}}, lck_taken_q} -
+                        {{(SHIFT_W - TALLY_W) {1'b0}}, lck_freed_q};
+  assign lck_room_line = {lck_level_q, {PORTS{1'b1}}};
+  assign lck_lane_line = {lck_level_q[LANES+INSERTS-1:0], {PORTS{1'b1}}};
+
+  always @(*) begin
+    for (room_ins = 0; room_ins < INSERTS; room_ins = room_ins + 1) begin
+      lck_room_o[room_ins] = lck_room_line[lck_shift+room_ins[SHIFT_W-1:0]];
+    end
+    for (room_lane = 0; room_lane < LANES; room_lane = room_lane + 1) begin
+      lck_lane_o[room_lane] = 1'b0;
+      for (lane_taken = 0; lane_taken <= INSERTS; lane_taken = lane_taken + 1) begin
+        for (lane_freed = 0; lane_freed <= PORTS; lane_freed = lane_freed + 1) begin
+          if ((lck_taken_q == lane_taken[TALLY_W-1:0]) && (lck_freed_q == lane_freed[TALLY_W-1:0])) begin
+            lck_lane_o[room_lane] = lck_lane_line[room_lane+lane_taken+PORTS-lane_freed];
+          end
+        end
+      end
     end
   end
 
