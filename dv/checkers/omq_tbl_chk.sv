@@ -140,6 +140,10 @@ module omq_tbl_chk #(
   a_no_grant_in_sweep :
   assert property (@(posedge clk) disable iff (!rst_n) tbl_busy_o |-> (tbl_req_ready_o == '0));
 
+  a_no_grant_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    chk_job_start |-> (tbl_req_ready_o == '0) && (tbl_alloc_valid_o == '0));
+
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {tbl_busy_o, tbl_req_ready_o, tbl_rsp_valid_o, tbl_alloc_valid_o}

@@ -341,10 +341,14 @@ module tb_tbl;
     bit         lock_ok;
     bit         eligible;
     bit         release_req;
+    bit         job_start;
     logic [7:0] need;
     rsp_t       rsp;
     int         release_list [$];
     int         lock_list    [$];
+
+    job_start = cmd_phase_start &&
+        (cmd_phase_mode == MODE_BUILD_A || cmd_phase_mode == MODE_AGGREGATE);
 
     // Sweep window
     if (tbl_busy !== (model_busy_left > 0))
@@ -403,6 +407,7 @@ module tb_tbl;
       end
     end
     if (alloc_valid[1] && !alloc_valid[0]) fail("allocator lane 1 without lane 0");
+    if (job_start && alloc_valid != '0) fail("allocator offers in a job start cycle");
     if (alloc_valid == 2'b11 && lane_entry[0] == lane_entry[1]) fail("allocator lanes equal");
 
     // Walk offers
@@ -439,7 +444,7 @@ module tb_tbl;
         for (int lane = 0; lane < LANES; lane++)
         if (take_now[lane] && lane_entry[lane] == entry) lock_ok = 1'b0;
       end
-      eligible = (model_busy_left == 0) && ((need & used) == 0) && lock_ok;
+      eligible = (model_busy_left == 0) && !job_start && ((need & used) == 0) && lock_ok;
       if (req_ready[port] && !eligible) begin
         fail($sformatf(
              "port %0d: %s of entry %0d granted (busy %0d, banks %b over %b, lock %0d)",
@@ -459,7 +464,7 @@ module tb_tbl;
       end
       if (!req_ready[port]) begin
         if (eligible) stat_write_held++;
-        else if (model_busy_left > 0) stat_busy_held++;
+        else if (model_busy_left > 0 || job_start) stat_busy_held++;
         else if (!lock_ok) stat_lock_held++;
         else stat_bank_held++;
         continue;
@@ -550,6 +555,7 @@ module tb_tbl;
   int claim_rate = 0;
   bit start_pending = 1'b0;
   bit sweep_traffic = 1'b0;
+  bit start_take = 1'b0;
   logic [LANES-1:0] take_force = '0;
 
   function automatic req_t unlock_request(input int entry, input bit pair);
@@ -594,7 +600,8 @@ module tb_tbl;
   endtask
 
   // New requests and takes at the falling edge, checks just before the
-  // rising edge
+  // rising edge. The offer drops with the start pulse, so a take in the start
+  // cycle is driven from the offer after the pulse has settled.
   always @(negedge clk) begin
     if (rst_n) begin
       cycle++;
@@ -605,6 +612,10 @@ module tb_tbl;
         start_pending   = 1'b0;
         alloc_take      = '0;
         park_take       = 1'b0;
+        if (start_take) begin
+          #1;
+          alloc_take = alloc_valid;
+        end
       end else begin
         cmd_phase_start = 1'b0;
         alloc_take[0]   = (alloc_valid[0] && ($urandom_range(99) < take_rate)) || take_force[0];
@@ -1019,6 +1030,76 @@ module tb_tbl;
     $display("locks: %0d places filled and released", PLACES);
   endtask
 
+  // A locking read, a write and a take presented in a job start cycle. None
+  // may be granted in that cycle, and each must take effect in the new job:
+  // the lock holds off a second locking read until its release, the write
+  // reads back under the new epoch and the take waits for the next offer.
+  task automatic run_start_grab();
+    int               locked;
+    int               written;
+    int               owed_before;
+    logic [3:0]       mode;
+    logic [PAIR_W-1:0] data;
+    for (int step = 0; step < 32; step++) begin
+      mode = (step % 2 == 0) ? MODE_BUILD_A : MODE_AGGREGATE;
+      take_rate = 0;
+      cmd_phase_mode = mode;
+      ticks(4);
+      #1;
+      if (!alloc_valid[0]) fail("no allocator offer ahead of the job start");
+
+      locked = $urandom_range(ENTRIES - 1);
+      do written = $urandom_range(ENTRIES - 1); while ((written % 8) == (locked % 8));
+      client[0] = lock_read(locked, 1'b0);
+      client[2] = unlock_request(written, 1'b0);
+      client[2].unlock = 1'b0;
+      data = client[2].wdata;
+      owed_before = client_owed[PORTS-1].size();
+      start_take = 1'b1;
+      start_pending = 1'b1;
+      wait (!start_pending);
+      @(posedge clk);
+      #1;
+      start_take = 1'b0;
+      if (client_owed[PORTS-1].size() != owed_before) fail("take granted in a job start cycle");
+      if (!client[0].valid || !client[2].valid) fail("request granted in a job start cycle");
+
+      // The sixteenth start wraps the epoch and sweeps the table first
+      if (model_busy_left > 0) wait_sweep();
+      wait_granted(0, "locking read after the start");
+      wait_granted(2, "write after the start");
+
+      // The lock holds in the new job
+      client[1] = lock_read(locked, 1'b0);
+      ticks($urandom_range(4, 12));
+      if (!client[1].valid) fail($sformatf("entry %0d not locked by its start cycle read", locked));
+      client[3] = release_request(locked, 1'b0);
+      wait_granted(3, "unlock request");
+      wait_granted(1, "locking read after the release");
+      client[3] = release_request(locked, 1'b0);
+      wait_granted(3, "unlock request");
+      client_held[0] = -1;
+      client_held[1] = -1;
+
+      // The write reads back, its data checked against the model
+      client[1] = unlock_request(written, 1'b0);
+      client[1].write = 1'b0;
+      client[1].unlock = 1'b0;
+      wait_granted(1, "read of the start cycle write");
+      if (model_mem[written] != {data[ENT_W-1:4], 4'(model_epoch)})
+        fail($sformatf("entry %0d: start cycle write not in the new job", written));
+
+      // A take in the next cycles
+      take_rate = 100;
+      ticks(4);
+      take_rate = 0;
+      if (client_owed[PORTS-1].size() == owed_before) fail("no take after the job start");
+      settle();
+    end
+    if (model_lock_count != 0) fail($sformatf("%0d locks left", model_lock_count));
+    $display("start_grab: 32 job starts with a locking read, a write and a take");
+  endtask
+
   // AGGREGATE traffic with pair requests, then the walk over the occupied
   // slots in GROUP_OUT
   task automatic run_group_walk(input int cycles);
@@ -1127,6 +1208,7 @@ module tb_tbl;
         if (model_walk_size != 0) fail("empty table has group slots");
       end
       "group_race": run_take_race(MODE_AGGREGATE);
+      "start_grab": run_start_grab();
       default:   fail($sformatf("unknown +TEST=%s", test));
     endcase
     ticks(10);
