@@ -648,24 +648,48 @@ tbl_req_ready is combinational from the requests and from tbl_alloc_take,
 so a client must not derive its take from ready. A write can also be held
 while the bitmap update queue is short of room. Every BUILD_A or AGGREGATE
 start clears the lock table, the update queue and the allocator's buffer, so
-a job cut off by a flush leaves no lock behind.
+a job cut off by a flush leaves no lock behind. No request is granted in the
+start cycle itself, as in the start of a sweep, so a request presented then
+is granted in the new job. The allocator offers nothing in the cycle of any
+phase start, which keeps the mode decode off tbl_alloc_valid.
 
 The grant drives only tbl_req_ready, the valid bits of the request stage and
-the grant bits that the lock table registers. The request stage loads the
-fields of every port with tbl_req_valid set, granted or not, and a field is
-used only under its valid bit. The grant therefore enables no data flops.
+a few small counts. The request stage loads the fields of every port with
+tbl_req_valid set, granted or not, and a field is used only under its valid
+bit. The grant therefore enables no data flops.
 
 The lock table keeps no count that depends on the grant of the same cycle.
-At the grant it registers two 3-bit counts: the places taken (granted
-locking reads and takes) and the places freed (granted unlocks that find a
-lock, counted once per entry). It also registers, from its own state, a
-thermometer of the free places that the request stage will leave (more than
-j free, j = 0 to 11). In the next cycle the thermometer is shifted down by
-the places taken and up by the places freed. The room flags of the grant and
-the lane limit of the allocator come out of that shift from registers, and
-they must settle before the request ports, which arrive 500 ps into the
-cycle. The room is exact, so a locking read is held for room only when no
-place is left for it.
+At the grant it registers only the two 3-bit counts below. From its own
+state it registers a thermometer of the free places that the request stage
+will leave (bit j set when more than j are free, j = 0 to 11). In the next
+cycle the thermometer is shifted down by the places taken and up by the
+places freed, and the room flags of the grant come out of that shift. The
+two lane flags of the allocator do not go through the shift. They are
+decoded in the grant cycle from bits 0 to 7 of the thermometer being loaded
+and the two counts, and registered, so tbl_alloc_valid leaves early. The
+room is exact, so a locking read is held for room only when no place is
+left for it.
+
+=============== ===== ========== ==========================================
+Register        Width Clear      Loaded with
+=============== ===== ========== ==========================================
+lck_taken_q     3     0          Granted locking reads and takes
+lck_freed_q     3     0          Granted unlocks that find a lock, counted
+                                 once per entry
+lck_level_q     12    All set    Free places as the request stage will
+                                 leave them
+lck_lane_q      2     All set    Lane flags: more than 0 and more than 1
+                                 places free after the grants
+=============== ===== ========== ==========================================
+
+Reset and every job start load the clear values, and the clear wins over
+the loads of its cycle. The room of the bitmap update queue is kept the
+same way, as a registered fit flag per count of updates and the registered
+count of granted writes and takes. The allocator matches its buffered
+entries against the grants in the grant cycle and registers the result with
+the buffer. tbl_alloc_valid therefore leaves from flops and
+cmd_phase_start, and tbl_req_ready from the request ports, within the port
+budgets of section 10.
 
 The probe flush of omq_join and the drain count of omq_agg take their wait
 from OMQ_TBL_RD_LAT. The build engine tags its reads and does not depend on
@@ -683,18 +707,21 @@ Locking reads of E on ports Port 0 is granted in C, and its data arrives in
                             finds E locked through the request stage. It is
                             granted no earlier than W+1, where W is the
                             grant of the write that unlocks E, and it
-                            returns the written data in W+4.
+                            returns the written data three cycles after its
+                            own grant.
 Write of E on port 2 in C,  The write is granted in C and written at the end
 read of E on port 1 in C+1  of C+1. The read is granted in C+1, reads in C+2
                             and returns the written data in C+4. A read
                             presented in C instead wins the bank, returns
                             the old data, and the write is granted in C+1.
-Allocator offers E on lane  The take wins and port 0 is held in C. From C+1
-0 and the client takes it   the lock table holds E through the take, E is no
-in C, locking read of E on  longer offered, and its occupancy update is
-port 0 in C                 queued. The read is granted no earlier than
-                            W+1 after the taker's unlocking write W, and it
-                            returns that record in W+4.
+Allocator offers E on lane  The take wins and port 0 is held in C. Only the
+0 and the client takes it   two 3-bit counts are taken from the grants of
+in C, locking read of E on  C. From C+1 the lock table holds E through the
+port 0 in C                 take, E is no longer offered, and its occupancy
+                            update is queued. The read is granted no
+                            earlier than W+1 after the taker's unlocking
+                            write W, and it returns that record three
+                            cycles after its own grant.
 =========================== ===============================================
 
 The epoch advances at the start of every BUILD_A and AGGREGATE phase. When
@@ -769,10 +796,7 @@ places of the lock table. Port 0 carries locking home reads, port 1 the other
 reads and ports 2 and 3 the writes.
 
 The probe engine takes two rows a cycle from the key stream into 32
-contexts. A probe row holds its context for 12.1 cycles on average in the
-join probe_rate test (24.2 contexts busy at 1.999 rows a cycle), and each
-read adds OMQ_TBL_RD_LAT of that. By Little's law the 32 contexts carry up
-to 2.6 rows a cycle, and 1.6 rows a cycle needs 20 of them. A context reads its home and compares the key. On a match it
+contexts. A context reads its home and compares the key. On a match it
 reports the build row and follows the duplicate chain. On a mismatch it
 reads DIR0 when its fingerprint matches and DIR1 when its fingerprint matches
 or MORE is set, and follows NEXT from the DIR1 entry. A semi join ends the
@@ -1289,3 +1313,25 @@ Clock                2.5 ns at the ASAP7 slow corner                make synth
 Table grant          At least 300 ps of slack in omq_tbl before     make synth
                      placement
 ==================== ============================================== ==========
+
+Two paths cross from omq_tbl to its clients and back within one cycle.
+tbl_req_ready is combinational from the requests, and tbl_alloc_valid comes
+back as the clients' take. Each unit is synthesized and timed alone, so the
+ports of these paths carry the budgets below instead of the 500 ps port
+delay. A budget is the time in the cycle by which the signal has left its
+driver, and the receiver is timed from that same time.
+
+========================== ========== =========== ==========================
+Port                       Driver     Leaves by   Receivers
+========================== ========== =========== ==========================
+tbl_req_ready              omq_tbl    1,900 ps    omq_join, omq_agg
+tbl_alloc_valid            omq_tbl    350 ps      omq_join, omq_agg
+join_alloc_take,           omq_join,  450 ps      omq_tbl (through the top
+agg_alloc_take             omq_agg                level OR, read at 500 ps)
+cmd_phase_start,           omq_cmd    150 ps      omq_tbl
+cmd_phase_mode
+========================== ========== =========== ==========================
+
+The phase start reaches tbl_alloc_valid because nothing is offered in a
+phase start cycle. It leaves omq_cmd straight from flops, and only omq_tbl
+is timed from the earlier time.

@@ -203,3 +203,63 @@ architecture was changed.
        section 8.3.3).
      - join probe_rate, join probe_rate_mix, top join_probe_rate, top
        join_probe_half
+
+4. Table timing
+===============
+
+The plan that registers only the lock-place counts at the grant of omq_tbl
+was reviewed as above. The review found no fault in the lock room or in the
+request fields loaded under valid, and the cases below were fixed in the plan
+and the RTL.
+
+.. list-table:: Table timing
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 40
+     - Paths between units are not timed. tbl_req_ready leaves omq_tbl about
+       1,094 ps after its request arrives, and tbl_alloc_valid returns as the
+       clients' take (omq_join and omq_agg AND it into their take), but each
+       unit was timed with 500 ps on every port. The plan also put the
+       allocator's lane flags behind the full shift of the lock room.
+     - medium
+     - The lane flags are decoded from thermometer bits 0 to 7 and the two
+       counts in the grant cycle and registered. The bitmap queue room and
+       the allocator's match against the grants are registered too, so
+       tbl_alloc_valid leaves from flops and the phase start. The
+       feed-through ports carry their own budgets in the synthesis
+       constraints (Microarchitecture, section 10).
+     - make synth SYNTH_TOP=omq_tbl, SYNTH_TOP=omq_join and
+       SYNTH_TOP=omq_agg
+   * - 41
+     - Grants in a BUILD_A or AGGREGATE start cycle: a locking read granted
+       then never enters the cleared lock table, and a write granted then is
+       written with the new epoch. The clear values of the new registers were
+       not given.
+     - medium
+     - Nothing is granted in a job start cycle, and nothing is offered in any
+       phase start cycle. The clear sets the thermometer to all free and both
+       counts to zero and wins over the loads of its cycle
+       (Microarchitecture, section 8.3.1).
+     - tbl start_grab, and the omq_tbl checker in every bench that binds it
+   * - 42
+     - The sizing of the probe contexts quoted figures that no committed test
+       measures, and said that each read adds OMQ_TBL_RD_LAT to the hold.
+     - low
+     - The paragraph is removed.
+     - None needed
+   * - 43
+     - The outcome table gave the read data of a held locking read at W+4,
+       which holds only when the read is granted in W+1, and did not say
+       what the lock table takes from the grant.
+     - low
+     - The data returns three cycles after the read's own grant, and only the
+       two 3-bit counts are taken from the grant (Microarchitecture, section
+       8.3.1).
+     - tbl take_race, tbl group_race and the checker's response latency
+       assertion
