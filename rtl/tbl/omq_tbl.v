@@ -359,6 +359,7 @@ module omq_tbl (
       reg     [PORTS-1:0] high_hit;
       reg     [ROW_W-1:0] row;
       reg     [ENT_W-1:0] wdata;
+      wire                we;
       integer             src;
 
       always @(*) begin
@@ -378,11 +379,14 @@ module omq_tbl (
             wdata = wdata | tbl_wdata_s1[src*PAIR_W+ENT_W+:ENT_W];
           end
         end
-        wdata[OMQ_ENT_EPOCH_LO+:EPOCH_W] = tbl_epoch_q;
+        wdata[OMQ_ENT_EPOCH_LO+:EPOCH_W] = tbl_epoch_q & {EPOCH_W{we}};
       end
 
       assign tbl_bank_en[gbank] = tbl_sweep_q || (|(low_hit | high_hit));
-      assign tbl_bank_we[gbank] = tbl_sweep_q || (|((low_hit | high_hit) & tbl_write_s1));
+      // The epoch is gated by each bank's own write enable, so that no one
+      // net drives the epoch bits of every macro
+      assign we = |((low_hit | high_hit) & tbl_write_s1);
+      assign tbl_bank_we[gbank] = tbl_sweep_q || we;
       assign tbl_bank_rd[gbank] = tbl_bank_en[gbank] && !tbl_bank_we[gbank];
       assign tbl_bank_row[gbank*ROW_W+:ROW_W] = tbl_sweep_q ? tbl_sweep_row_q : row;
       assign tbl_bank_wdata[gbank*ENT_W+:ENT_W] = tbl_sweep_q ? {ENT_W{1'b0}} : wdata;
@@ -506,6 +510,7 @@ module omq_tbl (
     .rst_n              (rst_n),
     .clear_i            (tbl_job_start),
     .enable_i           (!tbl_sweep_q),
+    .hold_i             (cmd_phase_start_i),
     .pair_i             (tbl_group_q),
     .alc_lane_room_i    (tbl_lock_lanes),
     .alc_room_i         (tbl_bmp_room),

@@ -7,6 +7,7 @@ module omq_tbl_alloc (
   rst_n,
   clear_i,
   enable_i,
+  hold_i,
   pair_i,
   alc_lane_room_i,
   alc_room_i,
@@ -58,6 +59,7 @@ module omq_tbl_alloc (
   input wire rst_n;
   input wire clear_i;
   input wire enable_i;
+  input wire hold_i;
   input wire pair_i;
   input wire [LANES-1:0] alc_lane_room_i;
   input wire alc_room_i;
@@ -403,8 +405,9 @@ module omq_tbl_alloc (
   // An entry that a grant has just locked or written is no longer offered,
   // and lane 1 goes with lane 0. The match against the grants is made in
   // their own cycle and registered with the buffer, so the offer leaves from
-  // flops. Nothing is offered in a job start cycle, whose takes would miss
-  // the cleared lock table.
+  // flops. Nothing is offered in a phase start cycle (hold_i), because a take
+  // in a job start would miss the cleared lock table. The mode is left out
+  // to keep the offer path short.
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
@@ -412,7 +415,7 @@ module omq_tbl_alloc (
 
       assign clear = alc_buf_valid_q[lane] && !alc_buf_touch_q[lane];
       if (lane == 0) begin : g_first
-        assign alc_valid_o[lane] = enable_i && !clear_i && alc_room_i && clear &&
+        assign alc_valid_o[lane] = enable_i && !hold_i && alc_room_i && clear &&
                                    alc_lane_room_i[lane];
       end else begin : g_next
         assign alc_valid_o[lane] = alc_valid_o[lane-1] && clear && alc_lane_room_i[lane];

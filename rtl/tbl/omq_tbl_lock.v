@@ -41,7 +41,7 @@ module omq_tbl_lock (
   input wire [LANES-1:0] lck_take_i;
   input wire [LANES*IDX_W-1:0] lck_take_entry_i;
   output reg [INSERTS-1:0] lck_room_o;
-  output reg [LANES-1:0] lck_lane_o;
+  output wire [LANES-1:0] lck_lane_o;
   output wire [PLACES-1:0] lck_valid_o;
   output wire [PLACES*IDX_W-1:0] lck_entry_o;
 
@@ -72,9 +72,11 @@ module omq_tbl_lock (
   reg     [             LEVELS-1:0] lck_level_q;
   reg     [            TALLY_W-1:0] lck_taken_q;
   reg     [            TALLY_W-1:0] lck_freed_q;
+  reg     [              LANES-1:0] lck_lane_q;
+  reg     [              LANES-1:0] lck_lane_d;
+  wire    [LANES+INSERTS+PORTS-1:0] lck_lane_next;
   wire    [            SHIFT_W-1:0] lck_shift;
   wire    [       LEVELS+PORTS-1:0] lck_room_line;
-  wire    [LANES+INSERTS+PORTS-1:0] lck_lane_line;
   integer                           room_ins;
   integer                           room_lane;
   integer                           lane_taken;
@@ -221,6 +223,24 @@ module omq_tbl_lock (
     end
   end
 
+  // The lane flags of the allocator are decoded here from the level about
+  // to be registered and the two counts, and registered themselves, so that
+  // tbl_alloc_valid leaves from flops
+  assign lck_lane_next = {lck_level_d[LANES+INSERTS-1:0], {PORTS{1'b1}}};
+
+  always @(*) begin
+    for (room_lane = 0; room_lane < LANES; room_lane = room_lane + 1) begin
+      lck_lane_d[room_lane] = 1'b0;
+      for (lane_taken = 0; lane_taken <= INSERTS; lane_taken = lane_taken + 1) begin
+        for (lane_freed = 0; lane_freed <= PORTS; lane_freed = lane_freed + 1) begin
+          if ((lck_taken_d == lane_taken[TALLY_W-1:0]) && (lck_freed_d == lane_freed[TALLY_W-1:0])) begin
+            lck_lane_d[room_lane] = lck_lane_next[room_lane+lane_taken+PORTS-lane_freed];
+          end
+        end
+      end
+    end
+  end
+
   // A job start clears the table, and the clear wins over the counts of its
   // cycle
   always @(posedge clk or negedge rst_n) begin
@@ -228,40 +248,31 @@ module omq_tbl_lock (
       lck_level_q <= {LEVELS{1'b1}};
       lck_taken_q <= {TALLY_W{1'b0}};
       lck_freed_q <= {TALLY_W{1'b0}};
+      lck_lane_q  <= {LANES{1'b1}};
     end else if (clear_i) begin
       lck_level_q <= {LEVELS{1'b1}};
       lck_taken_q <= {TALLY_W{1'b0}};
       lck_freed_q <= {TALLY_W{1'b0}};
+      lck_lane_q  <= {LANES{1'b1}};
     end else begin
       lck_level_q <= lck_level_d;
       lck_taken_q <= lck_taken_d;
       lck_freed_q <= lck_freed_d;
+      lck_lane_q  <= lck_lane_d;
     end
   end
 
   // The level is shifted down by the places taken at the last grant and up
   // by those freed, so room flag k is level bit k + taken - freed, and set
-  // below bit 0. The lane flags of the allocator are decoded from the two
-  // counts and the low level bits without the shift, so that tbl_alloc_valid
-  // leaves early.
+  // below bit 0
   assign lck_shift    = SHIFT_BASE + {{(SHIFT_W - TALLY_W) {1'b0}}, lck_taken_q} -
                         {{(SHIFT_W - TALLY_W) {1'b0}}, lck_freed_q};
   assign lck_room_line = {lck_level_q, {PORTS{1'b1}}};
-  assign lck_lane_line = {lck_level_q[LANES+INSERTS-1:0], {PORTS{1'b1}}};
+  assign lck_lane_o = lck_lane_q;
 
   always @(*) begin
     for (room_ins = 0; room_ins < INSERTS; room_ins = room_ins + 1) begin
       lck_room_o[room_ins] = lck_room_line[lck_shift+room_ins[SHIFT_W-1:0]];
-    end
-    for (room_lane = 0; room_lane < LANES; room_lane = room_lane + 1) begin
-      lck_lane_o[room_lane] = 1'b0;
-      for (lane_taken = 0; lane_taken <= INSERTS; lane_taken = lane_taken + 1) begin
-        for (lane_freed = 0; lane_freed <= PORTS; lane_freed = lane_freed + 1) begin
-          if ((lck_taken_q == lane_taken[TALLY_W-1:0]) && (lck_freed_q == lane_freed[TALLY_W-1:0])) begin
-            lck_lane_o[room_lane] = lck_lane_line[room_lane+lane_taken+PORTS-lane_freed];
-          end
-        end
-      end
     end
   end
 
