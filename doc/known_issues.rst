@@ -104,12 +104,17 @@ target, with its reason.
        any phase reads it, so its reset value is never seen. The fault is
        equivalent by this reasoning but not proved.
    * - Layout and size
-     - make synth meets 2.5 ns in every unit before placement, omq_tbl by
-       51 ps, but no layout exists, so the figures hold no wire delay. The
-       block is synthesized unit by unit, because one run of the whole
-       block takes over 100 minutes, and its units add up to about 2.0
-       million cells. omq_srt is the largest at 555,000, of which run
-       generation takes 284,000 cells and 42,000 flops.
+     - make synth meets 2.5 ns before placement in every unit except at one
+       port of omq_tbl, and no layout exists, so the figures hold no wire
+       delay. omq_tbl meets it by 428 ps inside, and tbl_req_ready leaves
+       at 1,403 ps against its budget of 1,900 ps. tbl_alloc_valid leaves
+       at 406 ps against its budget of 350 ps (-56 ps), because the room
+       flag of the bitmap update queue is still a select of registers ahead
+       of the offer. omq_join and omq_agg have not yet been timed against
+       the port budgets. The block is synthesized unit by unit, because one
+       run of the whole block takes over 100 minutes, and its units add up
+       to about 2.0 million cells. omq_srt is the largest at 555,000, of
+       which run generation takes 284,000 cells and 42,000 flops.
    * - CI time
      - CI aims at ten minutes. A clean-clone run of .ci/run on eight cores
        took 1,687 s, with lint, elab, test and mutants side by side (92 s,
