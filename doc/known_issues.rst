@@ -104,17 +104,23 @@ target, with its reason.
        any phase reads it, so its reset value is never seen. The fault is
        equivalent by this reasoning but not proved.
    * - Layout and size
-     - make synth meets 2.5 ns before placement in every unit except at one
-       port of omq_tbl, and no layout exists, so the figures hold no wire
-       delay. omq_tbl meets it by 428 ps inside, and tbl_req_ready leaves
-       at 1,403 ps against its budget of 1,900 ps. tbl_alloc_valid leaves
-       at 406 ps against its budget of 350 ps (-56 ps), because the room
-       flag of the bitmap update queue is still a select of registers ahead
-       of the offer. omq_join and omq_agg have not yet been timed against
-       the port budgets. The block is synthesized unit by unit, because one
-       run of the whole block takes over 100 minutes, and its units add up
-       to about 2.0 million cells. omq_srt is the largest at 555,000, of
-       which run generation takes 284,000 cells and 42,000 flops.
+     - Before placement, make synth meets 2.5 ns on the internal paths of
+       every unit but not every budget of the table feed-through ports
+       (Microarchitecture, section 10), and no layout exists, so the figures
+       hold no wire delay. omq_tbl meets the clock by 428 ps inside, and
+       tbl_req_ready leaves at 1,403 ps against its budget of 1,900 ps.
+       tbl_alloc_valid leaves at 406 ps against its budget of 350 ps
+       (-56 ps), because the room flag of the bitmap update queue is still a
+       select of registers ahead of the offer. Timed against the same
+       budgets, omq_join and omq_agg fail them at their take (-427 ps and
+       -378 ps), because the take also depends on cmd_phase_flush, which
+       keeps the 500 ps port delay. From tbl_alloc_valid alone the take
+       leaves at 626 ps and 528 ps against 450 ps, and omq_join needs
+       tbl_req_ready by 1,795 ps (-105 ps at its probe request queue). The
+       block is synthesized unit by unit, because one run of the whole block
+       takes over 100 minutes, and its units add up to about 2.0 million
+       cells. omq_srt is the largest at 555,000, of which run generation
+       takes 284,000 cells and 42,000 flops.
    * - CI time
      - CI aims at ten minutes. A clean-clone run of .ci/run on eight cores
        took 1,687 s, with lint, elab, test and mutants side by side (92 s,
