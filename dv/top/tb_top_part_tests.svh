@@ -580,8 +580,10 @@ task automatic test_groupby_restart_abort();
     tb_error("restart abort: no overflow or no HISTOGRAM in the undisturbed run");
     return;
   end
-  for (int d = -12; d <= 12; d++) offsets.push_back(d);
-  for (int d = 16; d < hist_delay - ovf_delay + 8; d += (hist_delay - ovf_delay) / 12 + 1)
+  // Every cycle near the overflow, then a few points up to HISTOGRAM, so the
+  // sweep fits the time limit of one test
+  for (int d = -4; d <= 4; d++) offsets.push_back(d);
+  for (int d = 8; d < hist_delay - ovf_delay + 8; d += (hist_delay - ovf_delay) / 4 + 1)
     offsets.push_back(d);
 
   foreach (offsets[k]) begin

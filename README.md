@@ -119,6 +119,7 @@ selectivity, against the requirement of 90 percent of the read port.
 | omq_rd alone, merge of 16 runs, random and all-equal keys | 1 record a cycle | 0.961, 0.978 (known issue) | rd merge_rate, rd merge_rate_equal |
 | Spilled inner join, 65,536 build and 65,536 probe INT64 rows (four times the table), equal to the model as a multiset | none stated | 3.661 cycles a row, from the descriptor read to the completion record's response | top join_spill_rate |
 | SCATTER of that join, build side and probe side | about 0.6 beats a cycle (32 bursts in flight) | 0.854 and 0.852 beats a cycle | top join_spill_rate |
+| Spilled group-by, 65,536 distinct INT64 keys (eight times the table's groups) | none stated | 7.414 cycles a row, SCATTER 0.901 beats a cycle | top groupby_spill_rate |
 
 Probe rows a cycle are counted over the key-stream transfers into omq_join
 from the first to the last row of PROBE, and group-by rows a cycle over the
@@ -134,23 +135,29 @@ of the next one, over the cycles between them.
 
 `make synth` synthesizes each unit alone at full size in the OpenROAD flow
 scripts for ASAP7, with the top-level glue and its units as black boxes, and
-times each netlist with OpenSTA at the slow corner before placement, with
-500 ps taken by the ports. The table below gives the figures of one such
-run of this release, except the omq_tbl, omq_cmd and omq_part rows, which
-come from `make synth SYNTH_TOP=<unit>` after the last change of the unit.
-The rows of omq_rd, omq_flt, omq_hsh and omq_wr predate their partitioning
-ports. Every unit meets 2.5 ns before placement, and no layout exists yet.
+times each netlist with OpenSTA at the slow corner before placement. Ports
+take 500 ps, except the table's feed-through ports between omq_tbl and its
+clients (tbl_alloc_valid must leave omq_tbl by 350 ps, the clients' takes by
+450 ps, tbl_req_ready by 1,900 ps) and the phase start into omq_tbl
+(syn/constraints.sdc). The table below gives the figures of one run of the
+whole block, except the rows of omq_cmd, omq_rd, omq_hsh, omq_tbl, omq_join,
+omq_agg, omq_wr and omq_part, which come from `make synth SYNTH_TOP=<unit>`
+after the last change of the unit. The omq_flt row predates its
+partitioning inputs. Since the feed-through budgets were added, omq_tbl,
+omq_join and omq_agg miss 2.5 ns on them (known issue), and no layout exists
+yet. omq_like is synthesized alone (49,952 cells, 6,751 flops, +1,298 ps)
+and is not yet part of omq_top.
 
 | Unit | Cells | Flops | Macros | Worst slack at 2.5 ns |
 |---|---|---|---|---|
 | omq_cmd | 16,083 | 2,844 | 1 | +1,361 ps |
-| omq_rd | 232,284 | 33,961 | 8 | +945 ps |
+| omq_rd | 231,647 | 33,963 | 8 | +881 ps |
 | omq_flt | 169,515 | 12,045 | 10 | +1,121 ps |
-| omq_hsh | 188,560 | 19,924 | 0 | +1,069 ps |
-| omq_tbl | 96,231 | 8,980 | 68 | +51 ps |
-| omq_join | 229,860 | 29,262 | 0 | +1,032 ps |
-| omq_agg | 339,687 | 34,083 | 0 | +529 ps |
+| omq_hsh | 212,219 | 24,255 | 0 | +1,108 ps |
+| omq_tbl | 96,190 | 9,000 | 68 | -56 ps (tbl_alloc_valid budget; +428 ps inside) |
+| omq_join | 229,860 | 29,262 | 0 | -427 ps (the take into omq_tbl) |
+| omq_agg | 339,687 | 34,083 | 0 | -378 ps (the take into omq_tbl) |
 | omq_srt | 554,901 | 80,401 | 24 | +498 ps |
-| omq_wr | 178,326 | 23,983 | 12 | +443 ps |
+| omq_wr | 191,425 | 25,354 | 12 | +503 ps |
 | omq_part | 40,030 | 7,266 | 2 | +1,407 ps |
 | Top-level glue | 2,524 | 7 | 0 | +1,890 ps |
