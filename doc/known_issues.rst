@@ -138,6 +138,13 @@ target, with its reason.
      - dv/header/check_header.py compares the numeric defines of
        sw/omq_regs.h with the include files, but not OMQ_CAPS_VALUE, which
        is an expression of other defines. Its value was corrected by hand.
+   * - Mutant waivers
+     - The requirements allow at most two waived mutants. Five rows are
+       waived without a proof: m04 and m09 (equivalent by reasoning), m15
+       (no string-stream throughput test until LIKE is integrated), m45 and
+       m54 (configuration reset values whose sby proofs, make formal-m45
+       and make formal-m54, did not close within about 20 minutes each).
+       m12, m21, m42, m44 and m46 are proved by make formal-mutants.
    * - Layout and size
      - Before placement, make synth meets 2.5 ns on the internal paths of
        every unit but not every budget of the table feed-through ports
