@@ -121,6 +121,15 @@ target, with its reason.
        65,536 rows in one partition), ends with PART_OVERFLOW (Interface
        Specification, sections 6.3 and 7). There is no second level of
        partitioning or chunked build in this release.
+   * - SCATTER below the port rate
+     - SCATTER moves 0.854 and 0.852 beats a cycle in top join_spill_rate
+       and 0.901 in top groupby_spill_rate with a 200-cycle memory, against
+       a beat a cycle of the write port. The 32 write bursts that omq_wr
+       keeps in flight cover about 200 cycles of a memory round trip only
+       with little margin, and a partition stream has one combining slot,
+       so its next block waits for the previous burst. omq_wr alone takes a
+       beat a cycle while the streams differ and the memory is near (wr_part
+       part_interleave).
    * - Second-pass read with interleaved returns
      - omq_rd reads a partition region at 1.000 beats a cycle with in-order
        returns and 0.980 with out-of-order, interleaved returns from a
