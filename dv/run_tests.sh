@@ -301,15 +301,17 @@ while [[ ${#waiting[@]} -gt 0 || $running -gt 0 || $building -gt 0 ]]; do
   fi
   [[ $started -eq 1 ]] && continue
 
-  # Nothing can start, so collect the next build or test that ends
+  # Nothing can start, so collect the next build or test that ends. A PID
+  # can come back for a later job, so every entry is dropped once collected.
   wait -n -p pid
   code=$?
-  if [[ -z ${pid:-} ]]; then
+  if [[ -z ${pid:-} || -z ${job_bench[$pid]:-}${job_test[$pid]:-} ]]; then
     echo "run_tests: lost track of a build or test"
     exit 1
   fi
   if [[ -n ${job_bench[$pid]:-} ]]; then
     bench=${job_bench[$pid]}
+    unset 'job_bench[$pid]'
     building=$((building - 1))
     if [[ $code -eq 0 ]]; then
       bench_state[$bench]=ok
@@ -324,8 +326,10 @@ while [[ ${#waiting[@]} -gt 0 || $running -gt 0 || $building -gt 0 ]]; do
     builds_left=$((builds_left - 1))
     [[ $builds_left -eq 0 ]] && : >"$sim/benches.done"
   else
+    index=${job_test[$pid]}
+    unset 'job_test[$pid]'
     running=$((running - 1))
-    finish_test "${job_test[$pid]}" $((code == 0)) $((SECONDS - job_start[$pid]))
+    finish_test "$index" $((code == 0)) $((SECONDS - job_start[$pid]))
   fi
   unset pid
 done
@@ -338,6 +342,10 @@ echo
 printf '%-14s %-32s %8s %7s %7s  %s\n' Bench Test Seed Wall CPU Result
 printf '%s\n' "${rows[@]}"
 total=${#rows[@]}
+if [[ $total -ne ${#test_name[@]} ]]; then
+  echo "run_tests: $total results for ${#test_name[@]} tests"
+  failed=1
+fi
 npass=$(printf '%s\n' "${rows[@]}" | grep -c ' PASS$')
 nxfail=$(printf '%s\n' "${rows[@]}" | grep -c ' XFAIL$')
 echo "$total tests: $npass passed, $nxfail expected failures, $((total - npass - nxfail)) failed"
