@@ -97,12 +97,13 @@ run_one() {
   echo "$id $result $((SECONDS - start)) $(cpu_seconds "$work/$id.times")"
 }
 
-# Rows: id unit kind file line old new bench test waiver
+# Rows: id unit kind file line old new bench test waiver. The test column
+# may carry a note after the test name, such as the bench a row moved from.
 rows=()
 while IFS=$'\t' read -r id unit kind file line old new bench test waiver; do
   [[ $id == id || -z $id || $id == \#* ]] && continue
   [[ $units != "  " && $units != *" $unit "* ]] && continue
-  rows+=("$id"$'\t'"$file"$'\t'"$line"$'\t'"$old"$'\t'"$new"$'\t'"$bench"$'\t'"$test"$'\t'"$waiver")
+  rows+=("$id"$'\t'"$file"$'\t'"$line"$'\t'"$old"$'\t'"$new"$'\t'"$bench"$'\t'"${test%% *}"$'\t'"$waiver")
 done <"$table"
 
 [[ ${#rows[@]} -gt 0 ]] || { echo "mutants: no rows selected"; exit 1; }
