@@ -30,8 +30,11 @@ quick=" ${QUICK_BENCHES:-} "
 # Verilator groups the C++ files by -j unless told not to, and a mutant copy
 # built with another -j would then miss every object in the compiler cache.
 # The C++ is compiled by make below rather than by --build.
+# Duplicate-logic elimination is turned off (-fno-dedup). On the top bench
+# it took 1,205 of the 1,534 s of verilation and merged no signal, and the
+# C++ came out the same byte for byte without it.
 verilator_flags=(--cc --exe --main --timing --assert --x-assign unique --x-initial unique
-  -Irtl/include -Wno-fatal --output-groups 0)
+  -Irtl/include -Wno-fatal --output-groups 0 -fno-dedup)
 
 # A testbench initial block longer than this many lines of C++ is compiled
 # at -O0
