@@ -87,6 +87,24 @@ make lint test elab mutants
 | `make synth` | Outside CI: synthesis in the OpenROAD flow scripts for ASAP7 and OpenSTA at the slow corner before placement (syn/) |
 | `make formal-mutants` | Outside CI: proofs that the mutants waived as equivalent are equivalent (eqy, or sby under the configuration protocol) |
 
+`.ci/run` starts lint, test and elab side by side, and the mutants once every
+bench is built, so that each mutant copy finds the C++ objects its edit leaves
+unchanged in the shared compiler cache. The variables below select and pace a
+run.
+
+| Variable | Effect |
+|---|---|
+| `TESTS` | Regular expression on the lines of dv/tests.list (e.g. `TESTS='^top (join_spill\|groupby_spill)'`) |
+| `JOBS`, `BUILD_JOBS` | Builds and tests run at once (default nproc), and compile jobs of each bench build |
+| `MUTANT_JOBS`, `MUTANT_BUILD_JOBS` | Mutant copies built and run at once, and compile jobs of each copy |
+| `MUTANT_UNITS` | Units whose rows of the mutant table run |
+
+Each mutant runs against the smallest bench that holds a test killing it. A
+row is moved to another bench only after the new test has been seen to kill
+the mutant by a failing check or the cycle watchdog and passes on the
+unchanged design, and its test column then names the bench and test it moved
+from.
+
 ## Measured results
 
 The figures below were measured by `make test` (the bench and test are named
