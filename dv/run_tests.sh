@@ -171,13 +171,15 @@ long_processes() {
     }' "$1"/*.cpp
 }
 
-# Files of long initial blocks are compiled at -O0 first, and then the rest
-# at the bench's own flags. The precompiled-header option is the last one on
-# the compile line, so setting it to -O0 both overrides any -O in the bench's
-# file list and drops the header, whose flags would no longer match. The
-# headers are built first so that they keep the bench's flags. A bench in
-# QUICK_BENCHES is compiled at -O0 whole, because its tests simulate for less
-# time than the optimizer takes.
+# Files of long initial blocks are compiled at -O0, alongside the rest at
+# the bench's own flags. The precompiled-header option is the last one on the
+# compile line, so setting it to -O0 for those files alone (in a makefile that
+# wraps the bench's own) both overrides any -O in the bench's file list and
+# drops the header, whose flags would no longer match. The headers are built
+# first so that they keep the bench's flags. A long file is named ahead of the
+# default goal, because it takes minutes on its own and would otherwise start
+# last. A bench in QUICK_BENCHES is compiled at -O0 whole, because its tests
+# simulate for less time than the optimizer takes.
 build_bench() {
   local bench=$1 dir=$sim/$1 model=Vtb_$1 code=1 opt=() long=()
   mkdir -p "$dir"
@@ -187,12 +189,15 @@ build_bench() {
       --top-module "tb_$bench" --Mdir "$dir" -o "tb_$bench" >"$dir/build.log" 2>&1; then
     read -ra long <<<"$(long_processes "$dir" | tr '\n' ' ')"
     {
+      echo "include $model.mk"
+      for object in "${long[@]}"; do
+        printf '%s: VK_PCH_I_FAST = -O0\n%s: VK_PCH_I_SLOW = -O0\n' "$object" "$object"
+      done
+    } >"$dir/$model.long.mk"
+    {
       make -C "$dir" -f "$model.mk" -j "$build_jobs" "${opt[@]}" \
         "${model}__pch.h.fast.gch" "${model}__pch.h.slow.gch" &&
-        { [[ ${#long[@]} -eq 0 ]] ||
-          make -C "$dir" -f "$model.mk" -j "$build_jobs" VK_PCH_I_FAST=-O0 VK_PCH_I_SLOW=-O0 \
-            "${long[@]}"; } &&
-        make -C "$dir" -f "$model.mk" -j "$build_jobs" "${opt[@]}"
+        make -C "$dir" -f "$model.long.mk" -j "$build_jobs" "${opt[@]}" "${long[@]}" default
     } >>"$dir/build.log" 2>&1
     code=$?
   fi
