@@ -4,7 +4,8 @@
 # ============================================================================
 #
 # Usage: dv/run_tests.sh [list] (default dv/tests.list). TESTS=<regex>
-# limits the run to lines that match, TEST_TIMEOUT sets the seconds per test,
+# limits the run to lines that match, TEST_TIMEOUT sets the CPU seconds per
+# test (four times as many wall seconds are allowed),
 # KNOWN_ISSUES the file that must name every xfail test and SIM_DIR the
 # build folder. JOBS sets how many tests run at once (default nproc) and
 # BUILD_JOBS the Verilator -j of each bench build. TEST_FIRST names tests
@@ -214,15 +215,26 @@ check_log() {
   grep -v '^- ' "$log" | grep -v '^[[:space:]]*$' | tail -n 1 | grep -q 'TEST PASSED'
 }
 
+# The time limit is on CPU seconds, because a long test on a loaded machine
+# can take several times its CPU time in wall time. The wall-clock limit
+# catches a test that hangs without using the CPU. SIGXCPU ends the test at
+# the CPU limit (exit code 152) and SIGKILL a second later (137).
 run_test() {
   local bench=$1 seed=$2 log=$3 code
   local args=()
   read -ra args <<<"$4"
-  timeout "$limit" "$sim/$bench/tb_$bench" +verilator+rand+reset+2 +verilator+seed+$seed \
-    "${args[@]}" >"$log" 2>&1
+  (
+    ulimit -c 0
+    ulimit -t "$limit"
+    exec timeout "$((limit * 4))" "$sim/$bench/tb_$bench" +verilator+rand+reset+2 \
+      +verilator+seed+$seed "${args[@]}"
+  ) >"$log" 2>&1
   code=$?
   times >"$log.times"
-  [[ $code -eq 124 ]] && echo "Timed out after $limit s" >>"$log"
+  case $code in
+    124) echo "Timed out after $((limit * 4)) s" >>"$log" ;;
+    137 | 152) echo "Timed out after $limit CPU-s" >>"$log" ;;
+  esac
   check_log "$log" $code
 }
 
