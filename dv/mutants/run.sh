@@ -5,16 +5,16 @@
 #
 # Usage: dv/mutants/run.sh [unit ...] (default: every unit in the table).
 # A mutant is killed when its test fails in simulation, including the cycle
-# watchdog. A build error or a wall-clock time-out is reported as such and
-# counts as not killed. Exits non-zero if any selected mutant is not killed,
-# unless its waiver column gives the reason it is equivalent, or starts with
-# "known:" and the known-issues list names it. MUTANT_JOBS sets how many
-# copies build and run at once (default nproc over MUTANT_BUILD_JOBS) and
-# MUTANT_BUILD_JOBS the Verilator -j of each (default 1, because most of a
-# copy's time goes to verilation and one test, which use one core).
-# MUTANT_TIMEOUT sets the seconds of each test run (default 900). Rows on the
-# benches in MUTANT_FIRST (default top) start first, in table order. Every
-# mutant reports its wall and CPU seconds.
+# watchdog. A build error or a time-out (CPU or wall clock) is reported as
+# such and counts as not killed. Exits non-zero if any selected mutant is not
+# killed, unless its waiver column gives the reason it is equivalent, or
+# starts with "known:" and the known-issues list names it. MUTANT_JOBS sets
+# how many copies build and run at once (default nproc over
+# MUTANT_BUILD_JOBS) and MUTANT_BUILD_JOBS the Verilator -j of each (default
+# 1, because most of a copy's time goes to verilation and one test, which use
+# one core). MUTANT_TIMEOUT sets the CPU seconds of each test run (default
+# 900). Rows on the benches in MUTANT_FIRST (default top) start first, in
+# table order. Every mutant reports its wall and CPU seconds.
 
 set -u
 cd "$(dirname "$0")/../.."
