@@ -96,6 +96,7 @@ run.
 |---|---|
 | `TESTS` | Regular expression on the lines of dv/tests.list (e.g. `TESTS='^top (join_spill\|groupby_spill)'`) |
 | `JOBS`, `BUILD_JOBS` | Builds and tests run at once (default nproc), and compile jobs of each bench build |
+| `TEST_TIMEOUT`, `MUTANT_TIMEOUT` | CPU seconds of each test (600) and of each mutant's test (900), with four times as many wall seconds for a test that hangs idle |
 | `MUTANT_JOBS`, `MUTANT_BUILD_JOBS` | Mutant copies built and run at once, and compile jobs of each copy |
 | `MUTANT_UNITS` | Units whose rows of the mutant table run |
 
