@@ -32,8 +32,8 @@ quick=" ${QUICK_BENCHES:-} "
 # built with another -j would then miss every object in the compiler cache.
 # The C++ is compiled by make below rather than by --build.
 # Duplicate-logic elimination is turned off (-fno-dedup). On the top bench
-# it took 1,205 of the 1,534 s of verilation and merged no signal, and the
-# C++ came out the same byte for byte without it.
+# it took 1,205 of the 1,534 s of verilation and merged no signal, and no
+# bench's C++ changes by a byte without it.
 verilator_flags=(--cc --exe --main --timing --assert --x-assign unique --x-initial unique
   -Irtl/include -Wno-fatal --output-groups 0 -fno-dedup)
 
@@ -217,8 +217,8 @@ check_log() {
 
 # The time limit is on CPU seconds, because a long test on a loaded machine
 # can take several times its CPU time in wall time. The wall-clock limit
-# catches a test that hangs without using the CPU. SIGXCPU ends the test at
-# the CPU limit (exit code 152) and SIGKILL a second later (137).
+# catches a test that hangs without using the CPU. The CPU limit ends a test
+# by SIGXCPU or SIGKILL (exit code 152 or 137).
 run_test() {
   local bench=$1 seed=$2 log=$3 code
   local args=()
