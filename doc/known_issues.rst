@@ -194,8 +194,8 @@ target, with its reason.
        row killed or waived as before. The same rows with the old
        verilation and m08 on the top level come to about 7,900 CPU
        seconds by these figures. Lint and elab are unchanged at 58 and 45
-       CPU seconds. The run was stopped with 47 of the 98 top-level tests
-       done (1,867 CPU seconds), so no total of the test stage and no wall
+       CPU seconds. The run was stopped with 51 of the 98 top-level tests
+       done (1,937 CPU seconds), so no total of the test stage and no wall
        time of a whole CI run was measured on this branch, and the load
        stretched wall times three to five times. Five long top-level tests
        (acceptance, groupby_collide, join_directed, capacity_sweep,
