@@ -1932,10 +1932,11 @@ only writes records that are never output.
 
 omq_srt_rec takes the selected batch stream (5.2). It holds the key fields
 of the eight rows of a batch in a bank until the last beat, then moves the
-selected rows, up to two a cycle and in row order, into a FIFO of 16 records
-that feeds the record stream one a cycle. Light and heavy batches then mix
-without a gap, and a batch with no selected row takes no bank. The record stream ends with one transfer with rec_last
-set, which may carry no record.
+selected rows, up to two a cycle and in row order, into a FIFO of four
+records that feeds the record stream one a cycle. Light and heavy batches
+then mix with few gaps, and a batch with no selected row takes no bank. The
+record stream ends with one transfer with rec_last set, which may carry no
+record.
 
 =================== ===== =================================================
 Signal              Width Description

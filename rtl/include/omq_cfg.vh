@@ -147,6 +147,7 @@ localparam integer OMQ_SRT_END_BIT   = 255;
 localparam integer OMQ_SRT_KEY_HI    = 227;
 localparam integer OMQ_SRT_KEY_W     = 196;
 localparam integer OMQ_SRT_ROW_LO    = 0;
+localparam integer OMQ_SRT_REC_DEPTH = 4;
 
 // Sort blocks, buffer and runs
 localparam integer OMQ_SRT_BLOCK     = 16;

@@ -50,8 +50,8 @@ module omq_srt_rec (
   localparam integer ROW_HI_W = OMQ_ROW_W - LANE_IDX_W;
   localparam integer PAD_W = OMQ_SRT_REC_W - 1 - OMQ_SRT_KEY_HI;
   localparam integer KEY_IDX_W = 2;
-  localparam integer DEPTH = 2 * LANES;
-  localparam integer PTR_W = LANE_IDX_W + 1;
+  localparam integer DEPTH = OMQ_SRT_REC_DEPTH;
+  localparam integer PTR_W = $clog2(DEPTH);
   localparam integer ENTRY_W = KEYS * FIELD_W + OMQ_ROW_W;
 
   localparam [LANE_W-1:0] DOUBLE_NAN = 64'h7FF8_0000_0000_0000;
