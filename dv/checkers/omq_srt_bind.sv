@@ -14,6 +14,7 @@ bind omq_srt omq_srt_chk u_omq_srt_chk (
   .tree_leaf_valid  (tree_leaf_valid),
   .tree_leaf_data   (tree_leaf_data),
   .tree_leaf_pop    (tree_leaf_pop),
+  .run_leaf_valid   (run_leaf_valid),
   .tree_out_valid   (tree_out_valid),
   .tree_out_ready   (tree_out_ready),
   .tree_out_data    (tree_out_data),

@@ -24,6 +24,7 @@ module omq_srt_chk (
   input logic [  15:0] tree_leaf_valid,
   input logic [4095:0] tree_leaf_data,
   input logic [  15:0] tree_leaf_pop,
+  input logic [  15:0] run_leaf_valid,
   input logic          tree_out_valid,
   input logic          tree_out_ready,
   input logic [ 255:0] tree_out_data,
@@ -131,6 +132,12 @@ module omq_srt_chk (
                                tree_leaf_data[leaf*OMQ_SRT_REC_W+SEP_BIT]))
     else report("pop_valid", $sformatf("leaf %0d popped with no record", leaf));
   end
+
+  // The merge passes read their leaves through the leaf FIFOs of run
+  // generation, which must show no separator while a MERGE phase is selected
+  a_merge_leaf_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) srt_sel_mrg_q |-> run_leaf_valid == '0)
+  else report("merge_leaf_quiet", $sformatf("run leaves %h valid in MERGE", run_leaf_valid));
 
   // ==========================================================================
   // Run contexts

@@ -67,6 +67,7 @@ module omq_srt (
 
   localparam [RUNS_W-1:0] RUNS_ONE = 1;
   localparam [OMQ_ROW_W:0] TOPN_ROUND = 3;
+  localparam [REC_W-1:0] END_MARKER = {1'b1, {(REC_W - 1) {1'b0}}};
 
   input wire clk;
   input wire rst_n;
@@ -192,7 +193,11 @@ module omq_srt (
 
   // Merge passes
   wire [               WAYS-1:0] mrg_leaf_valid;
-  wire [         WAYS*REC_W-1:0] mrg_leaf_data;
+  wire [               WAYS-1:0] mrg_leaf_end;
+  wire                           mrg_push_valid;
+  wire [      OMQ_SRT_WAY_W-1:0] mrg_push_way;
+  wire [              REC_W-1:0] mrg_push_data;
+  wire                           mrg_leaf_clear;
   wire [               WAYS-1:0] mrg_tree_pop;
   wire                           mrg_tree_ready;
   wire                           mrg_tree_clear;
@@ -411,6 +416,11 @@ module omq_srt (
     .run_leaf_valid_o(run_leaf_valid),
     .run_leaf_data_o (run_leaf_data),
     .tree_leaf_pop_i (run_tree_pop),
+    .mrg_push_valid_i(mrg_push_valid),
+    .mrg_push_way_i  (mrg_push_way),
+    .mrg_push_data_i (mrg_push_data),
+    .mrg_pop_i       (mrg_tree_pop),
+    .mrg_clear_i     (mrg_leaf_clear),
     .tree_out_valid_i(tree_out_valid),
     .tree_out_data_i (tree_out_data),
     .run_tree_ready_o(run_tree_ready),
@@ -463,7 +473,11 @@ module omq_srt (
     .rd_rec_last_i   (rd_rec_last_i),
     .srt_rec_pop_o   (srt_rec_pop_o),
     .mrg_leaf_valid_o(mrg_leaf_valid),
-    .mrg_leaf_data_o (mrg_leaf_data),
+    .mrg_leaf_end_o  (mrg_leaf_end),
+    .mrg_push_valid_o(mrg_push_valid),
+    .mrg_push_way_o  (mrg_push_way),
+    .mrg_push_data_o (mrg_push_data),
+    .mrg_leaf_clear_o(mrg_leaf_clear),
     .tree_leaf_pop_i (mrg_tree_pop),
     .tree_out_valid_i(tree_out_valid),
     .tree_out_data_i (tree_out_data),
@@ -480,13 +494,25 @@ module omq_srt (
   // Shared 16-way tree
   // ==========================================================================
 
-  // RUN_GEN feeds the leaves from the sort buffer and MERGE from omq_rd
+  // RUN_GEN feeds the leaves from the sort buffer and MERGE from omq_rd,
+  // both through the leaf FIFOs of omq_srt_run. No run generation leaf
+  // shows a separator in MERGE, so its data is the head record there. An
+  // empty merge leaf whose run has ended shows an end marker.
   assign tree_leaf_valid = srt_sel_mrg_q ? mrg_leaf_valid : run_leaf_valid;
-  assign tree_leaf_data  = srt_sel_mrg_q ? mrg_leaf_data : run_leaf_data;
-  assign tree_out_ready  = srt_sel_mrg_q ? mrg_tree_ready : run_tree_ready;
-  assign tree_clear      = run_tree_clear || mrg_tree_clear;
-  assign run_tree_pop    = srt_sel_mrg_q ? {WAYS{1'b0}} : tree_leaf_pop;
-  assign mrg_tree_pop    = srt_sel_mrg_q ? tree_leaf_pop : {WAYS{1'b0}};
+
+  genvar leaf;
+
+  generate
+    for (leaf = 0; leaf < WAYS; leaf = leaf + 1) begin : g_leaf
+      assign tree_leaf_data[leaf*REC_W+:REC_W] = (srt_sel_mrg_q && mrg_leaf_end[leaf]) ?
+                                                 END_MARKER : run_leaf_data[leaf*REC_W+:REC_W];
+    end
+  endgenerate
+
+  assign tree_out_ready = srt_sel_mrg_q ? mrg_tree_ready : run_tree_ready;
+  assign tree_clear     = run_tree_clear || mrg_tree_clear;
+  assign run_tree_pop   = srt_sel_mrg_q ? {WAYS{1'b0}} : tree_leaf_pop;
+  assign mrg_tree_pop   = srt_sel_mrg_q ? tree_leaf_pop : {WAYS{1'b0}};
 
   omq_srt_tree #(
     .WAYS(WAYS)

@@ -30,6 +30,11 @@ module omq_srt_grp (
   buf_rsa_valid_i,
   buf_rsa_tag_i,
   buf_rsa_data_i,
+  mrg_push_valid_i,
+  mrg_push_way_i,
+  mrg_push_data_i,
+  mrg_pop_i,
+  mrg_clear_i,
   grp_free_o,
   grp_free_page_o,
   tree_leaf_pop_i,
@@ -117,6 +122,11 @@ module omq_srt_grp (
   input wire [A_PORTS-1:0] buf_rsa_valid_i;
   input wire [A_PORTS*WAY_W-1:0] buf_rsa_tag_i;
   input wire [A_PORTS*REC_W-1:0] buf_rsa_data_i;
+  input wire mrg_push_valid_i;
+  input wire [WAY_W-1:0] mrg_push_way_i;
+  input wire [REC_W-1:0] mrg_push_data_i;
+  input wire [WAYS-1:0] mrg_pop_i;
+  input wire mrg_clear_i;
   output wire [A_PORTS-1:0] grp_free_o;
   output wire [A_PORTS*PAGE_W-1:0] grp_free_page_o;
   input wire [WAYS-1:0] tree_leaf_pop_i;
@@ -178,6 +188,7 @@ module omq_srt_grp (
   wire [      WAYS-1:0] leaf_low;
   wire [      WAYS-1:0] leaf_grant;
   wire [      WAYS-1:0] leaf_push;
+  wire [     REC_W-1:0] leaf_push_data;
   wire [      WAYS-1:0] leaf_first;
   wire [      WAYS-1:0] leaf_req;
   wire [      WAYS-1:0] leaf_req_rev;
@@ -372,6 +383,12 @@ module omq_srt_grp (
   // separator moves the leaf to its next group and frees no credit. A leaf
   // waits while its block of a group may still come, and skips a group
   // that is complete without it.
+
+  // The leaf FIFOs also hold the stage of the merge passes, which
+  // omq_srt_mrg fills and pops while run generation is idle. Its records
+  // share the write path of read port 0.
+  assign leaf_push_data = mrg_push_valid_i ? mrg_push_data_i : buf_rsa_data_i[REC_W-1:0];
+
   generate
     for (l = 0; l < WAYS; l = l + 1) begin : g_leaf
       localparam [COUNT_W-1:0] LEAF_ID = l;
@@ -390,6 +407,7 @@ module omq_srt_grp (
       wire               fifo_valid;
       wire [  REC_W-1:0] fifo_data;
       wire [A_PORTS-1:0] push_port;
+      wire               push_mrg;
 
       // Read side
       assign rd_slot = rd_seq_q[l][GSLOT_W-1:0];
@@ -407,7 +425,8 @@ module omq_srt_grp (
       assign push_port[0] = buf_rsa_valid_i[0] && (buf_rsa_tag_i[WAY_W-1:0] == LEAF_ID[WAY_W-1:0]);
       assign push_port[1]  = buf_rsa_valid_i[1] &&
                              (buf_rsa_tag_i[2*WAY_W-1:WAY_W] == LEAF_ID[WAY_W-1:0]);
-      assign leaf_push[l] = push_port[0] || push_port[1];
+      assign push_mrg = mrg_push_valid_i && (mrg_push_way_i == LEAF_ID[WAY_W-1:0]);
+      assign leaf_push[l] = push_port[0] || push_port[1] || push_mrg;
 
       // Pop side
       assign pop_slot = pop_seq_q[l][GSLOT_W-1:0];
@@ -454,15 +473,15 @@ module omq_srt_grp (
       end
 
       omq_srt_leaf u_leaf (
-        .clk(clk),
-        .rst_n(rst_n),
-        .leaf_clear_i(grp_init_i),
-        .leaf_push_i(leaf_push[l]),
-        .leaf_push_data_i(push_port[0] ? buf_rsa_data_i[REC_W-1:0] : buf_rsa_data_i[2*REC_W-1:REC_W]),
-        .leaf_done_i(1'b0),
-        .leaf_pop_i(pop_rec),
-        .leaf_valid_o(fifo_valid),
-        .leaf_data_o(fifo_data)
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .leaf_clear_i    (grp_init_i || mrg_clear_i),
+        .leaf_push_i     (leaf_push[l]),
+        .leaf_push_data_i(push_port[1] ? buf_rsa_data_i[2*REC_W-1:REC_W] : leaf_push_data),
+        .leaf_done_i     (1'b0),
+        .leaf_pop_i      (pop_rec || mrg_pop_i[l]),
+        .leaf_valid_o    (fifo_valid),
+        .leaf_data_o     (fifo_data)
       );
 
       assign grp_leaf_valid_o[l]             = leaf_sep[l] || (pop_more && fifo_valid);

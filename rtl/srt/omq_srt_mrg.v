@@ -34,7 +34,11 @@ module omq_srt_mrg (
   rd_rec_last_i,
   srt_rec_pop_o,
   mrg_leaf_valid_o,
-  mrg_leaf_data_o,
+  mrg_leaf_end_o,
+  mrg_push_valid_o,
+  mrg_push_way_o,
+  mrg_push_data_o,
+  mrg_leaf_clear_o,
   tree_leaf_pop_i,
   tree_out_valid_i,
   tree_out_data_i,
@@ -69,25 +73,24 @@ module omq_srt_mrg (
   localparam [RUNS_W-1:0] RUNS_GROUP = WAYS[RUNS_W-1:0];
 
   // Leaf storage: a body of OMQ_SRT_RD_DEPTH records per leaf in one RAM and
-  // a stage of four registers in front of the tree. A body read takes three
-  // cycles from the pop that frees a stage entry to the record in the stage,
-  // so three entries keep one leaf moving at one record a cycle.
+  // a stage of four records in front of the tree. The stage is the leaf FIFO
+  // of run generation in omq_srt_grp, which this module fills through
+  // omq_srt_run and keeps the counts of. A body read takes three cycles from
+  // the pop that frees a stage entry to the record in the stage, so three
+  // entries keep one leaf moving at one record a cycle.
   localparam integer BODY = OMQ_SRT_RD_DEPTH;
   localparam integer BODY_W = $clog2(BODY);
   localparam integer BODY_CNT_W = BODY_W + 1;
   localparam integer BODY_ADDR_W = WAY_W + BODY_W;
-  localparam integer STAGE = 4;
-  localparam integer STAGE_W = 2;
+  localparam integer STAGE = OMQ_SRT_CREDITS;
   localparam integer STAGE_CNT_W = 3;
   localparam integer STAGE_LOW = 2;
 
   localparam [BODY_W-1:0] BODY_PTR_ONE = 1;
   localparam [BODY_CNT_W-1:0] BODY_CNT_ONE = 1;
-  localparam [STAGE_W-1:0] STAGE_PTR_ONE = 1;
   localparam [STAGE_CNT_W-1:0] STAGE_CNT_ONE = 1;
   localparam [STAGE_CNT_W-1:0] STAGE_FULL = STAGE[STAGE_CNT_W-1:0];
   localparam [STAGE_CNT_W-1:0] STAGE_URGENT = STAGE_LOW[STAGE_CNT_W-1:0];
-  localparam [REC_W-1:0] END_MARKER = {1'b1, {(REC_W - 1) {1'b0}}};
 
   input wire clk;
   input wire rst_n;
@@ -120,7 +123,11 @@ module omq_srt_mrg (
   input wire rd_rec_last_i;
   output wire [WAYS-1:0] srt_rec_pop_o;
   output wire [WAYS-1:0] mrg_leaf_valid_o;
-  output wire [WAYS*REC_W-1:0] mrg_leaf_data_o;
+  output wire [WAYS-1:0] mrg_leaf_end_o;
+  output wire mrg_push_valid_o;
+  output wire [WAY_W-1:0] mrg_push_way_o;
+  output wire [REC_W-1:0] mrg_push_data_o;
+  output wire mrg_leaf_clear_o;
   input wire [WAYS-1:0] tree_leaf_pop_i;
   input wire tree_out_valid_i;
   input wire [REC_W-1:0] tree_out_data_i;
@@ -133,70 +140,67 @@ module omq_srt_mrg (
   input wire out_mrg_ready_i;
 
   // Pass plan
-  reg     [      RUNS_W-1:0] plan_runs_q;
-  reg     [      RECS_W-1:0] plan_len_q;
-  reg     [      RECS_W-1:0] plan_recs_q;
-  reg                        plan_half_q;
-  reg     [      RECS_W-1:0] plan_next_len_q;
-  reg                        plan_final_q;
-  reg     [      RUNS_W-1:0] plan_groups_q;
-  wire    [      GROW_W-1:0] plan_grow;
-  wire    [      RUNS_W-1:0] plan_groups;
+  reg     [     RUNS_W-1:0] plan_runs_q;
+  reg     [     RECS_W-1:0] plan_len_q;
+  reg     [     RECS_W-1:0] plan_recs_q;
+  reg                       plan_half_q;
+  reg     [     RECS_W-1:0] plan_next_len_q;
+  reg                       plan_final_q;
+  reg     [     RUNS_W-1:0] plan_groups_q;
+  wire    [     GROW_W-1:0] plan_grow;
+  wire    [     RUNS_W-1:0] plan_groups;
 
   // Pass state
-  reg                        pass_run_q;
-  reg     [      RECS_W-1:0] pass_rem_q;
-  reg     [      ADDR_W-1:0] pass_addr_q;
-  reg     [       WAY_W-1:0] pass_idx_q;
-  reg                        pass_sent_q;
-  reg                        pass_end_sent_q;
-  reg                        pass_out_done_q;
-  reg                        pass_done_q;
-  reg                        group_sent_q;
-  reg                        group_merge_q;
-  reg                        group_clear_q;
-  wire    [     BYTES_W-1:0] pass_run_bytes;
-  wire    [      ADDR_W-1:0] pass_in_base;
-  wire    [      ADDR_W-1:0] pass_out_base;
-  wire                       pass_short;
+  reg                       pass_run_q;
+  reg     [     RECS_W-1:0] pass_rem_q;
+  reg     [     ADDR_W-1:0] pass_addr_q;
+  reg     [      WAY_W-1:0] pass_idx_q;
+  reg                       pass_sent_q;
+  reg                       pass_end_sent_q;
+  reg                       pass_out_done_q;
+  reg                       pass_done_q;
+  reg                       group_sent_q;
+  reg                       group_merge_q;
+  reg                       group_clear_q;
+  wire    [    BYTES_W-1:0] pass_run_bytes;
+  wire    [     ADDR_W-1:0] pass_in_base;
+  wire    [     ADDR_W-1:0] pass_out_base;
+  wire                      pass_short;
 
   // Context port
-  reg                        ctx_valid_q;
-  reg     [       WAY_W-1:0] ctx_idx_q;
-  reg     [      ADDR_W-1:0] ctx_addr_q;
-  reg     [     BYTES_W-1:0] ctx_bytes_q;
-  reg                        ctx_last_q;
-  reg                        ctx_end_q;
-  wire                       ctx_free;
-  wire                       ctx_load;
-  wire                       ctx_load_end;
+  reg                       ctx_valid_q;
+  reg     [      WAY_W-1:0] ctx_idx_q;
+  reg     [     ADDR_W-1:0] ctx_addr_q;
+  reg     [    BYTES_W-1:0] ctx_bytes_q;
+  reg                       ctx_last_q;
+  reg                       ctx_end_q;
+  wire                      ctx_free;
+  wire                      ctx_load;
+  wire                      ctx_load_end;
 
   // Leaves
-  reg     [        WAYS-1:0] leaf_done_q;
-  reg     [        WAYS-1:0] leaf_pop_q;
-  wire    [        WAYS-1:0] leaf_push;
-  wire    [        WAYS-1:0] leaf_pop;
-  wire                       leaf_clear;
-  wire                       out_take;
+  reg     [       WAYS-1:0] leaf_done_q;
+  reg     [       WAYS-1:0] leaf_pop_q;
+  wire    [       WAYS-1:0] leaf_push;
+  wire    [       WAYS-1:0] leaf_pop;
+  wire                      leaf_clear;
+  wire                      out_take;
 
   // Leaf bodies and their reads
-  wire    [        WAYS-1:0] body_cand;
-  wire    [        WAYS-1:0] body_urgent;
-  wire    [        WAYS-1:0] body_pick;
-  wire                       body_read;
-  reg     [       WAY_W-1:0] body_read_way;
-  reg     [      BODY_W-1:0] body_read_ptr;
-  reg     [     STAGE_W-1:0] body_read_slot;
-  reg     [       WAY_W-1:0] body_write_way;
-  reg     [      BODY_W-1:0] body_write_ptr;
-  wire    [ WAYS*BODY_W-1:0] body_rd_ptr;
-  wire    [ WAYS*BODY_W-1:0] body_wr_ptr;
-  wire    [WAYS*STAGE_W-1:0] stage_wr_ptr;
-  reg                        ret_valid_q;
-  reg     [       WAY_W-1:0] ret_way_q;
-  reg     [     STAGE_W-1:0] ret_slot_q;
-  wire    [       REC_W-1:0] ret_data;
-  integer                    sel;
+  wire    [       WAYS-1:0] body_cand;
+  wire    [       WAYS-1:0] body_urgent;
+  wire    [       WAYS-1:0] body_pick;
+  wire                      body_read;
+  reg     [      WAY_W-1:0] body_read_way;
+  reg     [     BODY_W-1:0] body_read_ptr;
+  reg     [      WAY_W-1:0] body_write_way;
+  reg     [     BODY_W-1:0] body_write_ptr;
+  wire    [WAYS*BODY_W-1:0] body_rd_ptr;
+  wire    [WAYS*BODY_W-1:0] body_wr_ptr;
+  reg                       ret_valid_q;
+  reg     [      WAY_W-1:0] ret_way_q;
+  wire    [      REC_W-1:0] ret_data;
+  integer                   sel;
 
   // ==========================================================================
   // Pass plan
@@ -444,14 +448,12 @@ module omq_srt_mrg (
   always @(*) begin
     body_read_way  = {WAY_W{1'b0}};
     body_read_ptr  = {BODY_W{1'b0}};
-    body_read_slot = {STAGE_W{1'b0}};
     body_write_way = rd_rec_ctx_i;
     body_write_ptr = {BODY_W{1'b0}};
     for (sel = 0; sel < WAYS; sel = sel + 1) begin
       if (body_pick[sel]) begin
-        body_read_way  = body_read_way | sel[WAY_W-1:0];
-        body_read_ptr  = body_read_ptr | body_rd_ptr[sel*BODY_W+:BODY_W];
-        body_read_slot = body_read_slot | stage_wr_ptr[sel*STAGE_W+:STAGE_W];
+        body_read_way = body_read_way | sel[WAY_W-1:0];
+        body_read_ptr = body_read_ptr | body_rd_ptr[sel*BODY_W+:BODY_W];
       end
       if (rd_rec_ctx_i == sel[WAY_W-1:0]) begin
         body_write_ptr = body_write_ptr | body_wr_ptr[sel*BODY_W+:BODY_W];
@@ -473,17 +475,15 @@ module omq_srt_mrg (
     .rd_data_o(ret_data)
   );
 
-  // Read data lands in the stage entry reserved at the read. A clear drops
-  // a read still on its way.
+  // Read data lands in the leaf FIFO one cycle after the read, in read order
+  // per leaf. A clear drops a read still on its way.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ret_valid_q <= 1'b0;
       ret_way_q   <= {WAY_W{1'b0}};
-      ret_slot_q  <= {STAGE_W{1'b0}};
     end else begin
       ret_valid_q <= body_read;
       ret_way_q   <= body_read_way;
-      ret_slot_q  <= body_read_slot;
     end
   end
 
@@ -495,11 +495,8 @@ module omq_srt_mrg (
       reg  [     BODY_W-1:0] body_wr_q;
       reg  [     BODY_W-1:0] body_rd_q;
       reg  [ BODY_CNT_W-1:0] body_count_q;
-      reg  [    STAGE_W-1:0] stage_wr_q;
-      reg  [    STAGE_W-1:0] stage_rd_q;
       reg  [STAGE_CNT_W-1:0] stage_held_q;
       reg  [STAGE_CNT_W-1:0] stage_ready_q;
-      reg  [      REC_W-1:0] stage_data_q  [0:STAGE-1];
       wire                   read;
       wire                   land;
       wire                   empty;
@@ -515,23 +512,18 @@ module omq_srt_mrg (
       assign body_urgent[way_idx] = body_cand[way_idx] && (stage_held_q < STAGE_URGENT);
       assign body_rd_ptr[way_idx*BODY_W+:BODY_W] = body_rd_q;
       assign body_wr_ptr[way_idx*BODY_W+:BODY_W] = body_wr_q;
-      assign stage_wr_ptr[way_idx*STAGE_W+:STAGE_W] = stage_wr_q;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           body_wr_q     <= {BODY_W{1'b0}};
           body_rd_q     <= {BODY_W{1'b0}};
           body_count_q  <= {BODY_CNT_W{1'b0}};
-          stage_wr_q    <= {STAGE_W{1'b0}};
-          stage_rd_q    <= {STAGE_W{1'b0}};
           stage_held_q  <= {STAGE_CNT_W{1'b0}};
           stage_ready_q <= {STAGE_CNT_W{1'b0}};
         end else if (leaf_clear) begin
           body_wr_q     <= {BODY_W{1'b0}};
           body_rd_q     <= {BODY_W{1'b0}};
           body_count_q  <= {BODY_CNT_W{1'b0}};
-          stage_wr_q    <= {STAGE_W{1'b0}};
-          stage_rd_q    <= {STAGE_W{1'b0}};
           stage_held_q  <= {STAGE_CNT_W{1'b0}};
           stage_ready_q <= {STAGE_CNT_W{1'b0}};
         end else begin
@@ -539,13 +531,8 @@ module omq_srt_mrg (
             body_wr_q <= body_wr_q + BODY_PTR_ONE;
           end
           if (read) begin
-            body_rd_q  <= body_rd_q + BODY_PTR_ONE;
-            stage_wr_q <= stage_wr_q + STAGE_PTR_ONE;
+            body_rd_q <= body_rd_q + BODY_PTR_ONE;
           end
-          if (leaf_pop[way_idx]) begin
-            stage_rd_q <= stage_rd_q + STAGE_PTR_ONE;
-          end
-
           if (leaf_push[way_idx] && !read) begin
             body_count_q <= body_count_q + BODY_CNT_ONE;
           end else if (!leaf_push[way_idx] && read) begin
@@ -566,20 +553,18 @@ module omq_srt_mrg (
         end
       end
 
-      always @(posedge clk) begin
-        if (land) begin
-          stage_data_q[ret_slot_q] <= ret_data;
-        end
-      end
-
       // An empty leaf whose run has ended shows an end marker
       assign empty = (body_count_q == {BODY_CNT_W{1'b0}}) && (stage_held_q == {STAGE_CNT_W{1'b0}});
       assign mrg_leaf_valid_o[way_idx] = (stage_ready_q != {STAGE_CNT_W{1'b0}}) ||
                                          (leaf_done_q[way_idx] && empty);
-      assign mrg_leaf_data_o[way_idx*REC_W+:REC_W] =
-          (stage_ready_q != {STAGE_CNT_W{1'b0}}) ? stage_data_q[stage_rd_q] : END_MARKER;
+      assign mrg_leaf_end_o[way_idx] = (stage_ready_q == {STAGE_CNT_W{1'b0}});
     end
   endgenerate
+
+  assign mrg_push_valid_o = ret_valid_q && !leaf_clear;
+  assign mrg_push_way_o   = ret_way_q;
+  assign mrg_push_data_o  = ret_data;
+  assign mrg_leaf_clear_o = leaf_clear;
 
   // ==========================================================================
   // Tree root to the output

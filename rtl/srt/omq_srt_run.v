@@ -16,6 +16,11 @@ module omq_srt_run (
   run_leaf_valid_o,
   run_leaf_data_o,
   tree_leaf_pop_i,
+  mrg_push_valid_i,
+  mrg_push_way_i,
+  mrg_push_data_i,
+  mrg_pop_i,
+  mrg_clear_i,
   tree_out_valid_i,
   tree_out_data_i,
   run_tree_ready_o,
@@ -53,6 +58,9 @@ module omq_srt_run (
   localparam integer RECS_W = OMQ_SRT_RECS_W;
   localparam integer A_PORTS = 2;
 
+  // Row buffers hold the key fields and row id, the rest of a record is zero
+  localparam integer ROW_KEEP_W = OMQ_SRT_KEY_HI + 1;
+
   localparam [REC_W-1:0] END_MARKER = {1'b1, {(REC_W - 1) {1'b0}}};
   localparam [IN_PAGE_W-1:0] IN_PAGE_ONE = 1;
   localparam [IN_PAGE_W-1:0] IN_PAGE_LAST = {IN_PAGE_W{1'b1}};
@@ -75,8 +83,16 @@ module omq_srt_run (
   output wire [WAYS-1:0] run_leaf_valid_o;
   output wire [WAYS*REC_W-1:0] run_leaf_data_o;
   input wire [WAYS-1:0] tree_leaf_pop_i;
+  input wire mrg_push_valid_i;
+  input wire [WAY_W-1:0] mrg_push_way_i;
+  input wire [REC_W-1:0] mrg_push_data_i;
+  input wire [WAYS-1:0] mrg_pop_i;
+  input wire mrg_clear_i;
   input wire tree_out_valid_i;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the end bit, key fields and row id of the 16-way root are taken
   input wire [REC_W-1:0] tree_out_data_i;
+  /* verilator lint_on UNUSEDSIGNAL */
   output wire run_tree_ready_o;
   output wire run_tree_clear_o;
   output wire run_out_valid_o;
@@ -148,7 +164,7 @@ module omq_srt_run (
   // Sub-run writer
   wire                         sa_in_ready;
   wire                         sa_valid;
-  wire [            REC_W+1:0] sa_data;
+  wire [       ROW_KEEP_W+2:0] sa_data;
   wire                         sa_ready;
   wire                         sa_end;
   wire                         sa_last;
@@ -167,7 +183,7 @@ module omq_srt_run (
   reg                          rb_any_q;
   reg  [            BANKS-1:0] rb_pend_q      [        0:1];
   reg  [OMQ_SRT_ROWADDR_W-1:0] rb_row_q       [        0:1];
-  reg  [            REC_W-1:0] rb_data_q      [0:2*BANKS-1];
+  reg  [       ROW_KEEP_W-1:0] rb_data_q      [0:2*BANKS-1];
   wire                         rb_drain;
   wire [            ROW_W-1:0] rb_out_data;
   wire [                  1:0] rb_busy;
@@ -289,6 +305,11 @@ module omq_srt_run (
     .buf_rsa_valid_i (buf_rsa_valid),
     .buf_rsa_tag_i   (buf_rsa_tag),
     .buf_rsa_data_i  (buf_rsa_data),
+    .mrg_push_valid_i(mrg_push_valid_i),
+    .mrg_push_way_i  (mrg_push_way_i),
+    .mrg_push_data_i (mrg_push_data_i),
+    .mrg_pop_i       (mrg_pop_i),
+    .mrg_clear_i     (mrg_clear_i),
     .grp_free_o      (free_a_go),
     .grp_free_page_o (free_a_page),
     .tree_leaf_pop_i (tree_leaf_pop_i),
@@ -326,14 +347,14 @@ module omq_srt_run (
   end
 
   omq_skid #(
-    .WIDTH(REC_W + 2)
+    .WIDTH(ROW_KEEP_W + 3)
   ) u_sub_skid (
     .clk        (clk),
     .rst_n      (rst_n),
     .clear_i    (run_init),
     .in_valid_i (a_valid),
     .in_ready_o (sa_in_ready),
-    .in_data_i  ({grp_last, a_tab_q, tree_out_data_i}),
+    .in_data_i  ({grp_last, a_tab_q, tree_out_data_i[END_BIT], tree_out_data_i[ROW_KEEP_W-1:0]}),
     .out_valid_o(sa_valid),
     .out_ready_i(sa_ready),
     .out_data_o (sa_data)
@@ -349,9 +370,9 @@ module omq_srt_run (
   // a time while the other buffer fills. The separator seals a part row and
   // closes the sub-run at once. The rows still to be written hold back the
   // 8-way tree instead (tab_wait_q).
-  assign sa_end = sa_data[END_BIT];
-  assign sa_last = sa_data[REC_W+1];
-  assign sa_tab = sa_data[REC_W];
+  assign sa_end = sa_data[ROW_KEEP_W];
+  assign sa_last = sa_data[ROW_KEEP_W+2];
+  assign sa_tab = sa_data[ROW_KEEP_W+1];
   assign w_page = w_cur_valid_q ? w_cur_page_q : pf_sub_page;
   assign w_pos = w_idx_q[BANK_W-1:0];
   assign w_write_go   = sa_valid && !sa_end && (w_cur_valid_q || pf_sub_valid) &&
@@ -371,7 +392,9 @@ module omq_srt_run (
     for (l = 0; l < BANKS; l = l + 1) begin : g_rb_bank
       localparam [BANK_W-1:0] BANK_ID = l;
 
-      assign rb_out_data[l*REC_W+:REC_W] = rb_data_q[{rb_drain, BANK_ID}];
+      assign rb_out_data[l*REC_W+:REC_W] = {
+        {(REC_W - ROW_KEEP_W) {1'b0}}, rb_data_q[{rb_drain, BANK_ID}]
+      };
     end
   endgenerate
 
@@ -400,7 +423,7 @@ module omq_srt_run (
 
   always @(posedge clk) begin
     if (w_write_go) begin
-      rb_data_q[{rb_fill_q, w_pos}] <= sa_data[REC_W-1:0];
+      rb_data_q[{rb_fill_q, w_pos}] <= sa_data[ROW_KEEP_W-1:0];
       rb_row_q[rb_fill_q]           <= {w_page, w_idx_q[IN_PAGE_W-1]};
     end
   end
