@@ -2038,8 +2038,7 @@ The 16 leaves of a merge pass are deeper, OMQ_SRT_RD_DEPTH (16) records
 each. Their bodies share one 1R1W RAM of 256 x 256, and the leaf FIFOs of
 run generation, idle in a MERGE phase, serve as a stage of four records per
 leaf in front of the tree. A record reaches the tree three cycles after it
-arrives. Leaf FIFOs and tree nodes store bits 255, 254 and 227:0 of a
-record, because bits 253:228 are zero.
+arrives.
 
 8.5.5 Merge passes
 ------------------

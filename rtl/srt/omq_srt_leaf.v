@@ -22,10 +22,7 @@ module omq_srt_leaf (
   input wire rst_n;
   input wire leaf_clear_i;
   input wire leaf_push_i;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Bits 253 to 228 of a record are zero
   input wire [OMQ_SRT_REC_W-1:0] leaf_push_data_i;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire leaf_done_i;
   input wire leaf_pop_i;
   output wire leaf_valid_o;
@@ -42,24 +39,19 @@ module omq_srt_leaf (
   localparam [USED_W-1:0] USED_ONE = 1;
   localparam [OMQ_SRT_REC_W-1:0] END_MARKER = {1'b1, {(OMQ_SRT_REC_W - 1) {1'b0}}};
 
-  // Stored bits: the end and separator bits above the key fields and row id
-  localparam integer KEEP_W = OMQ_SRT_KEY_HI + 3;
-  localparam integer ZERO_W = OMQ_SRT_REC_W - KEEP_W;
+  reg  [OMQ_SRT_REC_W-1:0] leaf_mem_q        [0:ARRAY_DEPTH-1];
+  reg  [        PTR_W-1:0] leaf_wr_ptr_q;
+  reg  [        PTR_W-1:0] leaf_rd_ptr_q;
+  reg  [       USED_W-1:0] leaf_used_q;
+  reg                      leaf_head_valid_q;
+  reg  [OMQ_SRT_REC_W-1:0] leaf_head_q;
+  reg                      leaf_done_q;
 
-  reg  [KEEP_W-1:0] leaf_mem_q        [0:ARRAY_DEPTH-1];
-  reg  [ PTR_W-1:0] leaf_wr_ptr_q;
-  reg  [ PTR_W-1:0] leaf_rd_ptr_q;
-  reg  [USED_W-1:0] leaf_used_q;
-  reg               leaf_head_valid_q;
-  reg  [KEEP_W-1:0] leaf_head_q;
-  reg               leaf_done_q;
-
-  wire              leaf_pop;
-  wire              leaf_array_empty;
-  wire              leaf_load_push;
-  wire              leaf_load_array;
-  wire              leaf_array_write;
-  wire [KEEP_W-1:0] leaf_push_keep;
+  wire                     leaf_pop;
+  wire                     leaf_array_empty;
+  wire                     leaf_load_push;
+  wire                     leaf_load_array;
+  wire                     leaf_array_write;
 
   // Entry routing
   assign leaf_pop         = leaf_pop_i && leaf_head_valid_q;
@@ -106,16 +98,12 @@ module omq_srt_leaf (
   end
 
   // Storage
-  assign leaf_push_keep = {
-    leaf_push_data_i[OMQ_SRT_END_BIT-:2], leaf_push_data_i[OMQ_SRT_KEY_HI:0]
-  };
-
   always @(posedge clk) begin
     if (leaf_array_write) begin
-      leaf_mem_q[leaf_wr_ptr_q] <= leaf_push_keep;
+      leaf_mem_q[leaf_wr_ptr_q] <= leaf_push_data_i;
     end
     if (leaf_load_push) begin
-      leaf_head_q <= leaf_push_keep;
+      leaf_head_q <= leaf_push_data_i;
     end else if (leaf_load_array) begin
       leaf_head_q <= leaf_mem_q[leaf_rd_ptr_q];
     end
@@ -123,7 +111,6 @@ module omq_srt_leaf (
 
   // An empty leaf whose source has finished shows an end marker
   assign leaf_valid_o = leaf_head_valid_q || leaf_done_q;
-  assign leaf_data_o  = leaf_head_valid_q ?
-      {leaf_head_q[KEEP_W-1-:2], {ZERO_W{1'b0}}, leaf_head_q[OMQ_SRT_KEY_HI:0]} : END_MARKER;
+  assign leaf_data_o  = leaf_head_valid_q ? leaf_head_q : END_MARKER;
 
 endmodule

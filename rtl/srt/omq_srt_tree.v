@@ -22,9 +22,7 @@ module omq_srt_tree (
   input wire rst_n;
   input wire tree_clear_i;
   input wire [WAYS-1:0] tree_leaf_valid_i;
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [WAYS*OMQ_SRT_REC_W-1:0] tree_leaf_data_i;
-  /* verilator lint_on UNUSEDSIGNAL */
   output wire [WAYS-1:0] tree_leaf_pop_o;
   output wire tree_out_valid_o;
   input wire tree_out_ready_i;
@@ -35,16 +33,11 @@ module omq_srt_tree (
   localparam integer NODES = 2 * WAYS;
   localparam integer CMP_W = OMQ_SRT_KEY_HI + 2;
 
-  // Node registers hold the end and separator bits and the key fields and
-  // row id. Bits 253 to 228 of a record are zero.
-  localparam integer KEEP_W = OMQ_SRT_KEY_HI + 3;
-  localparam integer ZERO_W = OMQ_SRT_REC_W - KEEP_W;
-
   // A separator is an end marker with the bit below the end bit set
   localparam integer SEP_BIT = OMQ_SRT_END_BIT - 1;
 
   reg  [         WAYS-1:1] node_valid_q;
-  reg  [       KEEP_W-1:0] node_data_q   [ 1:WAYS-1];
+  reg  [OMQ_SRT_REC_W-1:0] node_data_q   [ 1:WAYS-1];
 
   wire [        NODES-1:2] node_valid;
   wire [OMQ_SRT_REC_W-1:0] node_data     [2:NODES-1];
@@ -60,23 +53,6 @@ module omq_srt_tree (
     input [OMQ_SRT_REC_W-1:0] record;
     begin
       tree_key = {record[OMQ_SRT_END_BIT], record[OMQ_SRT_KEY_HI:0]};
-    end
-  endfunction
-
-  // Stored form of a record and back
-  function automatic [KEEP_W-1:0] tree_keep;
-    /* verilator lint_off UNUSEDSIGNAL */
-    input [OMQ_SRT_REC_W-1:0] record;
-    /* verilator lint_on UNUSEDSIGNAL */
-    begin
-      tree_keep = {record[OMQ_SRT_END_BIT-:2], record[OMQ_SRT_KEY_HI:0]};
-    end
-  endfunction
-
-  function automatic [OMQ_SRT_REC_W-1:0] tree_full;
-    input [KEEP_W-1:0] kept;
-    begin
-      tree_full = {kept[KEEP_W-1-:2], {ZERO_W{1'b0}}, kept[OMQ_SRT_KEY_HI:0]};
     end
   endfunction
 
@@ -106,9 +82,9 @@ module omq_srt_tree (
     for (n = 1; n < WAYS; n = n + 1) begin : g_node
       if (n > 1) begin : g_inner
         assign node_valid[n] = node_valid_q[n];
-        assign node_data[n]  = tree_full(node_data_q[n]);
-        assign node_end[n]   = node_data[n][OMQ_SRT_END_BIT];
-        assign node_sep[n]   = node_end[n] && node_data[n][SEP_BIT];
+        assign node_data[n]  = node_data_q[n];
+        assign node_end[n]   = node_data_q[n][OMQ_SRT_END_BIT];
+        assign node_sep[n]   = node_end[n] && node_data_q[n][SEP_BIT];
       end
 
       assign node_right[n] = tree_key(node_data[2*n+1]) < tree_key(node_data[2*n]);
@@ -137,7 +113,7 @@ module omq_srt_tree (
 
       always @(posedge clk) begin
         if (node_load[n]) begin
-          node_data_q[n] <= tree_keep(node_right[n] ? node_data[2*n+1] : node_data[2*n]);
+          node_data_q[n] <= node_right[n] ? node_data[2*n+1] : node_data[2*n];
         end
       end
     end
@@ -151,6 +127,6 @@ module omq_srt_tree (
   // reloads another end marker from its children.
   assign node_taken[1]    = node_valid_q[1] && tree_out_ready_i;
   assign tree_out_valid_o = node_valid_q[1];
-  assign tree_out_data_o  = tree_full(node_data_q[1]);
+  assign tree_out_data_o  = node_data_q[1];
 
 endmodule
