@@ -169,9 +169,16 @@ target, with its reason.
        leaves at 626 ps and 528 ps against 450 ps, and omq_join needs
        tbl_req_ready by 1,795 ps (-105 ps at its probe request queue). The
        block is synthesized unit by unit, because one run of the whole block
-       takes over 100 minutes, and its units add up to about 2.0 million
-       cells. omq_srt is the largest at 555,000, of which run generation
-       takes 284,000 cells and 42,000 flops.
+       takes over 100 minutes, and its units add up to about 1.96 million
+       cells and 238,000 flops. omq_srt is the largest at 434,000 cells, of
+       which run generation takes 282,000 cells and 41,000 flops.
+   * - Block area
+     - The units add up to about 1.96 million cells and 238,000 flops
+       (make synth, unit by unit), which sets the leakage of an idle
+       instance. omq_join, omq_hsh and omq_wr have not been reduced. In
+       omq_srt the leaf FIFOs of both merge trees, the tree nodes and the two
+       arrays of omq_srt_bnet stay in flops, because every leaf head, node
+       and slot is read in every cycle.
    * - CI time
      - CI aims at ten minutes. A clean-clone run of .ci/run on eight cores
        took 1,687 s, with lint, elab, test and mutants side by side (92 s,

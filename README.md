@@ -141,8 +141,8 @@ clients (tbl_alloc_valid must leave omq_tbl by 350 ps, the clients' takes by
 450 ps, tbl_req_ready by 1,900 ps) and the phase start into omq_tbl
 (syn/constraints.sdc). The table below gives the figures of one run of the
 whole block, except the rows of omq_cmd, omq_rd, omq_hsh, omq_tbl, omq_join,
-omq_agg, omq_wr and omq_part, which come from `make synth SYNTH_TOP=<unit>`
-after the last change of the unit. The omq_flt row predates its
+omq_agg, omq_srt, omq_wr and omq_part, which come from `make synth
+SYNTH_TOP=<unit>` after the last change of the unit. The omq_flt row predates its
 partitioning inputs. Since the feed-through budgets were added, omq_tbl,
 omq_join and omq_agg miss 2.5 ns on them (known issue), and no layout exists
 yet. omq_like is synthesized alone (49,952 cells, 6,751 flops, +1,298 ps)
@@ -157,7 +157,24 @@ and is not yet part of omq_top.
 | omq_tbl | 96,190 | 9,000 | 68 | -56 ps (tbl_alloc_valid budget; +428 ps inside) |
 | omq_join | 229,860 | 29,262 | 0 | -427 ps (the take into omq_tbl) |
 | omq_agg | 339,687 | 34,083 | 0 | -378 ps (the take into omq_tbl) |
-| omq_srt | 554,901 | 80,401 | 24 | +498 ps |
+| omq_srt | 434,313 | 59,915 | 24 | +637 ps |
 | omq_wr | 191,425 | 25,354 | 12 | +503 ps |
 | omq_part | 40,030 | 7,266 | 2 | +1,407 ps |
 | Top-level glue | 2,524 | 7 | 0 | +1,890 ps |
+
+The table below compares omq_srt before and after its area changes. The
+figures after come from `make synth SYNTH_TOP=omq_srt`, and those before
+from the earlier whole-block run of `make synth`, whose figures for run
+generation and omq_srt_rec are rounded. The record FIFO of omq_srt_rec holds
+four records instead of 16, the merge passes keep their stage of four
+records per leaf in the leaf FIFOs of run generation instead of 64 records
+of their own, and the row buffers of the sub-run writer and the register
+slice in front of them hold 229 bits of a record instead of 258. The sort
+rates (top sort_rate_runs, sort_rate_merge and sort_rate_equal, srt rate_run
+and rate_merge, srt_run run_rate and run_rate_full) measure as before.
+
+| Unit | Cells before | Cells after | Flops before | Flops after |
+|---|---|---|---|---|
+| omq_srt | 554,901 | 434,313 | 80,401 | 59,915 |
+| omq_srt run generation (u_run) | about 284,000 | 282,244 | about 42,000 | 41,432 |
+| omq_srt_rec (u_rec) | about 73,000 | 48,222 | not reported | 5,423 |
