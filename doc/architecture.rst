@@ -1932,10 +1932,11 @@ only writes records that are never output.
 
 omq_srt_rec takes the selected batch stream (5.2). It holds the key fields
 of the eight rows of a batch in a bank until the last beat, then moves the
-selected rows, up to two a cycle and in row order, into a FIFO of 16 records
-that feeds the record stream one a cycle. Light and heavy batches then mix
-without a gap, and a batch with no selected row takes no bank. The record stream ends with one transfer with rec_last
-set, which may carry no record.
+selected rows, up to two a cycle and in row order, into a FIFO of four
+records that feeds the record stream one a cycle. Light and heavy batches
+then mix with few gaps, and a batch with no selected row takes no bank. The
+record stream ends with one transfer with rec_last set, which may carry no
+record.
 
 =================== ===== =================================================
 Signal              Width Description
@@ -2034,9 +2035,10 @@ a credit for a free entry, so the leaf needs no ready. Once the source has
 marked its last record, an empty leaf shows an end marker.
 
 The 16 leaves of a merge pass are deeper, OMQ_SRT_RD_DEPTH (16) records
-each. Their bodies share one 1R1W RAM of 256 x 256, and a stage of four
-records per leaf sits in front of the tree. A record reaches the tree three
-cycles after it arrives.
+each. Their bodies share one 1R1W RAM of 256 x 256, and the leaf FIFOs of
+run generation, idle in a MERGE phase, serve as a stage of four records per
+leaf in front of the tree. A record reaches the tree three cycles after it
+arrives.
 
 8.5.5 Merge passes
 ------------------
