@@ -363,6 +363,32 @@ module tb_common;
 
   always @(posedge cg_gclk) cg_edges++;
 
+  // Transfers across gates: an ungated flop, a flop behind one gate and a
+  // flop behind another, as between omq_pwr and two units
+  logic [7:0] xg_free_q = '0;
+  logic [7:0] xg_first_q;
+  logic [7:0] xg_second_q;
+  logic       xg_gclk_a;
+  logic       xg_gclk_b;
+
+  omq_cg u_cg_a (
+    .clk      (clk),
+    .en_i     (1'b1),
+    .test_en_i(1'b0),
+    .gclk_o   (xg_gclk_a)
+  );
+
+  omq_cg u_cg_b (
+    .clk      (clk),
+    .en_i     (1'b1),
+    .test_en_i(1'b0),
+    .gclk_o   (xg_gclk_b)
+  );
+
+  always @(posedge clk) xg_free_q <= xg_free_q + 8'd1;
+  always @(posedge xg_gclk_a) xg_first_q <= xg_free_q;
+  always @(posedge xg_gclk_b) xg_second_q <= xg_first_q;
+
   task automatic run_sync();
     logic [2:0] history[$];
     int         edges;
@@ -423,6 +449,14 @@ module tb_common;
     #1 cg_en = 1'b0;
     #2;
     if (cg_gclk !== 1'b1) fail("cg pulse cut by the enable");
+
+    // One edge per hop, never zero
+    step(3);
+    for (int cycle = 0; cycle < 20; cycle++) begin
+      step();
+      if (xg_first_q !== xg_free_q - 8'd1 || xg_second_q !== xg_free_q - 8'd2)
+        fail($sformatf("cross-gate values %0d %0d after %0d", xg_first_q, xg_second_q, xg_free_q));
+    end
   endtask
 
   // ==========================================================================
@@ -430,49 +464,156 @@ module tb_common;
   // ==========================================================================
 
   logic qc_qreqn = 1'b0;
-  logic qc_accept_ok = 1'b0;
+  logic qc_deny = 1'b0;
+  logic qc_lite_busy = 1'b0;
+  logic qc_burst = 1'b0;
   logic qc_qacceptn;
   logic qc_qdeny;
   logic qc_run;
+  logic qc_stop_next;
+  logic qd_qacceptn;
+  logic qd_qdeny;
+  logic qd_run;
+  logic qd_stop_next;
 
   omq_qch u_qch (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .qreqn_i    (qc_qreqn),
-    .accept_ok_i(qc_accept_ok),
-    .qacceptn_o (qc_qacceptn),
-    .qdeny_o    (qc_qdeny),
-    .qch_run_o  (qc_run)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .qreqn_i        (qc_qreqn),
+    .qch_deny_i     (qc_deny),
+    .qch_lite_busy_i(qc_lite_busy),
+    .qch_burst_i    (qc_burst),
+    .qacceptn_o     (qc_qacceptn),
+    .qdeny_o        (qc_qdeny),
+    .qch_run_o      (qc_run),
+    .qch_stop_next_o(qc_stop_next)
   );
 
-  // The outputs must move from the old to the new state exactly three edges
-  // after the input changes: two in the synchronizer and one in the state.
-  task automatic qch_expect(input string name, input logic [2:0] old_state,
-                            input logic [2:0] new_state);
-    for (int cycle = 1; cycle <= 5; cycle++) begin
+  // A build without power control denies every request
+  omq_qch #(
+    .ACCEPT(0)
+  ) u_qch_deny (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .qreqn_i        (qc_qreqn),
+    .qch_deny_i     (1'b0),
+    .qch_lite_busy_i(1'b0),
+    .qch_burst_i    (1'b0),
+    .qacceptn_o     (qd_qacceptn),
+    .qdeny_o        (qd_qdeny),
+    .qch_run_o      (qd_run),
+    .qch_stop_next_o(qd_stop_next)
+  );
+
+  localparam logic [2:0] QC_STOPPED = 3'b000;
+  localparam logic [2:0] QC_REQUEST = 3'b001;
+  localparam logic [2:0] QC_RUN = 3'b101;
+  localparam logic [2:0] QC_DENIED = 3'b111;
+
+  function automatic logic [2:0] qc_state();
+    return {qc_run, qc_qdeny, qc_qacceptn};
+  endfunction
+
+  // The list gives the state after each of the next edges. A change of
+  // QREQn shows three edges later: two in the synchronizer and one in the
+  // state.
+  task automatic qch_expect(input string name, input logic [2:0] states[$]);
+    foreach (states[cycle]) begin
       step();
-      if ({qc_run, qc_qdeny, qc_qacceptn} !== ((cycle < 3) ? old_state : new_state))
-        fail($sformatf("qch %s: cycle %0d state %b", name, cycle, {qc_run, qc_qdeny, qc_qacceptn}));
+      if (qc_state() !== states[cycle])
+        fail($sformatf("qch %s: cycle %0d state %b, expected %b", name, cycle + 1, qc_state(),
+                       states[cycle]));
+    end
+  endtask
+
+  // Cycles spent in REQUEST until the state leaves it
+  task automatic qch_wait_request(output int cycles, input int limit);
+    cycles = 0;
+    while (qc_state() === QC_REQUEST && cycles < limit) begin
+      step();
+      cycles++;
     end
   endtask
 
   task automatic run_qch();
+    int cycles;
     rst_n    = 1'b0;
     qc_qreqn = 1'b1;
     step(2);
-    if ({qc_run, qc_qdeny, qc_qacceptn} !== 3'b000) fail("qch outputs high in reset");
+    if (qc_state() !== QC_STOPPED) fail("qch outputs high in reset");
+    if ({qd_run, qd_qdeny, qd_qacceptn} !== QC_STOPPED) fail("deny-only qch outputs high in reset");
     rst_n = 1'b1;
-    qch_expect("exit stopped", 3'b000, 3'b101);
+    qch_expect("exit stopped", '{QC_STOPPED, QC_STOPPED, QC_RUN, QC_RUN});
+
+    // Work denies after one REQUEST cycle, and the deny-only build denies
+    qc_deny  = 1'b1;
     qc_qreqn = 1'b0;
-    qch_expect("deny", 3'b101, 3'b111);
+    qch_expect("deny", '{QC_RUN, QC_RUN, QC_REQUEST, QC_DENIED, QC_DENIED});
+    if ({qd_run, qd_qdeny, qd_qacceptn} !== QC_DENIED) fail("deny-only qch did not deny");
+    qc_deny  = 1'b0;
     qc_qreqn = 1'b1;
-    qch_expect("continue", 3'b111, 3'b101);
-    qc_accept_ok = 1'b1;
-    qc_qreqn     = 1'b0;
-    qch_expect("accept", 3'b101, 3'b000);
-    qc_accept_ok = 1'b0;
+    qch_expect("continue", '{QC_DENIED, QC_DENIED, QC_RUN, QC_RUN});
+
+    // Quiet block: accept, with the stop decision one cycle ahead
+    qc_qreqn = 1'b0;
+    step(2);
+    if (qc_stop_next !== 1'b0) fail("qch stop decision while still in RUN");
+    step();
+    if (qc_state() !== QC_REQUEST || qc_stop_next !== 1'b1)
+      fail($sformatf("qch accept: state %b stop_next %b", qc_state(), qc_stop_next));
+    qch_expect("accept", '{QC_STOPPED, QC_STOPPED});
+    if (qc_stop_next !== 1'b1) fail("qch stop_next low while stopped");
+
+    // A burst or a transfer in progress makes it wait, and work found late
+    // still denies
+    qc_qreqn = 1'b1;
+    qch_expect("exit again", '{QC_STOPPED, QC_STOPPED, QC_RUN});
+    qc_burst = 1'b1;
+    qc_qreqn = 1'b0;
+    qch_expect("burst wait", '{QC_RUN, QC_RUN, QC_REQUEST, QC_REQUEST, QC_REQUEST});
+    step(5000);
+    if (qc_state() !== QC_REQUEST) fail("qch left REQUEST with a burst outstanding");
+    qc_burst     = 1'b0;
+    qc_lite_busy = 1'b1;
+    step();
+    if (qc_state() !== QC_DENIED) fail("qch did not deny a transfer after the wait ran out");
+    qc_lite_busy = 1'b0;
     qc_qreqn     = 1'b1;
-    qch_expect("exit again", 3'b000, 3'b101);
+    qch_expect("exit deny", '{QC_DENIED, QC_DENIED, QC_RUN});
+
+    // A transfer alone is waited for 4,096 REQUEST cycles, then denied
+    qc_lite_busy = 1'b1;
+    qc_qreqn     = 1'b0;
+    qch_expect("lite wait", '{QC_RUN, QC_RUN, QC_REQUEST});
+    qch_wait_request(cycles, 5000);
+    if (cycles != 4096 || qc_state() !== QC_DENIED)
+      fail($sformatf("qch lite wait: %0d more REQUEST cycles, then state %b", cycles, qc_state()));
+    qc_lite_busy = 1'b0;
+    qc_qreqn     = 1'b1;
+    qch_expect("exit lite", '{QC_DENIED, QC_DENIED, QC_RUN});
+
+    // A transfer that ends inside the wait is followed by an accept
+    qc_lite_busy = 1'b1;
+    qc_qreqn     = 1'b0;
+    qch_expect("short wait", '{QC_RUN, QC_RUN, QC_REQUEST, QC_REQUEST});
+    step(100);
+    qc_lite_busy = 1'b0;
+    qch_expect("accept after wait", '{QC_STOPPED, QC_STOPPED});
+
+    // Withdrawn request and reset while stopped
+    qc_qreqn = 1'b1;
+    qch_expect("exit before withdraw", '{QC_STOPPED, QC_STOPPED, QC_RUN});
+    qc_burst = 1'b1;
+    qc_qreqn = 1'b0;
+    qch_expect("withdraw", '{QC_RUN, QC_RUN, QC_REQUEST, QC_REQUEST});
+    qc_qreqn = 1'b1;
+    qch_expect("withdrawn", '{QC_REQUEST, QC_REQUEST, QC_RUN});
+    qc_burst = 1'b0;
+    rst_n    = 1'b0;
+    step();
+    if (qc_state() !== QC_STOPPED) fail("qch not stopped in reset");
+    rst_n = 1'b1;
+    qch_expect("exit after reset", '{QC_STOPPED, QC_STOPPED, QC_RUN});
   endtask
 
   // ==========================================================================
