@@ -120,5 +120,8 @@ rtl/part/omq_part.v
 rtl/part/omq_part_hist.v
 rtl/part/omq_part_scat.v
 
+// Power control
+rtl/pwr/omq_pwr.v
+
 // Top level
 rtl/top/omq_top.v

@@ -117,6 +117,7 @@ module tb_rd;
     .m_axi_rlast        (m_axi_rlast),
     .m_axi_rvalid       (m_axi_rvalid),
     .m_axi_rready       (m_axi_rready),
+    .pwr_en_i           (1'b1),
     .cmd_cfg_valid_i    (cfg_valid),
     .cmd_cfg_index_i    (cfg_index),
     .cmd_cfg_data_i     (cfg_data),

@@ -163,8 +163,8 @@ module tb_tbl;
       model_walk_set[entry]  = 1'b0;
       model_walk_done[entry] = 1'b0;
     end
-    model_epoch      = 0;
-    model_busy_left  = SWEEP - 1;
+    model_epoch      = 15;
+    model_busy_left  = 0;
     model_lock_count = 0;
     model_occ_count  = 0;
     model_in_build_b = 1'b0;

@@ -859,17 +859,20 @@ endtask
 task automatic test_qchannel();
   omq_gen_info_t info;
   bit            denied;
+  bit            accepted;
   bit            seen;
   bring_up(4);
 
-  // Idle: deny, and quiet when idle
+  // Idle: quiet, and every request accepted
   u_host.wait_cycles(20);
   if (qactive) tb_error("qactive high while idle");
   repeat (3) begin
-    u_qch.request_deny(denied);
+    u_qch.request_any(accepted, $urandom_range(1, 50));
+    if (!accepted) tb_error("Q-channel denied a request while idle");
   end
 
-  // During register traffic
+  // During register traffic either answer is allowed, and every access
+  // completes
   fork
     for (int i = 0; i < 100; i++) begin
       u_host.write32(OMQ_REG_INT_ENABLE, 32'(i));
@@ -877,7 +880,7 @@ task automatic test_qchannel();
     end
     repeat (10) begin
       u_host.wait_cycles($urandom_range(0, 30));
-      u_qch.request_deny(denied);
+      u_qch.request_any(accepted, $urandom_range(1, 50));
     end
   join
   u_host.write32(OMQ_REG_INT_ENABLE, 32'hff);
@@ -913,8 +916,8 @@ task automatic test_qchannel();
   end
   u_host.wait_cycles(50);
   if (qactive) tb_error("qactive high after every job ended");
-  if (u_qch.accepts != 0) tb_error("Q-channel accepted a request");
-  $display("Q-channel: %0d requests denied", u_qch.denies);
+  if (u_qch.accepts < 3) tb_error($sformatf("Q-channel: %0d accepts", u_qch.accepts));
+  $display("Q-channel: %0d requests accepted, %0d denied", u_qch.accepts, u_qch.denies);
 endtask
 
 // ==========================================================================
@@ -1152,6 +1155,7 @@ task automatic test_qchannel_sweep();
         omq_gen_info_t        info;
         job_t                 job;
         bit                   denied;
+        bit                   accepted;
         bit            [31:0] data;
         int                   ring;
         int unsigned          watched_before;
@@ -1171,6 +1175,8 @@ task automatic test_qchannel_sweep();
         expect_job(ring, {tag, ": ", info.text}, job);
         watched_before = watched;
 
+        // A request decided before the TAIL write is taken is accepted, and
+        // the write waits for the exit
         if (kind == 0) begin
           fork
             begin
@@ -1179,7 +1185,8 @@ task automatic test_qchannel_sweep();
             end
             begin
               repeat (offset) @(posedge clk);
-              u_qch.request_deny(denied);
+              u_qch.request_any(accepted, $urandom_range(1, 30));
+              denied = !accepted;
             end
           join
         end else begin
@@ -1201,7 +1208,7 @@ task automatic test_qchannel_sweep();
                      ));
         end
         requests++;
-        if (!denied) tb_error($sformatf("%s: request not denied", tag));
+        if (kind == 1 && !denied) tb_error($sformatf("%s: request not denied", tag));
 
         u_host.expect32(u_host.ring_reg(ring, OMQ_RING_TAIL), u_host.ring_tail[ring], 32'hffff);
         wait_drain();
@@ -1217,7 +1224,8 @@ task automatic test_qchannel_sweep();
     // Run state held and QACTIVE high until the record's write response
     while (!stop) begin
       @(posedge clk);
-      if (!qacceptn) tb_error("Q-channel QACCEPTn low during the sweep");
+      if (!qacceptn && watch_ring >= 0)
+        tb_error($sformatf("Q-channel stopped while ring %0d holds a job", watch_ring));
       if (watch_ring >= 0 && !record_done(watch_ring)) begin
         watched++;
         if (!qactive) tb_error($sformatf("qactive low while ring %0d holds a job", watch_ring));
@@ -1227,11 +1235,11 @@ task automatic test_qchannel_sweep();
 
   u_host.wait_cycles(50);
   if (qactive) tb_error("qactive high after every job ended");
-  if (u_qch.accepts != 0) tb_error("Q-channel accepted a request");
-  if (u_qch.denies < requests)
-    tb_error($sformatf("Q-channel: %0d denies for %0d requests", u_qch.denies, requests));
-  $display("Q-channel sweep: %0d requests, %0d denied, qactive watched for %0d cycles", requests,
-           u_qch.denies, watched);
+  if (u_qch.denies + u_qch.accepts != requests)
+    tb_error($sformatf("Q-channel: %0d denies and %0d accepts for %0d requests", u_qch.denies,
+                       u_qch.accepts, requests));
+  $display("Q-channel sweep: %0d requests, %0d accepted, %0d denied, qactive watched for %0d cycles",
+           requests, u_qch.accepts, u_qch.denies, watched);
 endtask
 
 // ==========================================================================

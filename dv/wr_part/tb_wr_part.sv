@@ -109,6 +109,7 @@ module tb_wr_part;
     .m_axi_bresp         (m_axi_bresp),
     .m_axi_bvalid        (m_axi_bvalid),
     .m_axi_bready        (m_axi_bready),
+    .pwr_en_i            (1'b1),
     .cmd_cfg_valid_i     (cfg_valid),
     .cmd_cfg_index_i     (cfg_index),
     .cmd_cfg_data_i      (cfg_data),

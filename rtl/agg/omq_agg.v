@@ -13,6 +13,7 @@ module omq_agg (
   cmd_phase_flush_i,
   agg_done_o,
   agg_ack_o,
+  agg_busy_o,
   agg_err_o,
   agg_err_code_o,
   hsh_key_valid_i,
@@ -86,6 +87,7 @@ module omq_agg (
   input wire cmd_phase_flush_i;
   output wire agg_done_o;
   output wire agg_ack_o;
+  output wire agg_busy_o;
   output wire agg_err_o;
   output wire [7:0] agg_err_code_o;
   input wire hsh_key_valid_i;
@@ -141,6 +143,7 @@ module omq_agg (
 
   // Group cache
   wire                      cache_key_valid;
+  wire                      cache_busy;
   wire                      cache_key_ready;
   wire                      ev_valid;
   wire                      ev_ready;
@@ -155,6 +158,7 @@ module omq_agg (
 
   // Update engine
   wire                      upd_done;
+  wire                      upd_busy;
   wire                      upd_err;
   wire [       COUNT_W-1:0] upd_groups;
   wire [         PORTS-1:0] upd_req_valid;
@@ -246,6 +250,7 @@ module omq_agg (
 
   assign agg_done_o      = upd_done || out_done || agg_idle_done_q;
   assign agg_ack_o       = agg_ack_q;
+  assign agg_busy_o      = cache_busy || ev_valid || upd_busy || !out_idle || agg_drain_q;
   assign agg_err_o       = upd_err;
   assign agg_err_code_o  = upd_err ? OMQ_ST_PART_OVERFLOW : OMQ_ST_OK;
 
@@ -272,6 +277,7 @@ module omq_agg (
     .hsh_key_agg_null_i(hsh_key_agg_null_i),
     .hsh_key_last_i    (hsh_key_last_i),
     .cache_key_ready_o (cache_key_ready),
+    .cache_busy_o      (cache_busy),
     .agg_ev_valid_o    (ev_valid),
     .agg_ev_ready_i    (ev_ready),
     .agg_ev_group_o    (ev_group),
@@ -296,6 +302,7 @@ module omq_agg (
     .upd_start_i      (agg_upd_start),
     .upd_stop_i       (cmd_phase_flush_i),
     .upd_done_o       (upd_done),
+    .upd_busy_o       (upd_busy),
     .upd_err_o        (upd_err),
     .upd_groups_o     (upd_groups),
     .agg_ev_valid_i   (ev_valid),

@@ -11,6 +11,7 @@ module omq_agg_cache (
   cache_flush_i,
   hsh_key_valid_i,
   cache_key_ready_o,
+  cache_busy_o,
   hsh_key_lanes_i,
   hsh_key_hash_i,
   hsh_key_data_i,
@@ -73,6 +74,7 @@ module omq_agg_cache (
   input wire cache_flush_i;
   input wire hsh_key_valid_i;
   output wire cache_key_ready_o;
+  output wire cache_busy_o;
   input wire [LANES-1:0] hsh_key_lanes_i;
   input wire [LANES*OMQ_HASH_W-1:0] hsh_key_hash_i;
   input wire [LANES*KEY_W-1:0] hsh_key_data_i;
@@ -408,5 +410,8 @@ module omq_agg_cache (
     .agg_ev_seen_o (agg_ev_seen_o),
     .agg_ev_last_o (agg_ev_last_o)
   );
+
+  assign cache_busy_o = (cache_state_q != ST_IDLE) || (cache_valid_q != {ENTRIES{1'b0}}) ||
+                        cache_buf_valid_q;
 
 endmodule

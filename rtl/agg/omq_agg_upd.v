@@ -10,6 +10,7 @@ module omq_agg_upd (
   upd_start_i,
   upd_stop_i,
   upd_done_o,
+  upd_busy_o,
   upd_err_o,
   upd_groups_o,
   agg_ev_valid_i,
@@ -80,6 +81,7 @@ module omq_agg_upd (
   input wire upd_start_i;
   input wire upd_stop_i;
   output wire upd_done_o;
+  output wire upd_busy_o;
   output wire upd_err_o;
   output wire [COUNT_W-1:0] upd_groups_o;
   input wire agg_ev_valid_i;
@@ -794,5 +796,7 @@ module omq_agg_upd (
       );
     end
   endgenerate
+
+  assign upd_busy_o = upd_busy;
 
 endmodule

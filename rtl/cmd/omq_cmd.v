@@ -26,7 +26,16 @@ module omq_cmd (
   s_axil_rready,
   irq,
   qch_run_i,
-  cmd_busy_o,
+  pwr_lite_open_i,
+  cmd_job_o,
+  cmd_work_o,
+  cmd_run_o,
+  cmd_lite_busy_o,
+  cmd_fetch_o,
+  cmd_cfg_open_o,
+  cmd_job_units_o,
+  cmd_phase_o,
+  cmd_record_o,
   cmd_ctl_req_valid_o,
   cmd_ctl_req_ready_i,
   cmd_ctl_req_addr_o,
@@ -98,7 +107,16 @@ module omq_cmd (
   input wire s_axil_rready;
   output wire irq;
   input wire qch_run_i;
-  output wire cmd_busy_o;
+  input wire pwr_lite_open_i;
+  output wire cmd_job_o;
+  output wire cmd_work_o;
+  output wire cmd_run_o;
+  output wire cmd_lite_busy_o;
+  output wire cmd_fetch_o;
+  output wire cmd_cfg_open_o;
+  output wire [OMQ_UNITS-1:0] cmd_job_units_o;
+  output wire cmd_phase_o;
+  output wire cmd_record_o;
   output wire cmd_ctl_req_valid_o;
   input wire cmd_ctl_req_ready_i;
   output wire [OMQ_ADDR_W-1:0] cmd_ctl_req_addr_o;
@@ -148,6 +166,7 @@ module omq_cmd (
   wire [        OMQ_RINGS*CMPL_W-1:0] regs_cmpl;
   wire [               OMQ_RINGS-1:0] regs_abort;
   wire                                arb_pending;
+  wire                                arb_work;
   wire                                arb_grant_valid;
   wire [              OMQ_RING_W-1:0] arb_grant_ring;
   wire                                seq_take;
@@ -168,6 +187,7 @@ module omq_cmd (
   wire                                val_scr_bad;
   wire                                val_done;
   wire [                  BYTE_W-1:0] val_status;
+  wire                                val_like;
   wire                                seq_abort;
   wire                                fch_end;
   wire                                fch_run;
@@ -181,7 +201,10 @@ module omq_cmd (
   wire                                fch_part;
   wire [                  BYTE_W-1:0] fch_restart_code;
 
-  assign cmd_busy_o = seq_active || arb_pending || regs_lite_busy;
+  assign cmd_job_o       = seq_active;
+  assign cmd_work_o      = arb_work;
+  assign cmd_run_o       = regs_run;
+  assign cmd_lite_busy_o = regs_lite_busy;
 
   // ==========================================================================
   // Register slave
@@ -210,6 +233,7 @@ module omq_cmd (
     .s_axil_rvalid   (s_axil_rvalid),
     .s_axil_rready   (s_axil_rready),
     .qch_run_i       (qch_run_i),
+    .pwr_lite_open_i (pwr_lite_open_i),
     .regs_irq_o      (irq),
     .regs_lite_busy_o(regs_lite_busy),
     .regs_run_o      (regs_run),
@@ -246,6 +270,7 @@ module omq_cmd (
     .arb_tail_i       (regs_tail),
     .arb_take_i       (seq_take),
     .arb_pending_o    (arb_pending),
+    .arb_work_o       (arb_work),
     .arb_grant_valid_o(arb_grant_valid),
     .arb_grant_ring_o (arb_grant_ring)
   );
@@ -257,7 +282,7 @@ module omq_cmd (
   omq_cmd_seq u_seq (
     .clk               (clk),
     .rst_n             (rst_n),
-    .seq_run_i         (regs_run),
+    .seq_run_i         (regs_run && qch_run_i),
     .seq_enable_i      (regs_enable),
     .seq_abort_i       (regs_abort),
     .arb_grant_valid_i (arb_grant_valid),
@@ -272,6 +297,9 @@ module omq_cmd (
     .seq_end_index_o   (seq_end_index),
     .seq_end_code_o    (seq_end_code),
     .seq_abort_o       (seq_abort),
+    .seq_fetch_o       (cmd_fetch_o),
+    .seq_phase_o       (cmd_phase_o),
+    .seq_record_o      (cmd_record_o),
     .fch_end_i         (fch_end),
     .fch_run_i         (fch_run),
     .fch_status_i      (fch_status),
@@ -336,6 +364,7 @@ module omq_cmd (
     .val_scr_bad_o      (val_scr_bad),
     .val_done_i         (val_done),
     .val_status_i       (val_status),
+    .val_like_i         (val_like),
     .cmd_ctl_req_valid_o(cmd_ctl_req_valid_o),
     .cmd_ctl_req_ready_i(cmd_ctl_req_ready_i),
     .cmd_ctl_req_addr_o (cmd_ctl_req_addr_o),
@@ -347,7 +376,9 @@ module omq_cmd (
     .rd_ctl_resp_i      (rd_ctl_resp_i),
     .cmd_cfg_valid_o    (cmd_cfg_valid_o),
     .cmd_cfg_index_o    (cmd_cfg_index_o),
-    .cmd_cfg_data_o     (cmd_cfg_data_o)
+    .cmd_cfg_data_o     (cmd_cfg_data_o),
+    .fch_cfg_open_o     (cmd_cfg_open_o),
+    .fch_job_units_o    (cmd_job_units_o)
   );
 
   omq_cmd_val u_val (
@@ -361,7 +392,8 @@ module omq_cmd (
     .val_scr_small_i(val_scr_small),
     .val_scr_bad_i  (val_scr_bad),
     .val_done_o     (val_done),
-    .val_status_o   (val_status)
+    .val_status_o   (val_status),
+    .val_like_o     (val_like)
   );
 
 endmodule

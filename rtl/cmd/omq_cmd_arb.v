@@ -12,6 +12,7 @@ module omq_cmd_arb (
   arb_tail_i,
   arb_take_i,
   arb_pending_o,
+  arb_work_o,
   arb_grant_valid_o,
   arb_grant_ring_o
 );
@@ -28,6 +29,7 @@ module omq_cmd_arb (
   input wire [OMQ_RINGS*OMQ_RING_IDX_W-1:0] arb_tail_i;
   input wire arb_take_i;
   output wire arb_pending_o;
+  output wire arb_work_o;
   output wire arb_grant_valid_o;
   output wire [OMQ_RING_W-1:0] arb_grant_ring_o;
 
@@ -40,7 +42,8 @@ module omq_cmd_arb (
   // Stage 1: rings holding work
   // ==========================================================================
 
-  reg [OMQ_RINGS-1:0] arb_work_q;
+  reg  [OMQ_RINGS-1:0] arb_work_q;
+  wire [OMQ_RINGS-1:0] arb_work_now;
 
   genvar ring;
   generate
@@ -53,17 +56,20 @@ module omq_cmd_arb (
       assign work_diff = (arb_head_i[ring*OMQ_RING_IDX_W+:OMQ_RING_IDX_W] ^
                           arb_tail_i[ring*OMQ_RING_IDX_W+:OMQ_RING_IDX_W]) & work_mask;
 
+      assign arb_work_now[ring] = arb_enable_i[ring] && (|work_diff);
+
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           arb_work_q[ring] <= 1'b0;
         end else begin
-          arb_work_q[ring] <= arb_enable_i[ring] && (|work_diff);
+          arb_work_q[ring] <= arb_work_now[ring];
         end
       end
     end
   endgenerate
 
   assign arb_pending_o = |arb_work_q;
+  assign arb_work_o    = |arb_work_now;
 
   // ==========================================================================
   // Stage 2: rings at the highest priority

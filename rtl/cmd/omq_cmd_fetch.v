@@ -32,6 +32,7 @@ module omq_cmd_fetch (
   val_scr_bad_o,
   val_done_i,
   val_status_i,
+  val_like_i,
   cmd_ctl_req_valid_o,
   cmd_ctl_req_ready_i,
   cmd_ctl_req_addr_o,
@@ -43,7 +44,9 @@ module omq_cmd_fetch (
   rd_ctl_resp_i,
   cmd_cfg_valid_o,
   cmd_cfg_index_o,
-  cmd_cfg_data_o
+  cmd_cfg_data_o,
+  fch_cfg_open_o,
+  fch_job_units_o
 );
 
   `include "omq_cfg.vh"
@@ -88,6 +91,7 @@ module omq_cmd_fetch (
   localparam CAPS_GROUPBY = OMQ_CAPS_VALUE[OMQ_CAPS_GROUPBY];
   localparam CAPS_SORT = OMQ_CAPS_VALUE[OMQ_CAPS_SORT];
   localparam CAPS_PARTITION = OMQ_CAPS_VALUE[OMQ_CAPS_PARTITION];
+  localparam CAPS_LIKE = OMQ_CAPS_VALUE[OMQ_CAPS_LIKE];
 
   // States
   localparam [STATE_W-1:0] F_IDLE = 4'd0;
@@ -135,6 +139,7 @@ module omq_cmd_fetch (
   output wire val_scr_bad_o;
   input wire val_done_i;
   input wire [CODE_W-1:0] val_status_i;
+  input wire val_like_i;
   output wire cmd_ctl_req_valid_o;
   input wire cmd_ctl_req_ready_i;
   output wire [OMQ_ADDR_W-1:0] cmd_ctl_req_addr_o;
@@ -147,6 +152,8 @@ module omq_cmd_fetch (
   output wire cmd_cfg_valid_o;
   output wire [OMQ_CFG_INDEX_W-1:0] cmd_cfg_index_o;
   output wire [OMQ_DATA_W-1:0] cmd_cfg_data_o;
+  output wire fch_cfg_open_o;
+  output wire [OMQ_UNITS-1:0] fch_job_units_o;
 
   reg  [   STATE_W-1:0] fch_state_q;
   reg  [   STATE_W-1:0] fch_state_next;
@@ -579,6 +586,49 @@ module omq_cmd_fetch (
   assign fch_opcode_o    = desc_opcode;
   assign fch_tag_o       = desc_tag;
   assign fch_rows_in_o   = dck_rows_in_q;
+
+  // ==========================================================================
+  // Configuration window and units of the job
+  // ==========================================================================
+
+  reg                 cfg_open_q;
+  reg [OMQ_UNITS-1:0] job_units_q;
+  reg [OMQ_UNITS-1:0] job_units;
+
+  always @(*) begin
+    job_units                = {OMQ_UNITS{1'b0}};
+    job_units[OMQ_UNIT_RD]   = 1'b1;
+    job_units[OMQ_UNIT_FLT]  = 1'b1;
+    job_units[OMQ_UNIT_WR]   = 1'b1;
+    job_units[OMQ_UNIT_LIKE] = CAPS_LIKE && val_like_i && !dck_join;
+    job_units[OMQ_UNIT_HSH]  = dck_join || (desc_opcode == OMQ_OP_GROUPBY);
+    job_units[OMQ_UNIT_JOIN] = dck_join;
+    job_units[OMQ_UNIT_AGG]  = desc_opcode == OMQ_OP_GROUPBY;
+    job_units[OMQ_UNIT_SRT]  = desc_opcode == OMQ_OP_SORT;
+    job_units[OMQ_UNIT_PART] = dck_part_q || (CAPS_PARTITION && (desc_opcode == OMQ_OP_GROUPBY));
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_open_q  <= 1'b0;
+      job_units_q <= {OMQ_UNITS{1'b0}};
+    end else begin
+      if (fch_state_q == F_LOAD) begin
+        job_units_q <= {OMQ_UNITS{1'b0}};
+      end else if ((fch_state_q == F_VWAIT) && (fch_state_next == F_CFG)) begin
+        job_units_q <= job_units;
+      end
+
+      if ((fch_state_q == F_VWAIT) && (fch_state_next == F_CFG)) begin
+        cfg_open_q <= 1'b1;
+      end else if (fch_state_q == F_END) begin
+        cfg_open_q <= 1'b0;
+      end
+    end
+  end
+
+  assign fch_cfg_open_o  = cfg_open_q;
+  assign fch_job_units_o = job_units_q;
 
   // ==========================================================================
   // State machine

@@ -25,6 +25,7 @@ module omq_cmd_regs (
   s_axil_rvalid,
   s_axil_rready,
   qch_run_i,
+  pwr_lite_open_i,
   regs_irq_o,
   regs_lite_busy_o,
   regs_run_o,
@@ -73,6 +74,7 @@ module omq_cmd_regs (
   output wire s_axil_rvalid;
   input wire s_axil_rready;
   input wire qch_run_i;
+  input wire pwr_lite_open_i;
   output wire regs_irq_o;
   output wire regs_lite_busy_o;
   output wire regs_run_o;
@@ -146,12 +148,14 @@ module omq_cmd_regs (
 
   // The second half of a write already started is taken even while the
   // Q-channel is out of its run state, so a fenced slave can still finish
-  // the transfer in progress and return its response.
-  assign s_axil_awready = lite_live_q && !lite_aw_held_q && !lite_bvalid_q &&
+  // the transfer in progress and return its response. No ready is raised
+  // while the gate of this unit is closed.
+  assign s_axil_awready = lite_live_q && pwr_lite_open_i && !lite_aw_held_q && !lite_bvalid_q &&
                           (qch_run_i || lite_w_held_q);
-  assign s_axil_wready  = lite_live_q && !lite_w_held_q && !lite_bvalid_q &&
+  assign s_axil_wready  = lite_live_q && pwr_lite_open_i && !lite_w_held_q && !lite_bvalid_q &&
                           (qch_run_i || lite_aw_held_q);
-  assign s_axil_arready = lite_live_q && !lite_ar_held_q && !lite_rvalid_q && qch_run_i;
+  assign s_axil_arready = lite_live_q && pwr_lite_open_i && !lite_ar_held_q && !lite_rvalid_q &&
+                          qch_run_i;
 
   assign lite_aw_take = s_axil_awvalid && s_axil_awready;
   assign lite_w_take = s_axil_wvalid && s_axil_wready;

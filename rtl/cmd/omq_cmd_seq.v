@@ -20,6 +20,9 @@ module omq_cmd_seq (
   seq_end_index_o,
   seq_end_code_o,
   seq_abort_o,
+  seq_fetch_o,
+  seq_phase_o,
+  seq_record_o,
   fch_end_i,
   fch_run_i,
   fch_status_i,
@@ -92,9 +95,11 @@ module omq_cmd_seq (
   // the last job has passed through every arbiter stage.
   localparam [2:0] SETTLE_CYCLES = 3'd5;
 
-  // The start pulse leaves S_START, so a new mode is on the bus for four
-  // cycles before it: three in S_MODE and one in S_START.
-  localparam [HOLD_W-1:0] MODE_HOLD = 2'd2;
+  // The start pulse leaves S_START, so a new mode is on the bus for five
+  // cycles before it: four in S_MODE and one in S_START. A unit whose gate
+  // opens for the phase is clocked from the second S_MODE cycle, so it still
+  // sees the mode at four edges.
+  localparam [HOLD_W-1:0] MODE_HOLD = 2'd3;
 
   input wire clk;
   input wire rst_n;
@@ -113,6 +118,9 @@ module omq_cmd_seq (
   output wire [IDX_W-1:0] seq_end_index_o;
   output wire [CODE_W-1:0] seq_end_code_o;
   output wire seq_abort_o;
+  output wire seq_fetch_o;
+  output wire seq_phase_o;
+  output wire seq_record_o;
   input wire fch_end_i;
   input wire fch_run_i;
   input wire [CODE_W-1:0] fch_status_i;
@@ -504,5 +512,10 @@ module omq_cmd_seq (
   assign seq_end_ring_o  = job_ring_q;
   assign seq_end_index_o = fch_index_i;
   assign seq_end_code_o  = end_code_q;
+
+  // Windows of the clock enables
+  assign seq_fetch_o     = seq_state_q == S_FETCH;
+  assign seq_phase_o     = (seq_state_q >= S_MODE) && (seq_state_q <= S_WACK);
+  assign seq_record_o    = (seq_state_q >= S_RECORD) && (seq_state_q <= S_END);
 
 endmodule

@@ -13,7 +13,8 @@ module omq_cmd_val (
   val_scr_small_i,
   val_scr_bad_i,
   val_done_o,
-  val_status_o
+  val_status_o,
+  val_like_o
 );
 
   `include "omq_cfg.vh"
@@ -59,6 +60,7 @@ module omq_cmd_val (
   input wire val_scr_bad_i;
   output wire val_done_o;
   output wire [BYTE_W-1:0] val_status_o;
+  output wire val_like_o;
 
   // Address used by the engine: 128-byte aligned and below 2^48
   /* verilator lint_off UNUSEDSIGNAL */
@@ -582,5 +584,6 @@ module omq_cmd_val (
 
   assign val_done_o   = s3_done_q;
   assign val_status_o = s3_status_q;
+  assign val_like_o   = s3_like_any;
 
 endmodule

@@ -15,6 +15,7 @@ module omq_hsh (
   cmd_phase_flush_i,
   hsh_done_o,
   hsh_ack_o,
+  hsh_busy_o,
   flt_sel_valid_i,
   flt_sel_data_i,
   flt_sel_null_i,
@@ -47,145 +48,146 @@ module omq_hsh (
   `include "omq_job.vh"
   `include "omq_stream.vh"
 
-  localparam integer BEAT_W    = OMQ_BEAT_IDX_W;
+  localparam integer BEAT_W = OMQ_BEAT_IDX_W;
   localparam integer KEY_BYTES = OMQ_MAX_KEY_BYTES;
-  localparam integer KEY_COLS  = OMQ_MAX_KEY_COLS;
+  localparam integer KEY_COLS = OMQ_MAX_KEY_COLS;
   localparam integer KEY_COL_W = 2;
-  localparam integer AGGS      = OMQ_MAX_AGGS;
-  localparam integer L2        = OMQ_KEY_LANES;
-  localparam integer HALF      = OMQ_KEY_W / 2;
+  localparam integer AGGS = OMQ_MAX_AGGS;
+  localparam integer L2 = OMQ_KEY_LANES;
+  localparam integer HALF = OMQ_KEY_W / 2;
   localparam integer SECTION_W = OMQ_SECTION_BYTES * 8;
 
   // Issued pair: {last, lanes, agg null, agg, row, key null, key}
-  localparam integer KEY_LO      = 0;
-  localparam integer NULL_LO     = KEY_LO + L2 * OMQ_KEY_W;
-  localparam integer ROW_LO      = NULL_LO + L2 * OMQ_KEY_NULL_W;
-  localparam integer AGG_LO      = ROW_LO + L2 * OMQ_ROW_W;
+  localparam integer KEY_LO = 0;
+  localparam integer NULL_LO = KEY_LO + L2 * OMQ_KEY_W;
+  localparam integer ROW_LO = NULL_LO + L2 * OMQ_KEY_NULL_W;
+  localparam integer AGG_LO = ROW_LO + L2 * OMQ_ROW_W;
   localparam integer AGG_NULL_LO = AGG_LO + L2 * AGGS * OMQ_AGG_W;
-  localparam integer LANES_LO    = AGG_NULL_LO + L2 * AGGS;
-  localparam integer LAST_BIT    = LANES_LO + L2;
-  localparam integer SIDE_W      = LAST_BIT + 1;
+  localparam integer LANES_LO = AGG_NULL_LO + L2 * AGGS;
+  localparam integer LAST_BIT = LANES_LO + L2;
+  localparam integer SIDE_W = LAST_BIT + 1;
 
   // The side FIFO must cover the multiplier latency and the round trip of
   // its level, or the pipeline leaves bubbles at full rate.
-  localparam integer MUL_LAT      = 4;
-  localparam integer FIFO_DEPTH   = 10;
+  localparam integer MUL_LAT = 4;
+  localparam integer FIFO_DEPTH = 10;
   localparam integer FIFO_LEVEL_W = 4;
-  localparam integer HASH_PAIR_W  = L2 * OMQ_HASH_W;
+  localparam integer HASH_PAIR_W = L2 * OMQ_HASH_W;
 
   // Partition record FIFO, one entry per credit of context 0
-  localparam integer REC_DEPTH   = OMQ_PART_HSH_DEPTH;
+  localparam integer REC_DEPTH = OMQ_PART_HSH_DEPTH;
   localparam integer REC_LEVEL_W = $clog2(OMQ_PART_HSH_DEPTH + 1);
-  localparam integer REC_HOLD_W  = OMQ_PREC_AGG_NULL_LO + AGGS;
-  localparam integer AGG_ALL_W   = AGGS * OMQ_AGG_W;
+  localparam integer REC_HOLD_W = OMQ_PREC_AGG_NULL_LO + AGGS;
+  localparam integer AGG_ALL_W = AGGS * OMQ_AGG_W;
   localparam [OMQ_PART_COUNT_W-1:0] REC_ROWS_ONE = 1;
 
-  input  wire                         clk;
-  input  wire                         rst_n;
-  input  wire                         cmd_cfg_valid_i;
-  input  wire   [OMQ_CFG_INDEX_W-1:0] cmd_cfg_index_i;
-  input  wire         [SECTION_W-1:0] cmd_cfg_data_i;
-  input  wire                         cmd_phase_start_i;
-  input  wire        [OMQ_MODE_W-1:0] cmd_phase_mode_i;
-  input  wire                         cmd_phase_side_i;
-  input  wire                         cmd_phase_spill_i;
-  input  wire                         cmd_phase_flush_i;
-  output wire                         hsh_done_o;
-  output wire                         hsh_ack_o;
-  input  wire                         flt_sel_valid_i;
-  input  wire       [OMQ_BATCH_W-1:0] flt_sel_data_i;
-  input  wire        [OMQ_NULL_W-1:0] flt_sel_null_i;
+  input wire clk;
+  input wire rst_n;
+  input wire cmd_cfg_valid_i;
+  input wire [OMQ_CFG_INDEX_W-1:0] cmd_cfg_index_i;
+  input wire [SECTION_W-1:0] cmd_cfg_data_i;
+  input wire cmd_phase_start_i;
+  input wire [OMQ_MODE_W-1:0] cmd_phase_mode_i;
+  input wire cmd_phase_side_i;
+  input wire cmd_phase_spill_i;
+  input wire cmd_phase_flush_i;
+  output wire hsh_done_o;
+  output wire hsh_ack_o;
+  output wire hsh_busy_o;
+  input wire flt_sel_valid_i;
+  input wire [OMQ_BATCH_W-1:0] flt_sel_data_i;
+  input wire [OMQ_NULL_W-1:0] flt_sel_null_i;
   /* verilator lint_off UNUSEDSIGNAL */
   // The mask is a subset of the lanes
-  input  wire         [OMQ_LANES-1:0] flt_sel_lanes_i;
+  input wire [OMQ_LANES-1:0] flt_sel_lanes_i;
   /* verilator lint_on UNUSEDSIGNAL */
-  input  wire         [OMQ_LANES-1:0] flt_sel_mask_i;
-  input  wire         [OMQ_ROW_W-1:0] flt_sel_row_i;
-  input  wire            [BEAT_W-1:0] flt_sel_beat_i;
-  input  wire                         flt_sel_last_beat_i;
-  input  wire                         flt_sel_last_batch_i;
-  output wire                         hsh_sel_ready_o;
-  output wire                         hsh_key_valid_o;
-  output wire                [L2-1:0] hsh_key_lanes_o;
-  output wire     [L2*OMQ_HASH_W-1:0] hsh_key_hash_o;
-  output wire      [L2*OMQ_KEY_W-1:0] hsh_key_data_o;
+  input wire [OMQ_LANES-1:0] flt_sel_mask_i;
+  input wire [OMQ_ROW_W-1:0] flt_sel_row_i;
+  input wire [BEAT_W-1:0] flt_sel_beat_i;
+  input wire flt_sel_last_beat_i;
+  input wire flt_sel_last_batch_i;
+  output wire hsh_sel_ready_o;
+  output wire hsh_key_valid_o;
+  output wire [L2-1:0] hsh_key_lanes_o;
+  output wire [L2*OMQ_HASH_W-1:0] hsh_key_hash_o;
+  output wire [L2*OMQ_KEY_W-1:0] hsh_key_data_o;
   output wire [L2*OMQ_KEY_NULL_W-1:0] hsh_key_null_o;
-  output wire      [L2*OMQ_ROW_W-1:0] hsh_key_row_o;
+  output wire [L2*OMQ_ROW_W-1:0] hsh_key_row_o;
   output wire [L2*AGGS*OMQ_AGG_W-1:0] hsh_key_agg_o;
-  output wire           [L2*AGGS-1:0] hsh_key_agg_null_o;
-  output wire                         hsh_key_last_o;
-  input  wire                         hsh_key_ready_i;
-  input  wire                         rd_rec_valid_i;
-  input  wire     [OMQ_SRT_WAY_W-1:0] rd_rec_ctx_i;
-  input  wire     [OMQ_SRT_REC_W-1:0] rd_rec_data_i;
+  output wire [L2*AGGS-1:0] hsh_key_agg_null_o;
+  output wire hsh_key_last_o;
+  input wire hsh_key_ready_i;
+  input wire rd_rec_valid_i;
+  input wire [OMQ_SRT_WAY_W-1:0] rd_rec_ctx_i;
+  input wire [OMQ_SRT_REC_W-1:0] rd_rec_data_i;
   /* verilator lint_off UNUSEDSIGNAL */
   // The row count of the partition ends the stream
-  input  wire                         rd_rec_last_i;
+  input wire rd_rec_last_i;
   /* verilator lint_on UNUSEDSIGNAL */
-  output wire                         hsh_rec_pop_o;
-  input  wire  [OMQ_PART_COUNT_W-1:0] prt_rows_i;
+  output wire hsh_rec_pop_o;
+  input wire [OMQ_PART_COUNT_W-1:0] prt_rows_i;
 
   // Tables
-  wire                              hsh_part;
-  wire                              hsh_spill;
-  wire                              hsh_group;
-  wire                              hsh_rows_zero;
-  wire    [KEY_BYTES*KEY_COL_W-1:0] hsh_key_col;
-  wire    [   KEY_BYTES*BEAT_W-1:0] hsh_key_beat;
-  wire    [   KEY_BYTES*BEAT_W-1:0] hsh_key_pos;
-  wire    [          KEY_BYTES-1:0] hsh_key_used;
-  wire    [    KEY_COLS*BEAT_W-1:0] hsh_null_beat;
-  wire    [    KEY_COLS*BEAT_W-1:0] hsh_null_slot;
-  wire    [           KEY_COLS-1:0] hsh_null_used;
-  wire    [        AGGS*BEAT_W-1:0] hsh_agg_beat;
-  wire    [        AGGS*BEAT_W-1:0] hsh_agg_pos;
-  wire    [             AGGS*2-1:0] hsh_agg_wclass;
-  wire    [        AGGS*BEAT_W-1:0] hsh_agg_slot;
-  wire    [               AGGS-1:0] hsh_agg_nullable;
-  wire    [               AGGS-1:0] hsh_agg_used;
+  wire                           hsh_part;
+  wire                           hsh_spill;
+  wire                           hsh_group;
+  wire                           hsh_rows_zero;
+  wire [KEY_BYTES*KEY_COL_W-1:0] hsh_key_col;
+  wire [   KEY_BYTES*BEAT_W-1:0] hsh_key_beat;
+  wire [   KEY_BYTES*BEAT_W-1:0] hsh_key_pos;
+  wire [          KEY_BYTES-1:0] hsh_key_used;
+  wire [    KEY_COLS*BEAT_W-1:0] hsh_null_beat;
+  wire [    KEY_COLS*BEAT_W-1:0] hsh_null_slot;
+  wire [           KEY_COLS-1:0] hsh_null_used;
+  wire [        AGGS*BEAT_W-1:0] hsh_agg_beat;
+  wire [        AGGS*BEAT_W-1:0] hsh_agg_pos;
+  wire [             AGGS*2-1:0] hsh_agg_wclass;
+  wire [        AGGS*BEAT_W-1:0] hsh_agg_slot;
+  wire [               AGGS-1:0] hsh_agg_nullable;
+  wire [               AGGS-1:0] hsh_agg_used;
 
   // Phase
-  reg                               hsh_run_q;
-  reg                               hsh_open_q;
-  reg                               hsh_done_q;
-  reg                               hsh_purge_q;
-  wire                              hsh_in_ready;
-  wire                              hsh_take;
-  wire                              hsh_zero_start;
-  wire                              hsh_out_take;
-  wire                              hsh_idle;
-  wire                              hsh_buf_idle;
-  wire                              hsh_rec_idle;
+  reg                            hsh_run_q;
+  reg                            hsh_open_q;
+  reg                            hsh_done_q;
+  reg                            hsh_purge_q;
+  wire                           hsh_in_ready;
+  wire                           hsh_take;
+  wire                           hsh_zero_start;
+  wire                           hsh_out_take;
+  wire                           hsh_idle;
+  wire                           hsh_buf_idle;
+  wire                           hsh_rec_idle;
 
   // Issue
-  wire                              hsh_issue_valid;
-  wire                              hsh_issue_ready;
-  wire    [             SIDE_W-1:0] hsh_issue_data;
-  wire                              hsh_issue;
+  wire                           hsh_issue_valid;
+  wire                           hsh_issue_ready;
+  wire [             SIDE_W-1:0] hsh_issue_data;
+  wire                           hsh_issue;
 
   // Hash pipeline
-  reg                               hsh_valid_s1;
-  reg     [             SIDE_W-1:0] hsh_pair_s1;
-  wire    [       L2*OMQ_KEY_W-1:0] hsh_key_s1;
-  reg     [            MUL_LAT-1:0] hsh_valid_mul;
-  wire    [     L2*2*OMQ_KEY_W-1:0] hsh_product;
-  reg     [        HASH_PAIR_W-1:0] hsh_fold;
-  wire                              hsh_hash_push;
+  reg                            hsh_valid_s1;
+  reg  [             SIDE_W-1:0] hsh_pair_s1;
+  wire [       L2*OMQ_KEY_W-1:0] hsh_key_s1;
+  reg  [            MUL_LAT-1:0] hsh_valid_mul;
+  wire [     L2*2*OMQ_KEY_W-1:0] hsh_product;
+  reg  [        HASH_PAIR_W-1:0] hsh_fold;
+  wire                           hsh_hash_push;
 
   // Output FIFOs
-  wire                              hsh_side_valid;
-  wire                              hsh_side_ready;
-  wire    [             SIDE_W-1:0] hsh_side_data;
-  wire    [       FIFO_LEVEL_W-1:0] hsh_side_level;
+  wire                           hsh_side_valid;
+  wire                           hsh_side_ready;
+  wire [             SIDE_W-1:0] hsh_side_data;
+  wire [       FIFO_LEVEL_W-1:0] hsh_side_level;
   /* verilator lint_off UNUSEDSIGNAL */
   // The issue reserves room in both FIFOs, so neither can refuse a push
-  wire                              hsh_side_in_ready;
-  wire                              hsh_hash_in_ready;
+  wire                           hsh_side_in_ready;
+  wire                           hsh_hash_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire                              hsh_hash_valid;
-  wire                              hsh_hash_ready;
-  wire    [        HASH_PAIR_W-1:0] hsh_hash_data;
-  wire    [       FIFO_LEVEL_W-1:0] hsh_hash_level;
+  wire                           hsh_hash_valid;
+  wire                           hsh_hash_ready;
+  wire [        HASH_PAIR_W-1:0] hsh_hash_data;
+  wire [       FIFO_LEVEL_W-1:0] hsh_hash_level;
 
 
   // ==========================================================================
@@ -225,8 +227,8 @@ module omq_hsh (
   // ==========================================================================
 
   assign hsh_zero_start = cmd_phase_start_i && !cmd_phase_flush_i && hsh_part && hsh_rows_zero;
-  assign hsh_take       = flt_sel_valid_i && hsh_sel_ready_o;
-  assign hsh_out_take   = hsh_key_valid_o && hsh_key_ready_i;
+  assign hsh_take = flt_sel_valid_i && hsh_sel_ready_o;
+  assign hsh_out_take = hsh_key_valid_o && hsh_key_ready_i;
   assign hsh_idle       = hsh_buf_idle && hsh_rec_idle && !hsh_valid_s1 &&
                           (hsh_valid_mul == {MUL_LAT{1'b0}}) &&
                           (hsh_side_level == {FIFO_LEVEL_W{1'b0}}) &&
@@ -267,6 +269,7 @@ module omq_hsh (
 
   // Ack goes out in the first idle cycle after the flush
   assign hsh_ack_o       = hsh_purge_q && hsh_idle;
+  assign hsh_busy_o      = !hsh_idle;
   assign hsh_done_o      = hsh_done_q;
   assign hsh_sel_ready_o = hsh_open_q && hsh_in_ready && !cmd_phase_flush_i;
 
@@ -418,38 +421,38 @@ module omq_hsh (
 
   // omq_rd sends a beat of context 0 only against a credit, so the FIFO
   // never refuses one. Each freed entry returns a credit.
-  reg                               rec_run_q;
-  reg                               rec_open_q;
-  reg                               rec_empty_q;
-  reg     [   OMQ_PART_COUNT_W-1:0] rec_left_q;
-  reg                               rec_hold_valid_q;
-  reg     [         REC_HOLD_W-1:0] rec_hold_q;
-  reg                               rec_pop_q;
-  reg                               rec_out_valid_q;
-  reg     [         OMQ_HASH_W-1:0] rec_out_hash_q;
-  reg     [          OMQ_KEY_W-1:0] rec_out_key_q;
-  reg     [     OMQ_KEY_NULL_W-1:0] rec_out_null_q;
-  reg     [          OMQ_ROW_W-1:0] rec_out_row_q;
-  reg     [          AGG_ALL_W-1:0] rec_out_agg_q;
-  reg     [               AGGS-1:0] rec_out_agg_null_q;
-  reg                               rec_out_lane_q;
-  reg                               rec_out_last_q;
-  wire                              rec_push;
-  wire                              rec_head_valid;
+  reg                         rec_run_q;
+  reg                         rec_open_q;
+  reg                         rec_empty_q;
+  reg  [OMQ_PART_COUNT_W-1:0] rec_left_q;
+  reg                         rec_hold_valid_q;
+  reg  [      REC_HOLD_W-1:0] rec_hold_q;
+  reg                         rec_pop_q;
+  reg                         rec_out_valid_q;
+  reg  [      OMQ_HASH_W-1:0] rec_out_hash_q;
+  reg  [       OMQ_KEY_W-1:0] rec_out_key_q;
+  reg  [  OMQ_KEY_NULL_W-1:0] rec_out_null_q;
+  reg  [       OMQ_ROW_W-1:0] rec_out_row_q;
+  reg  [       AGG_ALL_W-1:0] rec_out_agg_q;
+  reg  [            AGGS-1:0] rec_out_agg_null_q;
+  reg                         rec_out_lane_q;
+  reg                         rec_out_last_q;
+  wire                        rec_push;
+  wire                        rec_head_valid;
   /* verilator lint_off UNUSEDSIGNAL */
   // Record bits above the row id are zero
-  wire    [      OMQ_SRT_REC_W-1:0] rec_head;
+  wire [   OMQ_SRT_REC_W-1:0] rec_head;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire    [        REC_LEVEL_W-1:0] rec_level;
-  wire                              rec_can_load;
-  wire                              rec_hold_take;
-  wire                              rec_load;
-  wire                              rec_load_empty;
-  wire                              rec_pop;
-  wire                              rec_last;
+  wire [     REC_LEVEL_W-1:0] rec_level;
+  wire                        rec_can_load;
+  wire                        rec_hold_take;
+  wire                        rec_load;
+  wire                        rec_load_empty;
+  wire                        rec_pop;
+  wire                        rec_last;
   /* verilator lint_off UNUSEDSIGNAL */
   // Credits keep room for every beat, which the checker asserts
-  wire                              rec_in_ready;
+  wire                        rec_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign rec_push = rd_rec_valid_i && (rd_rec_ctx_i == {OMQ_SRT_WAY_W{1'b0}}) && rec_run_q &&
@@ -472,16 +475,15 @@ module omq_hsh (
   );
 
   // A group-by record waits in the hold register for its second beat
-  assign rec_can_load   = (!rec_out_valid_q || hsh_key_ready_i) && !hsh_purge_q &&
-                          !cmd_phase_flush_i;
+  assign rec_can_load = (!rec_out_valid_q || hsh_key_ready_i) && !hsh_purge_q && !cmd_phase_flush_i;
   assign rec_hold_take  = rec_head_valid && rec_open_q && hsh_group && !rec_hold_valid_q &&
                           !hsh_purge_q && !cmd_phase_flush_i;
   assign rec_load       = rec_head_valid && rec_open_q && (!hsh_group || rec_hold_valid_q) &&
                           rec_can_load;
   assign rec_load_empty = rec_empty_q && rec_can_load;
-  assign rec_pop        = hsh_purge_q ? rec_head_valid : (rec_load || rec_hold_take);
-  assign rec_last       = (rec_left_q == REC_ROWS_ONE);
-  assign hsh_rec_idle   = (rec_level == {REC_LEVEL_W{1'b0}});
+  assign rec_pop = hsh_purge_q ? rec_head_valid : (rec_load || rec_hold_take);
+  assign rec_last = (rec_left_q == REC_ROWS_ONE);
+  assign hsh_rec_idle = (rec_level == {REC_LEVEL_W{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -591,8 +593,7 @@ module omq_hsh (
                                            hsh_side_data[AGG_LO+:L2*AGGS*OMQ_AGG_W];
   assign hsh_key_agg_null_o = rec_out_valid_q ? {{AGGS{1'b0}}, rec_out_agg_null_q} :
                                                 hsh_side_data[AGG_NULL_LO+:L2*AGGS];
-  assign hsh_key_lanes_o = rec_out_valid_q ? {1'b0, rec_out_lane_q} :
-                                             hsh_side_data[LANES_LO+:L2];
+  assign hsh_key_lanes_o = rec_out_valid_q ? {1'b0, rec_out_lane_q} : hsh_side_data[LANES_LO+:L2];
   assign hsh_key_last_o = rec_out_valid_q ? rec_out_last_q : hsh_side_data[LAST_BIT];
 
 endmodule

@@ -13,6 +13,7 @@ module omq_join (
   cmd_phase_flush_i,
   join_done_o,
   join_ack_o,
+  join_busy_o,
   hsh_key_valid_i,
   hsh_key_lanes_i,
   hsh_key_hash_i,
@@ -51,68 +52,69 @@ module omq_join (
   `include "omq_job.vh"
   `include "omq_stream.vh"
 
-  localparam integer CFG_W     = OMQ_SECTION_BYTES * 8;
-  localparam integer PORTS     = OMQ_TBL_PORTS;
-  localparam integer LANES     = OMQ_KEY_LANES;
-  localparam integer TAG_W     = OMQ_TBL_TAG_W;
-  localparam integer IDX_W     = OMQ_TBL_IDX_W;
-  localparam integer SLOT_W    = OMQ_TBL_PAIR_W;
-  localparam integer KEY_W     = OMQ_KEY_W;
-  localparam integer HASH_W    = OMQ_HASH_W;
-  localparam integer NULL_W    = OMQ_KEY_NULL_W;
-  localparam integer ROW_W     = OMQ_ROW_W;
-  localparam integer JTYPE_W   = OMQ_FLAG_JTYPE_HI - OMQ_FLAG_JTYPE_LO + 1;
+  localparam integer CFG_W = OMQ_SECTION_BYTES * 8;
+  localparam integer PORTS = OMQ_TBL_PORTS;
+  localparam integer LANES = OMQ_KEY_LANES;
+  localparam integer TAG_W = OMQ_TBL_TAG_W;
+  localparam integer IDX_W = OMQ_TBL_IDX_W;
+  localparam integer SLOT_W = OMQ_TBL_PAIR_W;
+  localparam integer KEY_W = OMQ_KEY_W;
+  localparam integer HASH_W = OMQ_HASH_W;
+  localparam integer NULL_W = OMQ_KEY_NULL_W;
+  localparam integer ROW_W = OMQ_ROW_W;
+  localparam integer JTYPE_W = OMQ_FLAG_JTYPE_HI - OMQ_FLAG_JTYPE_LO + 1;
   localparam integer OPCODE_LO = OMQ_DESC_OPCODE * 8;
-  localparam integer JTYPE_LO  = OMQ_DESC_FLAGS * 8 + OMQ_FLAG_JTYPE_LO;
+  localparam integer JTYPE_LO = OMQ_DESC_FLAGS * 8 + OMQ_FLAG_JTYPE_LO;
 
-  input  wire                       clk;
-  input  wire                       rst_n;
-  input  wire                       cmd_cfg_valid_i;
-  input  wire [OMQ_CFG_INDEX_W-1:0] cmd_cfg_index_i;
+  input wire clk;
+  input wire rst_n;
+  input wire cmd_cfg_valid_i;
+  input wire [OMQ_CFG_INDEX_W-1:0] cmd_cfg_index_i;
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the opcode and the join type are taken from the descriptor
-  input  wire [          CFG_W-1:0] cmd_cfg_data_i;
+  input wire [CFG_W-1:0] cmd_cfg_data_i;
   /* verilator lint_on UNUSEDSIGNAL */
-  input  wire                       cmd_phase_start_i;
-  input  wire [     OMQ_MODE_W-1:0] cmd_phase_mode_i;
-  input  wire                       cmd_phase_flush_i;
-  output wire                       join_done_o;
-  output wire                       join_ack_o;
-  input  wire                       hsh_key_valid_i;
-  input  wire [          LANES-1:0] hsh_key_lanes_i;
-  input  wire [   LANES*HASH_W-1:0] hsh_key_hash_i;
-  input  wire [    LANES*KEY_W-1:0] hsh_key_data_i;
-  input  wire [   LANES*NULL_W-1:0] hsh_key_null_i;
-  input  wire [    LANES*ROW_W-1:0] hsh_key_row_i;
-  input  wire                       hsh_key_last_i;
-  output wire                       join_key_ready_o;
-  output wire [          PORTS-1:0] join_req_valid_o;
-  output wire [          PORTS-1:0] join_req_write_o;
-  output wire [          PORTS-1:0] join_req_pair_o;
-  output wire [          PORTS-1:0] join_req_lock_o;
-  output wire [          PORTS-1:0] join_req_unlock_o;
-  output wire [    PORTS*IDX_W-1:0] join_req_entry_o;
-  output wire [   PORTS*SLOT_W-1:0] join_req_wdata_o;
-  output wire [    PORTS*TAG_W-1:0] join_req_tag_o;
-  input  wire [          PORTS-1:0] tbl_req_ready_i;
-  input  wire [          PORTS-1:0] tbl_rsp_valid_i;
-  input  wire [    PORTS*TAG_W-1:0] tbl_rsp_tag_i;
-  input  wire [   PORTS*SLOT_W-1:0] tbl_rsp_data_i;
+  input wire cmd_phase_start_i;
+  input wire [OMQ_MODE_W-1:0] cmd_phase_mode_i;
+  input wire cmd_phase_flush_i;
+  output wire join_done_o;
+  output wire join_ack_o;
+  output wire join_busy_o;
+  input wire hsh_key_valid_i;
+  input wire [LANES-1:0] hsh_key_lanes_i;
+  input wire [LANES*HASH_W-1:0] hsh_key_hash_i;
+  input wire [LANES*KEY_W-1:0] hsh_key_data_i;
+  input wire [LANES*NULL_W-1:0] hsh_key_null_i;
+  input wire [LANES*ROW_W-1:0] hsh_key_row_i;
+  input wire hsh_key_last_i;
+  output wire join_key_ready_o;
+  output wire [PORTS-1:0] join_req_valid_o;
+  output wire [PORTS-1:0] join_req_write_o;
+  output wire [PORTS-1:0] join_req_pair_o;
+  output wire [PORTS-1:0] join_req_lock_o;
+  output wire [PORTS-1:0] join_req_unlock_o;
+  output wire [PORTS*IDX_W-1:0] join_req_entry_o;
+  output wire [PORTS*SLOT_W-1:0] join_req_wdata_o;
+  output wire [PORTS*TAG_W-1:0] join_req_tag_o;
+  input wire [PORTS-1:0] tbl_req_ready_i;
+  input wire [PORTS-1:0] tbl_rsp_valid_i;
+  input wire [PORTS*TAG_W-1:0] tbl_rsp_tag_i;
+  input wire [PORTS*SLOT_W-1:0] tbl_rsp_data_i;
   /* verilator lint_off UNUSEDSIGNAL */
   // No grant comes during a sweep, so the engines need not see it
-  input  wire                       tbl_busy_i;
+  input wire tbl_busy_i;
   /* verilator lint_on UNUSEDSIGNAL */
-  input  wire [          LANES-1:0] tbl_alloc_valid_i;
-  input  wire [    LANES*IDX_W-1:0] tbl_alloc_entry_i;
-  output wire [          LANES-1:0] join_alloc_take_o;
-  input  wire                       tbl_park_valid_i;
-  input  wire [          IDX_W-1:0] tbl_park_entry_i;
-  output wire                       join_park_take_o;
-  output wire                       snk_rec_valid_o;
-  output wire [     OMQ_DATA_W-1:0] snk_rec_data_o;
+  input wire [LANES-1:0] tbl_alloc_valid_i;
+  input wire [LANES*IDX_W-1:0] tbl_alloc_entry_i;
+  output wire [LANES-1:0] join_alloc_take_o;
+  input wire tbl_park_valid_i;
+  input wire [IDX_W-1:0] tbl_park_entry_i;
+  output wire join_park_take_o;
+  output wire snk_rec_valid_o;
+  output wire [OMQ_DATA_W-1:0] snk_rec_data_o;
   output wire [OMQ_REC_BYTES_W-1:0] snk_rec_bytes_o;
   output wire [OMQ_REC_COUNT_W-1:0] snk_rec_count_o;
-  input  wire                       snk_rec_ready_i;
+  input wire snk_rec_ready_i;
 
   // Configuration and phase
   reg                     join_op_q;
@@ -147,6 +149,9 @@ module omq_join (
   wire [ PORTS*IDX_W-1:0] prb_req_entry;
   wire [ PORTS*TAG_W-1:0] prb_req_tag;
 
+  wire                    join_bld_busy;
+  wire                    join_prb_busy;
+
   // ==========================================================================
   // Configuration
   // ==========================================================================
@@ -176,8 +181,8 @@ module omq_join (
     end else begin
       join_sel_bld_q   <= join_op_q && (cmd_phase_mode_i == OMQ_MODE_BUILD_A ||
                                         cmd_phase_mode_i == OMQ_MODE_BUILD_B);
-      join_sel_b_q     <= cmd_phase_mode_i == OMQ_MODE_BUILD_B;
-      join_sel_prb_q   <= join_op_q && cmd_phase_mode_i == OMQ_MODE_PROBE;
+      join_sel_b_q <= cmd_phase_mode_i == OMQ_MODE_BUILD_B;
+      join_sel_prb_q <= join_op_q && cmd_phase_mode_i == OMQ_MODE_PROBE;
       join_idle_done_q <= cmd_phase_start_i && !join_sel_bld_q && !join_sel_prb_q;
     end
   end
@@ -205,7 +210,8 @@ module omq_join (
     end
   end
 
-  assign join_ack_o = join_ack_q;
+  assign join_ack_o  = join_ack_q;
+  assign join_busy_o = join_bld_busy || join_prb_busy;
 
   // ==========================================================================
   // Engines
@@ -219,6 +225,7 @@ module omq_join (
     .bld_flush_i      (cmd_phase_flush_i),
     .bld_done_o       (bld_done),
     .bld_ack_o        (bld_ack),
+    .bld_busy_o       (join_bld_busy),
     .hsh_key_valid_i  (hsh_key_valid_i),
     .hsh_key_lanes_i  (hsh_key_lanes_i),
     .hsh_key_hash_i   (hsh_key_hash_i),
@@ -254,6 +261,7 @@ module omq_join (
     .prb_flush_i    (cmd_phase_flush_i),
     .prb_done_o     (prb_done),
     .prb_ack_o      (prb_ack),
+    .prb_busy_o     (join_prb_busy),
     .hsh_key_valid_i(hsh_key_valid_i),
     .hsh_key_lanes_i(hsh_key_lanes_i),
     .hsh_key_hash_i (hsh_key_hash_i),

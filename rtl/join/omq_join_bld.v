@@ -10,6 +10,7 @@ module omq_join_bld (
   bld_flush_i,
   bld_done_o,
   bld_ack_o,
+  bld_busy_o,
   hsh_key_valid_i,
   hsh_key_lanes_i,
   hsh_key_hash_i,
@@ -39,63 +40,64 @@ module omq_join_bld (
 
   `include "omq_cfg.vh"
 
-  localparam integer PORTS  = OMQ_TBL_PORTS;
-  localparam integer LANES  = OMQ_KEY_LANES;
-  localparam integer TAG_W  = OMQ_TBL_TAG_W;
-  localparam integer IDX_W  = OMQ_TBL_IDX_W;
-  localparam integer ENT_W  = OMQ_TBL_ENTRY_W;
+  localparam integer PORTS = OMQ_TBL_PORTS;
+  localparam integer LANES = OMQ_KEY_LANES;
+  localparam integer TAG_W = OMQ_TBL_TAG_W;
+  localparam integer IDX_W = OMQ_TBL_IDX_W;
+  localparam integer ENT_W = OMQ_TBL_ENTRY_W;
   localparam integer SLOT_W = OMQ_TBL_PAIR_W;
-  localparam integer KEY_W  = OMQ_KEY_W;
+  localparam integer KEY_W = OMQ_KEY_W;
   localparam integer HASH_W = OMQ_HASH_W;
   localparam integer NULL_W = OMQ_KEY_NULL_W;
-  localparam integer ROW_W  = OMQ_ROW_W;
+  localparam integer ROW_W = OMQ_ROW_W;
 
   // Half the lock places go to homes, so every context can still take an
   // allocator entry while the others hold theirs.
-  localparam integer CTXS             = OMQ_TBL_LOCKS / 2;
-  localparam integer CTX_W            = $clog2(CTXS);
-  localparam integer COUNT_W          = OMQ_TBL_IDX_W + 1;
-  localparam [CTXS-1:0] CTX_ONE       = 1;
-  localparam [COUNT_W-1:0] COUNT_ONE  = 1;
+  localparam integer CTXS = OMQ_TBL_LOCKS / 2;
+  localparam integer CTX_W = $clog2(CTXS);
+  localparam integer COUNT_W = OMQ_TBL_IDX_W + 1;
+  localparam [CTXS-1:0] CTX_ONE = 1;
+  localparam [COUNT_W-1:0] COUNT_ONE = 1;
   localparam [COUNT_W-1:0] COUNT_ZERO = 0;
 
   // Ports 0 and 1 carry reads, ports 2 and 3 writes
   localparam integer RD_PORTS = 2;
   localparam integer WR_PORTS = 2;
-  localparam integer WR_BASE  = 2;
+  localparam integer WR_BASE = 2;
 
-  input  wire                    clk;
-  input  wire                    rst_n;
-  input  wire                    bld_start_i;
-  input  wire                    bld_mode_b_i;
-  input  wire                    bld_flush_i;
-  output wire                    bld_done_o;
-  output wire                    bld_ack_o;
-  input  wire                    hsh_key_valid_i;
-  input  wire [       LANES-1:0] hsh_key_lanes_i;
-  input  wire [LANES*HASH_W-1:0] hsh_key_hash_i;
-  input  wire [ LANES*KEY_W-1:0] hsh_key_data_i;
-  input  wire [LANES*NULL_W-1:0] hsh_key_null_i;
-  input  wire [ LANES*ROW_W-1:0] hsh_key_row_i;
-  input  wire                    hsh_key_last_i;
-  output wire                    bld_key_ready_o;
-  output wire [       PORTS-1:0] bld_req_valid_o;
-  output wire [       PORTS-1:0] bld_req_write_o;
-  output wire [       PORTS-1:0] bld_req_lock_o;
-  output wire [       PORTS-1:0] bld_req_unlock_o;
-  output wire [ PORTS*IDX_W-1:0] bld_req_entry_o;
+  input wire clk;
+  input wire rst_n;
+  input wire bld_start_i;
+  input wire bld_mode_b_i;
+  input wire bld_flush_i;
+  output wire bld_done_o;
+  output wire bld_ack_o;
+  output wire bld_busy_o;
+  input wire hsh_key_valid_i;
+  input wire [LANES-1:0] hsh_key_lanes_i;
+  input wire [LANES*HASH_W-1:0] hsh_key_hash_i;
+  input wire [LANES*KEY_W-1:0] hsh_key_data_i;
+  input wire [LANES*NULL_W-1:0] hsh_key_null_i;
+  input wire [LANES*ROW_W-1:0] hsh_key_row_i;
+  input wire hsh_key_last_i;
+  output wire bld_key_ready_o;
+  output wire [PORTS-1:0] bld_req_valid_o;
+  output wire [PORTS-1:0] bld_req_write_o;
+  output wire [PORTS-1:0] bld_req_lock_o;
+  output wire [PORTS-1:0] bld_req_unlock_o;
+  output wire [PORTS*IDX_W-1:0] bld_req_entry_o;
   output wire [PORTS*SLOT_W-1:0] bld_req_wdata_o;
-  output wire [ PORTS*TAG_W-1:0] bld_req_tag_o;
-  input  wire [       PORTS-1:0] tbl_req_ready_i;
-  input  wire [       PORTS-1:0] tbl_rsp_valid_i;
-  input  wire [ PORTS*TAG_W-1:0] tbl_rsp_tag_i;
-  input  wire [PORTS*SLOT_W-1:0] tbl_rsp_data_i;
-  input  wire [       LANES-1:0] tbl_alloc_valid_i;
-  input  wire [ LANES*IDX_W-1:0] tbl_alloc_entry_i;
-  output wire [       LANES-1:0] bld_alloc_take_o;
-  input  wire                    tbl_park_valid_i;
-  input  wire [       IDX_W-1:0] tbl_park_entry_i;
-  output wire                    bld_park_take_o;
+  output wire [PORTS*TAG_W-1:0] bld_req_tag_o;
+  input wire [PORTS-1:0] tbl_req_ready_i;
+  input wire [PORTS-1:0] tbl_rsp_valid_i;
+  input wire [PORTS*TAG_W-1:0] tbl_rsp_tag_i;
+  input wire [PORTS*SLOT_W-1:0] tbl_rsp_data_i;
+  input wire [LANES-1:0] tbl_alloc_valid_i;
+  input wire [LANES*IDX_W-1:0] tbl_alloc_entry_i;
+  output wire [LANES-1:0] bld_alloc_take_o;
+  input wire tbl_park_valid_i;
+  input wire [IDX_W-1:0] tbl_park_entry_i;
+  output wire bld_park_take_o;
 
   // Phase
   reg                          bld_run_a_q;
@@ -290,7 +292,7 @@ module omq_join_bld (
     .idx_o(idle_high)
   );
 
-  assign idle_two = |(ctx_idle & (ctx_idle - CTX_ONE));
+  assign idle_two        = |(ctx_idle & (ctx_idle - CTX_ONE));
 
   assign bld_key_ready_o = bld_run_a_q && !bld_last_q && idle_two;
   assign bld_key_take    = hsh_key_valid_i && bld_key_ready_o;
@@ -332,8 +334,8 @@ module omq_join_bld (
           wire same_home;
           wire home_is_entry;
 
-          assign same_home                       = ctx_home[col_ctx*IDX_W+:IDX_W] == ctx_home[row_ctx*IDX_W+:IDX_W];
-          assign home_is_entry                   = ctx_entry[col_ctx*IDX_W+:IDX_W] == ctx_home[row_ctx*IDX_W+:IDX_W];
+          assign same_home = ctx_home[col_ctx*IDX_W+:IDX_W] == ctx_home[row_ctx*IDX_W+:IDX_W];
+          assign home_is_entry = ctx_entry[col_ctx*IDX_W+:IDX_W] == ctx_home[row_ctx*IDX_W+:IDX_W];
           assign ahead[col_ctx]                  = (same_home && (ctx_home_busy[col_ctx] ||
                                                     (ctx_home_wait[col_ctx] && ctx_older[col_ctx*CTXS+row_ctx]))) ||
                                                    (home_is_entry && ctx_entry_held[col_ctx]);
@@ -459,31 +461,31 @@ module omq_join_bld (
       wire [ IDX_W-1:0] alloc_entry;
 
       // Lane 1 goes to the highest free context, lane 0 to the lowest
-      assign lane1    = bld_row_keep[1] && idle_high == ID;
-      assign row_key  = lane1 ? hsh_key_data_i[KEY_W+:KEY_W] : hsh_key_data_i[0+:KEY_W];
-      assign row_id   = lane1 ? hsh_key_row_i[ROW_W+:ROW_W] : hsh_key_row_i[0+:ROW_W];
+      assign lane1 = bld_row_keep[1] && idle_high == ID;
+      assign row_key = lane1 ? hsh_key_data_i[KEY_W+:KEY_W] : hsh_key_data_i[0+:KEY_W];
+      assign row_id = lane1 ? hsh_key_row_i[ROW_W+:ROW_W] : hsh_key_row_i[0+:ROW_W];
       assign row_hash = lane1 ? hsh_key_hash_i[HASH_W+:HASH_W] : hsh_key_hash_i[0+:HASH_W];
 
-      assign ctx_assign_row[ctx]  = bld_key_take && ((bld_row_keep[0] && idle_low == ID) || lane1);
+      assign ctx_assign_row[ctx] = bld_key_take && ((bld_row_keep[0] && idle_low == ID) || lane1);
       assign ctx_assign_park[ctx] = bld_park_take && idle_low == ID;
 
       // Port handshakes
-      assign ctx_rd_load[ctx]  = (rq_load[0] && rq_pick0 == ID) || (rq_load[1] && rq_pick1 == ID);
+      assign ctx_rd_load[ctx] = (rq_load[0] && rq_pick0 == ID) || (rq_load[1] && rq_pick1 == ID);
       assign ctx_rd_grant[ctx] = (rq_grant[0] && rq_ctx_q[0+:CTX_W] == ID) ||
                                  (rq_grant[1] && rq_ctx_q[CTX_W+:CTX_W] == ID);
-      assign ctx_wr_load[ctx]  = (wq_load[0] && wq_pick0 == ID) || (wq_load[1] && wq_pick1 == ID);
+      assign ctx_wr_load[ctx] = (wq_load[0] && wq_pick0 == ID) || (wq_load[1] && wq_pick1 == ID);
       assign ctx_wr_grant[ctx] = (wq_grant[0] && wq_ctx_q[0+:CTX_W] == ID) ||
                                  (wq_grant[1] && wq_ctx_q[CTX_W+:CTX_W] == ID);
 
       // Allocator lanes
-      assign alloc_lane1          = alloc_take[1] && alloc_high == ID;
+      assign alloc_lane1 = alloc_take[1] && alloc_high == ID;
       assign alloc_entry          = alloc_lane1 ? tbl_alloc_entry_i[IDX_W+:IDX_W] :
                                                   tbl_alloc_entry_i[0+:IDX_W];
       assign ctx_alloc_grant[ctx] = (alloc_take[0] && alloc_low == ID) || alloc_lane1;
 
       // One read in flight per context, so at most one response port matches
-      assign rsp_port1          = rsp_valid[1] && rsp_ctx[CTX_W+:CTX_W] == ID;
-      assign rsp_entry          = rsp_port1 ? rsp_data[ENT_W+:ENT_W] : rsp_data[0+:ENT_W];
+      assign rsp_port1 = rsp_valid[1] && rsp_ctx[CTX_W+:CTX_W] == ID;
+      assign rsp_entry = rsp_port1 ? rsp_data[ENT_W+:ENT_W] : rsp_data[0+:ENT_W];
       assign ctx_rsp_valid[ctx] = (rsp_valid[0] && rsp_ctx[0+:CTX_W] == ID) || rsp_port1;
 
       omq_join_bld_ctx u_ctx (
@@ -599,17 +601,25 @@ module omq_join_bld (
   end
 
   // Table port fields, zero while no request is held
-  assign bld_req_valid_o  = {wq_valid_q, rq_valid_q};
-  assign bld_req_write_o  = {wq_valid_q, {RD_PORTS{1'b0}}};
-  assign bld_req_lock_o   = {{WR_PORTS{1'b0}}, rq_lock_q};
+  assign bld_req_valid_o = {wq_valid_q, rq_valid_q};
+  assign bld_req_write_o = {wq_valid_q, {RD_PORTS{1'b0}}};
+  assign bld_req_lock_o = {{WR_PORTS{1'b0}}, rq_lock_q};
   assign bld_req_unlock_o = {wq_unlock_q, {RD_PORTS{1'b0}}};
-  assign bld_req_entry_o  = {wq_entry_q, rq_entry_q};
-  assign bld_req_tag_o    = {{(WR_PORTS * TAG_W) {1'b0}},
-                             {(TAG_W - CTX_W) {1'b0}}, rq_ctx_q[CTX_W+:CTX_W],
-                             {(TAG_W - CTX_W) {1'b0}}, rq_ctx_q[0+:CTX_W]};
-  assign bld_req_wdata_o  = {{(SLOT_W - ENT_W) {1'b0}}, wq_data_q[ENT_W+:ENT_W],
-                             {(SLOT_W - ENT_W) {1'b0}}, wq_data_q[0+:ENT_W],
-                             {(RD_PORTS * SLOT_W) {1'b0}}};
+  assign bld_req_entry_o = {wq_entry_q, rq_entry_q};
+  assign bld_req_tag_o = {
+    {(WR_PORTS * TAG_W) {1'b0}},
+    {(TAG_W - CTX_W) {1'b0}},
+    rq_ctx_q[CTX_W+:CTX_W],
+    {(TAG_W - CTX_W) {1'b0}},
+    rq_ctx_q[0+:CTX_W]
+  };
+  assign bld_req_wdata_o = {
+    {(SLOT_W - ENT_W) {1'b0}},
+    wq_data_q[ENT_W+:ENT_W],
+    {(SLOT_W - ENT_W) {1'b0}},
+    wq_data_q[0+:ENT_W],
+    {(RD_PORTS * SLOT_W) {1'b0}}
+  };
 
   // ==========================================================================
   // Responses
@@ -629,5 +639,7 @@ module omq_join_bld (
     .rsp_data_o     (rsp_data),
     .rsp_eq_o       (rsp_eq)
   );
+
+  assign bld_busy_o = bld_busy;
 
 endmodule

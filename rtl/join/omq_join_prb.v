@@ -10,6 +10,7 @@ module omq_join_prb (
   prb_flush_i,
   prb_done_o,
   prb_ack_o,
+  prb_busy_o,
   hsh_key_valid_i,
   hsh_key_lanes_i,
   hsh_key_hash_i,
@@ -66,6 +67,7 @@ module omq_join_prb (
   input wire prb_flush_i;
   output wire prb_done_o;
   output wire prb_ack_o;
+  output wire prb_busy_o;
   input wire hsh_key_valid_i;
   input wire [LANES-1:0] hsh_key_lanes_i;
   input wire [LANES*OMQ_HASH_W-1:0] hsh_key_hash_i;
@@ -673,5 +675,7 @@ module omq_join_prb (
     .snk_rec_count_o(snk_rec_count_o),
     .snk_rec_ready_i(snk_rec_ready_i)
   );
+
+  assign prb_busy_o = !prb_engine_idle || !prb_out_idle;
 
 endmodule

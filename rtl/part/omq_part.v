@@ -16,6 +16,7 @@ module omq_part (
   cmd_phase_flush_i,
   prt_done_o,
   prt_ack_o,
+  prt_busy_o,
   prt_err_o,
   prt_err_code_o,
   hsh_key_valid_i,
@@ -99,6 +100,7 @@ module omq_part (
   input wire cmd_phase_flush_i;
   output wire prt_done_o;
   output wire prt_ack_o;
+  output wire prt_busy_o;
   output wire prt_err_o;
   output wire [7:0] prt_err_code_o;
   input wire hsh_key_valid_i;
@@ -572,5 +574,8 @@ module omq_part (
   assign prt_ctx_last_o = ctx_valid_q && !ctx_end_q;
   assign prt_ctx_end_o = ctx_valid_q && ctx_end_q;
   assign prt_rows_o = region_count_q;
+
+
+  assign prt_busy_o = (state_q == ST_WALK) || (state_q == ST_LOAD) || prt_wr_valid_o || ctx_valid_q;
 
 endmodule

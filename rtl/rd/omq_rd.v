@@ -20,6 +20,7 @@ module omq_rd (
   m_axi_rlast,
   m_axi_rvalid,
   m_axi_rready,
+  pwr_en_i,
   cmd_cfg_valid_i,
   cmd_cfg_index_i,
   cmd_cfg_data_i,
@@ -32,6 +33,7 @@ module omq_rd (
   rd_ack_o,
   rd_err_o,
   rd_err_code_o,
+  rd_busy_o,
   cmd_ctl_req_valid_i,
   cmd_ctl_req_ready_o,
   cmd_ctl_req_addr_i,
@@ -100,6 +102,7 @@ module omq_rd (
   input wire m_axi_rlast;
   input wire m_axi_rvalid;
   output wire m_axi_rready;
+  input wire pwr_en_i;
 
   // Configuration and phases
   input wire cmd_cfg_valid_i;
@@ -114,6 +117,7 @@ module omq_rd (
   output wire rd_ack_o;
   output wire rd_err_o;
   output wire [CODE_W-1:0] rd_err_code_o;
+  output wire rd_busy_o;
 
   // Control reads
   input wire cmd_ctl_req_valid_i;
@@ -217,6 +221,7 @@ module omq_rd (
     .m_axi_rlast        (m_axi_rlast),
     .m_axi_rvalid       (m_axi_rvalid),
     .m_axi_rready       (m_axi_rready),
+    .pwr_en_i           (pwr_en_i),
     .cmd_cfg_valid_i    (cmd_cfg_valid_i),
     .cmd_cfg_index_i    (cmd_cfg_index_i),
     .cmd_cfg_data_i     (cmd_cfg_data_i),
@@ -229,6 +234,7 @@ module omq_rd (
     .rd_ack_o           (rd_ack_o),
     .rd_err_o           (rd_err_o),
     .rd_err_code_o      (rd_err_code_o),
+    .rd_busy_o          (rd_busy_o),
     .cmd_ctl_req_valid_i(cmd_ctl_req_valid_i),
     .cmd_ctl_req_ready_o(cmd_ctl_req_ready_o),
     .cmd_ctl_req_addr_i (cmd_ctl_req_addr_i),

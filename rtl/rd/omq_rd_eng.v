@@ -20,6 +20,7 @@ module omq_rd_eng (
   m_axi_rlast,
   m_axi_rvalid,
   m_axi_rready,
+  pwr_en_i,
   cmd_cfg_valid_i,
   cmd_cfg_index_i,
   cmd_cfg_data_i,
@@ -32,6 +33,7 @@ module omq_rd_eng (
   rd_ack_o,
   rd_err_o,
   rd_err_code_o,
+  rd_busy_o,
   cmd_ctl_req_valid_i,
   cmd_ctl_req_ready_o,
   cmd_ctl_req_addr_i,
@@ -98,6 +100,7 @@ module omq_rd_eng (
   input wire m_axi_rlast;
   input wire m_axi_rvalid;
   output wire m_axi_rready;
+  input wire pwr_en_i;
 
   // Configuration and phases
   input wire cmd_cfg_valid_i;
@@ -115,6 +118,7 @@ module omq_rd_eng (
   output wire rd_ack_o;
   output wire rd_err_o;
   output wire [CODE_W-1:0] rd_err_code_o;
+  output wire rd_busy_o;
 
   // Control reads
   input wire cmd_ctl_req_valid_i;
@@ -484,6 +488,7 @@ module omq_rd_eng (
   end
 
   assign rd_done_o     = rd_done_q;
+  assign rd_busy_o     = !rd_all_complete || !rd_ar_idle || !rd_ctl_idle;
   assign rd_ack_o      = rd_ack_q;
   assign rd_err_o      = rd_err_pulse_q;
   assign rd_err_code_o = rd_err_code_q;
@@ -617,6 +622,7 @@ module omq_rd_eng (
     .m_axi_rresp      (m_axi_rresp),
     .m_axi_rvalid     (m_axi_rvalid),
     .m_axi_rready     (m_axi_rready),
+    .pwr_en_i         (pwr_en_i),
     .rd_rob_wr_en_o   (rd_rob_wr_en),
     .rd_rob_wr_addr_o (rd_rob_wr_addr),
     .rd_rob_wr_data_o (rd_rob_wr_data),

@@ -19,6 +19,7 @@ module omq_rd_tags (
   m_axi_rresp,
   m_axi_rvalid,
   m_axi_rready,
+  pwr_en_i,
   rd_rob_wr_en_o,
   rd_rob_wr_addr_o,
   rd_rob_wr_data_o,
@@ -59,6 +60,7 @@ module omq_rd_tags (
   input wire [OMQ_RESP_W-1:0] m_axi_rresp;
   input wire m_axi_rvalid;
   output wire m_axi_rready;
+  input wire pwr_en_i;
 
   // Reorder buffer write
   output wire rd_rob_wr_en_o;
@@ -110,7 +112,7 @@ module omq_rd_tags (
       rd_r1_valid_q <= 1'b0;
     end else begin
       rd_rready_q   <= 1'b1;
-      rd_r1_valid_q <= m_axi_rvalid && rd_rready_q;
+      rd_r1_valid_q <= m_axi_rvalid && m_axi_rready;
     end
   end
 
@@ -120,7 +122,9 @@ module omq_rd_tags (
     rd_r1_resp_q <= m_axi_rresp;
   end
 
-  assign m_axi_rready = rd_rready_q;
+  // RREADY is low while the gate of omq_rd is closed, so no beat is taken
+  // at an edge the unit does not see
+  assign m_axi_rready = rd_rready_q && pwr_en_i;
 
   // --------------------------------------------------------------------------
   // Per-tag state

@@ -13,6 +13,7 @@ module omq_srt (
   cmd_phase_flush_i,
   srt_done_o,
   srt_ack_o,
+  srt_busy_o,
   srt_err_o,
   srt_err_code_o,
   srt_more_o,
@@ -78,6 +79,7 @@ module omq_srt (
   input wire cmd_phase_flush_i;
   output wire srt_done_o;
   output wire srt_ack_o;
+  output wire srt_busy_o;
   output wire srt_err_o;
   output wire [ERR_W-1:0] srt_err_code_o;
   output wire srt_more_o;
@@ -336,6 +338,7 @@ module omq_srt (
   assign srt_done_o     = srt_done_q || srt_quick_done_q;
   assign srt_more_o     = srt_more_q;
   assign srt_ack_o      = srt_ack_q;
+  assign srt_busy_o     = srt_run_gen_q || srt_merge_q || !run_idle || !mrg_idle || !out_idle;
   assign srt_err_o      = 1'b0;
   assign srt_err_code_o = {ERR_W{1'b0}};
 

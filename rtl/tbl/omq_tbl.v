@@ -8,6 +8,7 @@ module omq_tbl (
   cmd_phase_start_i,
   cmd_phase_mode_i,
   tbl_busy_o,
+  tbl_work_o,
   tbl_req_valid_i,
   tbl_req_write_i,
   tbl_req_pair_i,
@@ -59,6 +60,7 @@ module omq_tbl (
   input wire cmd_phase_start_i;
   input wire [MODE_W-1:0] cmd_phase_mode_i;
   output wire tbl_busy_o;
+  output wire tbl_work_o;
   input wire [PORTS-1:0] tbl_req_valid_i;
   input wire [PORTS-1:0] tbl_req_write_i;
   input wire [PORTS-1:0] tbl_req_pair_i;
@@ -178,19 +180,20 @@ module omq_tbl (
 
   assign tbl_job_start   = cmd_phase_start_i && ((cmd_phase_mode_i == OMQ_MODE_BUILD_A) ||
                                                  (cmd_phase_mode_i == OMQ_MODE_AGGREGATE));
-  assign tbl_walk_group  = cmd_phase_mode_i == OMQ_MODE_GROUP_OUT;
+  assign tbl_walk_group = cmd_phase_mode_i == OMQ_MODE_GROUP_OUT;
   assign tbl_walk_start  = cmd_phase_start_i && ((cmd_phase_mode_i == OMQ_MODE_BUILD_B) ||
                                                  tbl_walk_group);
-  assign tbl_walk_stop   = cmd_phase_start_i && !tbl_walk_start;
+  assign tbl_walk_stop = cmd_phase_start_i && !tbl_walk_start;
   assign tbl_sweep_start = tbl_job_start && (tbl_epoch_q == EPOCH_LAST);
 
-  // The epoch skips 0 on a wrap, and the sweep after reset leaves it at 0
-  // for the first job start to advance
+  // The epoch skips 0 on a wrap. It resets to its last value, so the first
+  // BUILD_A or AGGREGATE after reset sweeps the banks as a wrap does and an
+  // idle engine leaves reset with nothing to do.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tbl_epoch_q     <= {EPOCH_W{1'b0}};
+      tbl_epoch_q     <= EPOCH_LAST;
       tbl_group_q     <= 1'b0;
-      tbl_sweep_q     <= 1'b1;
+      tbl_sweep_q     <= 1'b0;
       tbl_sweep_row_q <= {ROW_W{1'b0}};
     end else begin
       if (tbl_job_start) begin
@@ -382,13 +385,13 @@ module omq_tbl (
         wdata[OMQ_ENT_EPOCH_LO+:EPOCH_W] = tbl_epoch_q & {EPOCH_W{we}};
       end
 
-      assign tbl_bank_en[gbank] = tbl_sweep_q || (|(low_hit | high_hit));
+      assign tbl_bank_en[gbank]                 = tbl_sweep_q || (|(low_hit | high_hit));
       // The epoch is gated by each bank's own write enable, so that no one
       // net drives the epoch bits of every macro
-      assign we = |((low_hit | high_hit) & tbl_write_s1);
-      assign tbl_bank_we[gbank] = tbl_sweep_q || we;
-      assign tbl_bank_rd[gbank] = tbl_bank_en[gbank] && !tbl_bank_we[gbank];
-      assign tbl_bank_row[gbank*ROW_W+:ROW_W] = tbl_sweep_q ? tbl_sweep_row_q : row;
+      assign we                                 = |((low_hit | high_hit) & tbl_write_s1);
+      assign tbl_bank_we[gbank]                 = tbl_sweep_q || we;
+      assign tbl_bank_rd[gbank]                 = tbl_bank_en[gbank] && !tbl_bank_we[gbank];
+      assign tbl_bank_row[gbank*ROW_W+:ROW_W]   = tbl_sweep_q ? tbl_sweep_row_q : row;
       assign tbl_bank_wdata[gbank*ENT_W+:ENT_W] = tbl_sweep_q ? {ENT_W{1'b0}} : wdata;
 
       omq_ram_1p #(
@@ -561,5 +564,9 @@ module omq_tbl (
     .walk_entry_o   (tbl_park_entry_o),
     .walk_take_i    (tbl_park_take_i)
   );
+
+  // Work for the clock enable: the sweep, the bitmap queue and reads in flight
+  assign tbl_work_o = tbl_sweep_q || !tbl_bmp_idle || (|tbl_valid_s1) || (|tbl_valid_s2) ||
+                      (|tbl_valid_s3);
 
 endmodule

@@ -75,42 +75,6 @@ module omq_top (
   `include "omq_stream.vh"
 
   // ==========================================================================
-  // Reset and Q-channel
-  // ==========================================================================
-
-  wire top_rst_n;
-  wire top_qch_run;
-  wire top_cmd_busy;
-  reg  top_qactive_q;
-
-  omq_rst_sync u_rst_sync (
-    .clk    (clk),
-    .rst_n_i(rst_n),
-    .rst_n_o(top_rst_n)
-  );
-
-  // No power control in this release, so every request is denied
-  omq_qch u_qch (
-    .clk        (clk),
-    .rst_n      (top_rst_n),
-    .qreqn_i    (qreqn),
-    .accept_ok_i(1'b0),
-    .qacceptn_o (qacceptn),
-    .qdeny_o    (qdeny),
-    .qch_run_o  (top_qch_run)
-  );
-
-  always @(posedge clk or negedge top_rst_n) begin
-    if (!top_rst_n) begin
-      top_qactive_q <= 1'b0;
-    end else begin
-      top_qactive_q <= top_cmd_busy;
-    end
-  end
-
-  assign qactive = top_qactive_q;
-
-  // ==========================================================================
   // Internal streams
   // ==========================================================================
 
@@ -313,6 +277,19 @@ module omq_top (
   wire                                            agg_park_take;
 
   // Unit status
+  wire [                           OMQ_UNITS-1:0] unit_done_raw;
+  wire [                           OMQ_UNITS-1:0] unit_ack_raw;
+  wire [                           OMQ_UNITS-1:0] unit_err_raw;
+  wire [                             OMQ_UNITS:0] unit_busy;
+  wire                                            rd_busy;
+  wire                                            flt_busy;
+  wire                                            wr_busy;
+  wire                                            hsh_busy;
+  wire                                            join_busy;
+  wire                                            agg_busy;
+  wire                                            srt_busy;
+  wire                                            prt_busy;
+  wire                                            tbl_work;
   wire                                            rd_done;
   wire                                            rd_ack;
   wire                                            rd_err;
@@ -341,14 +318,20 @@ module omq_top (
   wire                                            prt_err;
   wire [                                     7:0] prt_err_code;
 
-  // The LIKE unit of a later release acknowledges at once
-  assign unit_done = {
-    prt_done, srt_done, agg_done, join_done, hsh_done, 1'b1, wr_done, flt_done, rd_done
+  // The LIKE unit of a later release never takes part, so omq_pwr answers
+  // for it
+  assign unit_done_raw = {
+    prt_done, srt_done, agg_done, join_done, hsh_done, 1'b0, wr_done, flt_done, rd_done
   };
-  assign unit_ack = {prt_ack, srt_ack, agg_ack, join_ack, hsh_ack, 1'b1, wr_ack, flt_ack, rd_ack};
-  assign unit_err = {prt_err, srt_err, agg_err, 3'b000, wr_err, 1'b0, rd_err};
+  assign unit_ack_raw = {
+    prt_ack, srt_ack, agg_ack, join_ack, hsh_ack, 1'b0, wr_ack, flt_ack, rd_ack
+  };
+  assign unit_err_raw = {prt_err, srt_err, agg_err, 3'b000, wr_err, 1'b0, rd_err};
   assign unit_err_code = {
     prt_err_code, srt_err_code, agg_err_code, 24'd0, wr_err_code, 8'd0, rd_err_code
+  };
+  assign unit_busy = {
+    tbl_work, prt_busy, srt_busy, agg_busy, join_busy, hsh_busy, 1'b0, wr_busy, flt_busy, rd_busy
   };
 
   assign rd_str_ready = 1'b1;
@@ -401,11 +384,179 @@ module omq_top (
                           ({OMQ_REC_COUNT_W{prt_rec_valid}} & prt_rec_count);
 
   // ==========================================================================
+  // Reset, power control and clock gates
+  // ==========================================================================
+
+  localparam integer GATES = OMQ_UNITS + 2;
+  localparam integer GATE_TBL = OMQ_UNITS;
+  localparam integer GATE_CMD = OMQ_UNITS + 1;
+
+  wire                 top_rst_n;
+  wire [    GATES-1:0] pwr_en;
+  wire                 pwr_qch_run;
+  wire                 pwr_lite_open;
+  wire                 cmd_job;
+  wire                 cmd_work;
+  wire                 cmd_run;
+  wire                 cmd_lite_busy;
+  wire                 cmd_fetch;
+  wire                 cmd_cfg_open;
+  wire [OMQ_UNITS-1:0] cmd_job_units;
+  wire                 cmd_phase;
+  wire                 cmd_record;
+  wire                 cmd_gclk;
+  wire                 rd_gclk;
+  wire                 flt_gclk;
+  wire                 wr_gclk;
+  wire                 hsh_gclk;
+  wire                 join_gclk;
+  wire                 agg_gclk;
+  wire                 srt_gclk;
+  wire                 part_gclk;
+  wire                 tbl_gclk;
+
+  // The LIKE gate has no load until omq_like is present
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                 like_gclk;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  omq_rst_sync u_rst_sync (
+    .clk    (clk),
+    .rst_n_i(rst_n),
+    .rst_n_o(top_rst_n)
+  );
+
+  omq_pwr u_pwr (
+    .clk              (clk),
+    .rst_n            (top_rst_n),
+    .qreqn            (qreqn),
+    .qacceptn         (qacceptn),
+    .qdeny            (qdeny),
+    .qactive          (qactive),
+    .s_axil_awvalid   (s_axil_awvalid),
+    .s_axil_wvalid    (s_axil_wvalid),
+    .s_axil_arvalid   (s_axil_arvalid),
+    .m_axi_arvalid    (m_axi_arvalid),
+    .m_axi_arready    (m_axi_arready),
+    .m_axi_rvalid     (m_axi_rvalid),
+    .m_axi_rready     (m_axi_rready),
+    .m_axi_rlast      (m_axi_rlast),
+    .m_axi_awvalid    (m_axi_awvalid),
+    .m_axi_awready    (m_axi_awready),
+    .m_axi_wvalid     (m_axi_wvalid),
+    .m_axi_bvalid     (m_axi_bvalid),
+    .m_axi_bready     (m_axi_bready),
+    .cmd_job_i        (cmd_job),
+    .cmd_work_i       (cmd_work),
+    .cmd_run_i        (cmd_run),
+    .cmd_lite_busy_i  (cmd_lite_busy),
+    .cmd_fetch_i      (cmd_fetch),
+    .cmd_cfg_open_i   (cmd_cfg_open),
+    .cmd_job_units_i  (cmd_job_units),
+    .cmd_phase_i      (cmd_phase),
+    .cmd_phase_mode_i (cmd_phase_mode),
+    .cmd_phase_spill_i(cmd_phase_spill),
+    .cmd_record_i     (cmd_record),
+    .cmd_phase_start_i(cmd_phase_start),
+    .cmd_phase_drain_i(cmd_phase_drain),
+    .cmd_phase_flush_i(cmd_phase_flush),
+    .cmd_wr_flush_i   (cmd_wr_flush),
+    .unit_busy_i      (unit_busy),
+    .unit_done_i      (unit_done_raw),
+    .unit_ack_i       (unit_ack_raw),
+    .unit_err_i       (unit_err_raw),
+    .pwr_done_o       (unit_done),
+    .pwr_ack_o        (unit_ack),
+    .pwr_err_o        (unit_err),
+    .pwr_en_o         (pwr_en),
+    .pwr_qch_run_o    (pwr_qch_run),
+    .pwr_lite_open_o  (pwr_lite_open)
+  );
+
+  // No scan port in this release, so test_en_i is tied low
+  omq_cg u_cg_cmd (
+    .clk      (clk),
+    .en_i     (pwr_en[GATE_CMD]),
+    .test_en_i(1'b0),
+    .gclk_o   (cmd_gclk)
+  );
+
+  omq_cg u_cg_rd (
+    .clk      (clk),
+    .en_i     (pwr_en[OMQ_UNIT_RD]),
+    .test_en_i(1'b0),
+    .gclk_o   (rd_gclk)
+  );
+
+  omq_cg u_cg_flt (
+    .clk      (clk),
+    .en_i     (pwr_en[OMQ_UNIT_FLT]),
+    .test_en_i(1'b0),
+    .gclk_o   (flt_gclk)
+  );
+
+  omq_cg u_cg_wr (
+    .clk      (clk),
+    .en_i     (pwr_en[OMQ_UNIT_WR]),
+    .test_en_i(1'b0),
+    .gclk_o   (wr_gclk)
+  );
+
+  omq_cg u_cg_like (
+    .clk      (clk),
+    .en_i     (pwr_en[OMQ_UNIT_LIKE]),
+    .test_en_i(1'b0),
+    .gclk_o   (like_gclk)
+  );
+
+  omq_cg u_cg_hsh (
+    .clk      (clk),
+    .en_i     (pwr_en[OMQ_UNIT_HSH]),
+    .test_en_i(1'b0),
+    .gclk_o   (hsh_gclk)
+  );
+
+  omq_cg u_cg_join (
+    .clk      (clk),
+    .en_i     (pwr_en[OMQ_UNIT_JOIN]),
+    .test_en_i(1'b0),
+    .gclk_o   (join_gclk)
+  );
+
+  omq_cg u_cg_agg (
+    .clk      (clk),
+    .en_i     (pwr_en[OMQ_UNIT_AGG]),
+    .test_en_i(1'b0),
+    .gclk_o   (agg_gclk)
+  );
+
+  omq_cg u_cg_srt (
+    .clk      (clk),
+    .en_i     (pwr_en[OMQ_UNIT_SRT]),
+    .test_en_i(1'b0),
+    .gclk_o   (srt_gclk)
+  );
+
+  omq_cg u_cg_part (
+    .clk      (clk),
+    .en_i     (pwr_en[OMQ_UNIT_PART]),
+    .test_en_i(1'b0),
+    .gclk_o   (part_gclk)
+  );
+
+  omq_cg u_cg_tbl (
+    .clk      (clk),
+    .en_i     (pwr_en[GATE_TBL]),
+    .test_en_i(1'b0),
+    .gclk_o   (tbl_gclk)
+  );
+
+  // ==========================================================================
   // Command unit
   // ==========================================================================
 
   omq_cmd u_cmd (
-    .clk                (clk),
+    .clk                (cmd_gclk),
     .rst_n              (top_rst_n),
     .s_axil_awaddr      (s_axil_awaddr),
     .s_axil_awprot      (s_axil_awprot),
@@ -427,8 +578,17 @@ module omq_top (
     .s_axil_rvalid      (s_axil_rvalid),
     .s_axil_rready      (s_axil_rready),
     .irq                (irq),
-    .qch_run_i          (top_qch_run),
-    .cmd_busy_o         (top_cmd_busy),
+    .qch_run_i          (pwr_qch_run),
+    .pwr_lite_open_i    (pwr_lite_open),
+    .cmd_job_o          (cmd_job),
+    .cmd_work_o         (cmd_work),
+    .cmd_run_o          (cmd_run),
+    .cmd_lite_busy_o    (cmd_lite_busy),
+    .cmd_fetch_o        (cmd_fetch),
+    .cmd_cfg_open_o     (cmd_cfg_open),
+    .cmd_job_units_o    (cmd_job_units),
+    .cmd_phase_o        (cmd_phase),
+    .cmd_record_o       (cmd_record),
     .cmd_ctl_req_valid_o(cmd_ctl_req_valid),
     .cmd_ctl_req_ready_i(cmd_ctl_req_ready),
     .cmd_ctl_req_addr_o (cmd_ctl_req_addr),
@@ -469,7 +629,7 @@ module omq_top (
   // ==========================================================================
 
   omq_rd u_rd (
-    .clk                (clk),
+    .clk                (rd_gclk),
     .rst_n              (top_rst_n),
     .m_axi_arid         (m_axi_arid),
     .m_axi_araddr       (m_axi_araddr),
@@ -486,6 +646,7 @@ module omq_top (
     .m_axi_rlast        (m_axi_rlast),
     .m_axi_rvalid       (m_axi_rvalid),
     .m_axi_rready       (m_axi_rready),
+    .pwr_en_i           (pwr_en[OMQ_UNIT_RD]),
     .cmd_cfg_valid_i    (cmd_cfg_valid),
     .cmd_cfg_index_i    (cmd_cfg_index),
     .cmd_cfg_data_i     (cmd_cfg_data),
@@ -498,6 +659,7 @@ module omq_top (
     .rd_ack_o           (rd_ack),
     .rd_err_o           (rd_err),
     .rd_err_code_o      (rd_err_code),
+    .rd_busy_o          (rd_busy),
     .cmd_ctl_req_valid_i(cmd_ctl_req_valid),
     .cmd_ctl_req_ready_o(cmd_ctl_req_ready),
     .cmd_ctl_req_addr_i (cmd_ctl_req_addr),
@@ -541,7 +703,7 @@ module omq_top (
   // ==========================================================================
 
   omq_flt u_flt (
-    .clk                 (clk),
+    .clk                 (flt_gclk),
     .rst_n               (top_rst_n),
     .cmd_cfg_valid_i     (cmd_cfg_valid),
     .cmd_cfg_index_i     (cmd_cfg_index),
@@ -553,6 +715,7 @@ module omq_top (
     .cmd_phase_flush_i   (cmd_phase_flush),
     .flt_done_o          (flt_done),
     .flt_ack_o           (flt_ack),
+    .flt_busy_o          (flt_busy),
     .rd_bat_valid_i      (rd_bat_valid),
     .rd_bat_ready_o      (rd_bat_ready),
     .rd_bat_data_i       (rd_bat_data),
@@ -583,7 +746,7 @@ module omq_top (
   // ==========================================================================
 
   omq_hsh u_hsh (
-    .clk                 (clk),
+    .clk                 (hsh_gclk),
     .rst_n               (top_rst_n),
     .cmd_cfg_valid_i     (cmd_cfg_valid),
     .cmd_cfg_index_i     (cmd_cfg_index),
@@ -595,6 +758,7 @@ module omq_top (
     .cmd_phase_flush_i   (cmd_phase_flush),
     .hsh_done_o          (hsh_done),
     .hsh_ack_o           (hsh_ack),
+    .hsh_busy_o          (hsh_busy),
     .flt_sel_valid_i     (flt_sel_valid),
     .flt_sel_data_i      (flt_sel_data),
     .flt_sel_null_i      (flt_sel_null),
@@ -628,11 +792,12 @@ module omq_top (
   // ==========================================================================
 
   omq_tbl u_tbl (
-    .clk              (clk),
+    .clk              (tbl_gclk),
     .rst_n            (top_rst_n),
     .cmd_phase_start_i(cmd_phase_start),
     .cmd_phase_mode_i (cmd_phase_mode),
     .tbl_busy_o       (tbl_busy),
+    .tbl_work_o       (tbl_work),
     .tbl_req_valid_i  (tbl_req_valid),
     .tbl_req_write_i  (tbl_req_write),
     .tbl_req_pair_i   (tbl_req_pair),
@@ -658,7 +823,7 @@ module omq_top (
   // ==========================================================================
 
   omq_join u_join (
-    .clk              (clk),
+    .clk              (join_gclk),
     .rst_n            (top_rst_n),
     .cmd_cfg_valid_i  (cmd_cfg_valid),
     .cmd_cfg_index_i  (cmd_cfg_index),
@@ -668,6 +833,7 @@ module omq_top (
     .cmd_phase_flush_i(cmd_phase_flush),
     .join_done_o      (join_done),
     .join_ack_o       (join_ack),
+    .join_busy_o      (join_busy),
     .hsh_key_valid_i  (hsh_key_valid),
     .hsh_key_lanes_i  (hsh_key_lanes),
     .hsh_key_hash_i   (hsh_key_hash),
@@ -707,7 +873,7 @@ module omq_top (
   // ==========================================================================
 
   omq_agg u_agg (
-    .clk               (clk),
+    .clk               (agg_gclk),
     .rst_n             (top_rst_n),
     .cmd_cfg_valid_i   (cmd_cfg_valid),
     .cmd_cfg_index_i   (cmd_cfg_index),
@@ -717,6 +883,7 @@ module omq_top (
     .cmd_phase_flush_i (cmd_phase_flush),
     .agg_done_o        (agg_done),
     .agg_ack_o         (agg_ack),
+    .agg_busy_o        (agg_busy),
     .agg_err_o         (agg_err),
     .agg_err_code_o    (agg_err_code),
     .hsh_key_valid_i   (hsh_key_valid),
@@ -759,7 +926,7 @@ module omq_top (
   // ==========================================================================
 
   omq_srt u_srt (
-    .clk                 (clk),
+    .clk                 (srt_gclk),
     .rst_n               (top_rst_n),
     .cmd_cfg_valid_i     (cmd_cfg_valid),
     .cmd_cfg_index_i     (cmd_cfg_index),
@@ -769,6 +936,7 @@ module omq_top (
     .cmd_phase_flush_i   (cmd_phase_flush),
     .srt_done_o          (srt_done),
     .srt_ack_o           (srt_ack),
+    .srt_busy_o          (srt_busy),
     .srt_err_o           (srt_err),
     .srt_err_code_o      (srt_err_code),
     .srt_more_o          (srt_more),
@@ -810,7 +978,7 @@ module omq_top (
   // ==========================================================================
 
   omq_part u_part (
-    .clk               (clk),
+    .clk               (part_gclk),
     .rst_n             (top_rst_n),
     .cmd_cfg_valid_i   (cmd_cfg_valid),
     .cmd_cfg_index_i   (cmd_cfg_index),
@@ -823,6 +991,7 @@ module omq_top (
     .cmd_phase_flush_i (cmd_phase_flush),
     .prt_done_o        (prt_done),
     .prt_ack_o         (prt_ack),
+    .prt_busy_o        (prt_busy),
     .prt_err_o         (prt_err),
     .prt_err_code_o    (prt_err_code),
     .hsh_key_valid_i   (hsh_key_valid),
@@ -861,7 +1030,7 @@ module omq_top (
   // ==========================================================================
 
   omq_wr u_wr (
-    .clk                 (clk),
+    .clk                 (wr_gclk),
     .rst_n               (top_rst_n),
     .m_axi_awid          (m_axi_awid),
     .m_axi_awaddr        (m_axi_awaddr),
@@ -881,6 +1050,7 @@ module omq_top (
     .m_axi_bresp         (m_axi_bresp),
     .m_axi_bvalid        (m_axi_bvalid),
     .m_axi_bready        (m_axi_bready),
+    .pwr_en_i            (pwr_en[OMQ_UNIT_WR]),
     .cmd_cfg_valid_i     (cmd_cfg_valid),
     .cmd_cfg_index_i     (cmd_cfg_index),
     .cmd_cfg_data_i      (cmd_cfg_data),
@@ -893,6 +1063,7 @@ module omq_top (
     .wr_ack_o            (wr_ack),
     .wr_err_o            (wr_err),
     .wr_err_code_o       (wr_err_code),
+    .wr_busy_o           (wr_busy),
     .flt_sel_valid_i     (flt_sel_valid),
     .flt_sel_ready_o     (wr_sel_ready),
     .flt_sel_data_i      (flt_sel_data),

@@ -23,6 +23,7 @@ module omq_wr (
   m_axi_bresp,
   m_axi_bvalid,
   m_axi_bready,
+  pwr_en_i,
   cmd_cfg_valid_i,
   cmd_cfg_index_i,
   cmd_cfg_data_i,
@@ -35,6 +36,7 @@ module omq_wr (
   wr_ack_o,
   wr_err_o,
   wr_err_code_o,
+  wr_busy_o,
   flt_sel_valid_i,
   flt_sel_ready_o,
   flt_sel_data_i,
@@ -102,6 +104,7 @@ module omq_wr (
   input wire [OMQ_RESP_W-1:0] m_axi_bresp;
   input wire m_axi_bvalid;
   output wire m_axi_bready;
+  input wire pwr_en_i;
 
   // Configuration and phases
   input wire cmd_cfg_valid_i;
@@ -116,6 +119,7 @@ module omq_wr (
   output wire wr_ack_o;
   output wire wr_err_o;
   output wire [CODE_W-1:0] wr_err_code_o;
+  output wire wr_busy_o;
 
   // Selected batch stream
   input wire flt_sel_valid_i;
@@ -424,6 +428,7 @@ module omq_wr (
   assign wr_ack_o      = wr_ack_q;
   assign wr_err_o      = wr_err_out_q;
   assign wr_err_code_o = wr_err_code_q;
+  assign wr_busy_o     = !write_idle || !axi_quiet;
 
   // ==========================================================================
   // Compaction
@@ -769,6 +774,7 @@ module omq_wr (
     .m_axi_bresp     (m_axi_bresp),
     .m_axi_bvalid    (m_axi_bvalid),
     .m_axi_bready    (m_axi_bready),
+    .pwr_en_i        (pwr_en_i),
     .axi_aq_valid_i  (aq_valid),
     .axi_aq_ready_o  (aq_ready),
     .axi_aq_addr_i   (aq_addr),

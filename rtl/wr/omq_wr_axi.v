@@ -23,6 +23,7 @@ module omq_wr_axi (
   m_axi_bresp,
   m_axi_bvalid,
   m_axi_bready,
+  pwr_en_i,
   axi_aq_valid_i,
   axi_aq_ready_o,
   axi_aq_addr_i,
@@ -74,6 +75,7 @@ module omq_wr_axi (
   input wire [OMQ_RESP_W-1:0] m_axi_bresp;
   input wire m_axi_bvalid;
   output wire m_axi_bready;
+  input wire pwr_en_i;
 
   // Bursts and beats from the combining buffer
   input wire axi_aq_valid_i;
@@ -147,11 +149,25 @@ module omq_wr_axi (
                      (axi_data_out_q == {OUT_W{1'b0}});
   assign aw_load = data_load || rec_load;
 
-  assign b_hs = m_axi_bvalid;
+  assign b_hs = m_axi_bvalid && m_axi_bready;
   assign b_data = b_hs && !m_axi_bid[REC_ID_BIT];
   assign w_hs = m_axi_wvalid && m_axi_wready;
   assign w_burst_end = w_hs && m_axi_wlast;
   assign w_purge = axi_purge_i && !axi_aw_valid_q && (axi_wcredit_q == {CREDIT_W{1'b0}});
+
+  // BREADY is low in reset, in the first cycle after it and while the gate
+  // of omq_wr is closed, so no response is taken at an edge the unit misses
+  reg axi_bready_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      axi_bready_q <= 1'b0;
+    end else begin
+      axi_bready_q <= 1'b1;
+    end
+  end
+
+  assign m_axi_bready = axi_bready_q && pwr_en_i;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -240,7 +256,6 @@ module omq_wr_axi (
     end
   end
 
-  assign m_axi_bready = 1'b1;
   assign cmd_cmpl_ready_o = rec_load;
   assign wr_cmpl_done_o = axi_cmpl_done_q;
   assign wr_cmpl_resp_o = axi_cmpl_resp_q;
