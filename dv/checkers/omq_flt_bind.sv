@@ -31,5 +31,9 @@ bind omq_flt omq_flt_chk u_omq_flt_chk (
     .flt_sel_row_o       (flt_sel_row_o),
     .flt_sel_beat_o      (flt_sel_beat_o),
     .flt_sel_last_beat_o (flt_sel_last_beat_o),
-    .flt_sel_last_batch_o(flt_sel_last_batch_o)
+    .flt_sel_last_batch_o(flt_sel_last_batch_o),
+    .flt_data_s1         (flt_data_s1),
+    .flt_data_s2         (flt_data_s2),
+    .flt_valid_s1        (flt_valid_s1),
+    .flt_lanes_s1        (flt_lanes_s1)
 );

@@ -31,7 +31,11 @@ module omq_flt_chk (
     input logic [ 31:0] flt_sel_row_o,
     input logic [  2:0] flt_sel_beat_o,
     input logic         flt_sel_last_beat_o,
-    input logic         flt_sel_last_batch_o
+    input logic         flt_sel_last_batch_o,
+    input logic [511:0] flt_data_s1,
+    input logic [511:0] flt_data_s2,
+    input logic         flt_valid_s1,
+    input logic [  7:0] flt_lanes_s1
 );
 
   localparam int PAY_W = 621;
@@ -199,6 +203,20 @@ module omq_flt_chk (
         chk_beat_q     <= flt_sel_beat_o;
       end
     end
+  end
+
+  // Operand isolation: a lane without a row keeps its operands
+  for (genvar lane = 0; lane < 8; lane++) begin : g_hold
+    a_hold_s1 :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     !(rd_bat_valid_i && rd_bat_ready_o && rd_bat_lanes_i[lane]) |=>
+                     $stable(flt_data_s1[lane*64+:64]))
+    else $error("omq_flt_chk: encoder operand of lane %0d changed without a row", lane);
+
+    a_hold_s2 :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     !(flt_valid_s1 && flt_lanes_s1[lane]) |=> $stable(flt_data_s2[lane*64+:64]))
+    else $error("omq_flt_chk: compare operand of lane %0d changed without a row", lane);
   end
 
 endmodule

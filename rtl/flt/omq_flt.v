@@ -15,6 +15,7 @@ module omq_flt (
   cmd_phase_flush_i,
   flt_done_o,
   flt_ack_o,
+  flt_busy_o,
   rd_bat_valid_i,
   rd_bat_ready_o,
   rd_bat_data_i,
@@ -56,6 +57,7 @@ module omq_flt (
   input wire cmd_phase_flush_i;
   output wire flt_done_o;
   output wire flt_ack_o;
+  output wire flt_busy_o;
   input wire rd_bat_valid_i;
   output wire rd_bat_ready_o;
   input wire [OMQ_BATCH_W-1:0] rd_bat_data_i;
@@ -117,6 +119,8 @@ module omq_flt (
   wire                                     flt_out_last;
 
   // Compare pipeline
+  wire                                     flt_tree_busy;
+  wire                                     flt_buf_busy;
   reg                                      flt_valid_s1;
   reg  [                  OMQ_BATCH_W-1:0] flt_data_s1;
   reg  [                   OMQ_NULL_W-1:0] flt_null_s1;
@@ -231,15 +235,17 @@ module omq_flt (
     end
   end
 
-  assign flt_done_o     = flt_done_q;
-  assign flt_ack_o      = flt_ack_q;
+  assign flt_done_o = flt_done_q;
+  assign flt_busy_o     = flt_valid_s1 || flt_valid_s2 || flt_valid_s3 || flt_valid_s4 ||
+                          flt_tree_busy || flt_buf_busy;
+  assign flt_ack_o = flt_ack_q;
 
   // ==========================================================================
   // Input and lane encoding
   // ==========================================================================
 
   assign rd_bat_ready_o = flt_in_ready && flt_run_q && !cmd_phase_flush_i;
-  assign flt_accept     = rd_bat_valid_i && rd_bat_ready_o;
+  assign flt_accept = rd_bat_valid_i && rd_bat_ready_o;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -255,9 +261,23 @@ module omq_flt (
     end
   end
 
+  // Operand isolation: a lane without a row keeps the operands of the
+  // encoders and the leaf compares, and its results are masked by its lane
+  // bit further on
+  genvar lane;
+  for (lane = 0; lane < OMQ_LANES; lane = lane + 1) begin : g_hold
+    always @(posedge clk) begin
+      if (flt_accept && rd_bat_lanes_i[lane]) begin
+        flt_data_s1[lane*OMQ_LANE_W+:OMQ_LANE_W] <= rd_bat_data_i[lane*OMQ_LANE_W+:OMQ_LANE_W];
+      end
+      if (flt_valid_s1 && flt_lanes_s1[lane]) begin
+        flt_data_s2[lane*OMQ_LANE_W+:OMQ_LANE_W] <= flt_ord_s1[lane*OMQ_LANE_W+:OMQ_LANE_W];
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (flt_accept) begin
-      flt_data_s1  <= rd_bat_data_i;
       flt_null_s1  <= rd_bat_null_i;
       flt_lanes_s1 <= rd_bat_lanes_i;
       flt_beat_s1  <= rd_bat_beat_i;
@@ -265,7 +285,6 @@ module omq_flt (
     end
   end
 
-  genvar lane;
   for (lane = 0; lane < OMQ_LANES; lane = lane + 1) begin : g_ord
     omq_flt_ord u_ord (
       .ord_value_i (flt_data_s1[lane*OMQ_LANE_W+:OMQ_LANE_W]),
@@ -276,7 +295,6 @@ module omq_flt (
   end
 
   always @(posedge clk) begin
-    flt_data_s2  <= flt_ord_s1;
     flt_null_s2  <= flt_null_s1;
     flt_lanes_s2 <= flt_lanes_s1;
     flt_beat_s2  <= flt_beat_s1;
@@ -332,7 +350,8 @@ module omq_flt (
     .tree_root_i          (flt_root),
     .tree_root_not_i      (flt_root_not),
     .tree_valid_o         (flt_mask_valid),
-    .tree_sel_o           (flt_mask)
+    .tree_sel_o           (flt_mask),
+    .tree_busy_o          (flt_tree_busy)
   );
 
   // ==========================================================================
@@ -368,7 +387,8 @@ module omq_flt (
     .buf_out_valid_o(flt_sel_valid_o),
     .buf_out_ready_i(flt_sel_ready_i),
     .buf_out_data_o(flt_out_data),
-    .buf_out_mask_o(flt_sel_mask_o)
+    .buf_out_mask_o(flt_sel_mask_o),
+    .buf_busy_o(flt_buf_busy)
   );
 
   assign {flt_sel_last_batch_o, flt_sel_last_beat_o, flt_sel_beat_o, flt_sel_row_o,

@@ -23,7 +23,8 @@ module omq_flt_buf #(
   buf_out_valid_o,
   buf_out_ready_i,
   buf_out_data_o,
-  buf_out_mask_o
+  buf_out_mask_o,
+  buf_busy_o
 );
 
   `include "omq_cfg.vh"
@@ -47,6 +48,7 @@ module omq_flt_buf #(
   input wire buf_out_ready_i;
   output wire [PAY_W-1:0] buf_out_data_o;
   output wire [OMQ_LANES-1:0] buf_out_mask_o;
+  output wire buf_busy_o;
 
   localparam integer DEPTH = 32;
   localparam integer ADDR_W = 5;
@@ -295,7 +297,10 @@ module omq_flt_buf #(
   end
 
   assign buf_out_valid_o = buf_main_valid_q;
-  assign buf_out_data_o  = buf_main_q[PAY_W-1:0];
-  assign buf_out_mask_o  = buf_main_q[OUT_W-1:PAY_W];
+  assign buf_out_data_o = buf_main_q[PAY_W-1:0];
+  assign buf_out_mask_o = buf_main_q[OUT_W-1:PAY_W];
+
+  assign buf_busy_o = (buf_count_q != {COUNT_W{1'b0}}) || (buf_mask_count_q != {COUNT_W{1'b0}}) ||
+                      buf_rd_valid_q || buf_main_valid_q || buf_skid_valid_q || buf_lk_valid_q;
 
 endmodule

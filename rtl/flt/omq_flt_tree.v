@@ -19,6 +19,7 @@ module omq_flt_tree (
   tree_root_i,
   tree_root_not_i,
   tree_valid_o,
+  tree_busy_o,
   tree_sel_o
 );
 
@@ -41,6 +42,7 @@ module omq_flt_tree (
   input wire [OMQ_REF_W-1:0] tree_root_i;
   input wire tree_root_not_i;
   output reg tree_valid_o;
+  output wire tree_busy_o;
   output reg [OMQ_FLT_MASK_W-1:0] tree_sel_o;
 
   // A value is {false lanes, true lanes}, unknown when both are clear
@@ -400,5 +402,7 @@ module omq_flt_tree (
   always @(posedge clk) begin
     tree_sel_o <= tree_sel_d;
   end
+
+  assign tree_busy_o = (|tree_valid_w[PAIRS:1]) || tree_valid_o;
 
 endmodule
