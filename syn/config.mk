@@ -25,8 +25,13 @@ export PLATFORM        = asap7
 # units started later read the same sources.
 SYNTH_RTL ?= $(SYNTH_ROOT)/rtl
 
+# The latch model of omq_cg is replaced by the ICG cell, because the flow's
+# clock-gate map ties SE low and the model would become a latch and an AND
+# that clock-tree synthesis does not treat as a clock gate
 export VERILOG_FILES        = $(addprefix $(SYNTH_RTL)/, \
-                                $(shell sed -n 's/^rtl\/\(.*\.v\)$$/\1/p' $(SYNTH_RTL)/omq_top.f))
+                                $(filter-out common/omq_cg.v, \
+                                  $(shell sed -n 's/^rtl\/\(.*\.v\)$$/\1/p' $(SYNTH_RTL)/omq_top.f))) \
+                              $(SYNTH_ROOT)/syn/omq_cg.v
 export VERILOG_INCLUDE_DIRS = $(SYNTH_RTL)/include
 export SYNTH_HDL_FRONTEND   = slang
 export SDC_FILE             = $(SYNTH_ROOT)/syn/constraints.sdc
