@@ -50,7 +50,7 @@ candidates() {
   for entry in "${operators[@]}"; do
     pattern+="${pattern:+|}${entry%%@*}"
   done
-  grep -nE "$pattern" rtl/"$unit"/*.v |
+  grep -HnE "$pattern" rtl/"$unit"/*.v |
     grep -vE ':[0-9]+:\s*(//|localparam|parameter|input|output|wire|reg|integer|genvar|`)' |
     grep -vE '^\S+:[0-9]+:.*\b(for|function|module)\b'
 }
