@@ -77,7 +77,7 @@ test:
 # ----------------------------------------------------------------------------
 
 # Units whose share of the mutant table runs in CI
-MUTANT_UNITS ?= cmd rd flt wr tbl join hsh agg srt part like
+MUTANT_UNITS ?= cmd rd flt wr tbl join hsh agg srt part like pwr
 MUTANT_DIR   ?= $(BUILD)/mutants
 
 # Mutant copies are built with the flags of the test benches, so that the

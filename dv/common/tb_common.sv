@@ -521,8 +521,9 @@ module tb_common;
     foreach (states[cycle]) begin
       step();
       if (qc_state() !== states[cycle])
-        fail($sformatf("qch %s: cycle %0d state %b, expected %b", name, cycle + 1, qc_state(),
-                       states[cycle]));
+        fail($sformatf(
+             "qch %s: cycle %0d state %b, expected %b", name, cycle + 1, qc_state(), states[cycle]
+             ));
     end
   endtask
 

@@ -230,8 +230,53 @@ module tb_pwr;
     end
   end
 
+  // Done, ack and err: the unit's own while it takes part in the phase,
+  // otherwise a pulse one cycle after the start or flush (drain or write
+  // flush for omq_wr)
+  logic [OMQ_UNITS-1:0] m_take;
+  logic                 m_start_q;
+  logic                 m_drain_q;
+  logic                 m_flush_q;
+  logic                 m_wr_flush_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      m_take       <= '0;
+      m_start_q    <= 1'b0;
+      m_drain_q    <= 1'b0;
+      m_flush_q    <= 1'b0;
+      m_wr_flush_q <= 1'b0;
+    end else begin
+      if (phase)
+        m_take <= takes_part(mode, spill) & {job_units[OMQ_UNIT_JOIN] | job_units[OMQ_UNIT_AGG],
+                                             job_units};
+      m_start_q    <= start;
+      m_drain_q    <= drain;
+      m_flush_q    <= flush;
+      m_wr_flush_q <= wr_flush;
+    end
+  end
+
+  function automatic logic [OMQ_UNITS-1:0] substitute(input logic pulse, input logic wr_pulse);
+    logic [OMQ_UNITS-1:0] value = {OMQ_UNITS{pulse}};
+    value[OMQ_UNIT_WR] = wr_pulse;
+    return value;
+  endfunction
+
   // Outputs against the reference in every cycle
   bit checking = 1'b1;
+
+  always @(negedge clk) begin
+    logic [OMQ_UNITS-1:0] want_done;
+    logic [OMQ_UNITS-1:0] want_ack;
+    want_done = (m_take & done_in) | (~m_take & substitute(m_start_q, m_drain_q));
+    want_ack  = (m_take & ack_in) | (~m_take & substitute(m_flush_q, m_wr_flush_q));
+    if (checking && rst_n) begin
+      if (done_out !== want_done) fail($sformatf("done %b, expected %b", done_out, want_done));
+      if (ack_out !== want_ack) fail($sformatf("ack %b, expected %b", ack_out, want_ack));
+      if (err_out !== (m_take & err_in)) fail($sformatf("err %b passed", err_out));
+    end
+  end
 
   always @(negedge clk) begin
     if (checking && rst_n) begin
@@ -268,6 +313,16 @@ module tb_pwr;
   // Lets combinational outputs follow an input changed in this time step
   task automatic settle();
     #0.1;
+  endtask
+
+  // Reset released just after a rising edge, as omq_rst_sync releases it in
+  // the block
+  task automatic reset_block(input int cycles = 4);
+    rst_n = 1'b0;
+    step(cycles);
+    @(posedge clk);
+    #0.1 rst_n = 1'b1;
+    step();
   endtask
 
   // Exit from STOPPED to RUN
@@ -607,7 +662,7 @@ module tb_pwr;
     busy  = '1;
     job   = 1'b1;
     step(5);
-    reset_pulse(3);
+    reset_block(3);
     step();
     expect_state("after reset", M_STOPPED);
     expect_en("after reset", '0);
@@ -617,7 +672,7 @@ module tb_pwr;
     job  = 1'b0;
     step(3);
     qreqn = 1'b0;
-    reset_pulse(3);
+    reset_block(3);
     step(10);
     expect_state("QREQn low after reset", M_STOPPED);
     exit_stopped();
@@ -626,7 +681,7 @@ module tb_pwr;
   initial begin
     string test;
     test = test_plusargs();
-    reset_pulse();
+    reset_block();
     case (test)
       "jobs":  test_jobs();
       "busy":  test_busy();
