@@ -11,7 +11,7 @@ module tb_pwr;
 
   localparam int MAX_PRINTS = 20;
 
-`define TB_UNIT_NO_CFG
+  `define TB_UNIT_NO_CFG
   `include "tb_unit.svh"
 
   localparam int GATES = OMQ_UNITS + 2;
@@ -124,55 +124,87 @@ module tb_pwr;
     M_DENIED
   } qch_t;
 
-  qch_t           m_state;
-  logic [   11:0] m_wait;
-  logic [    1:0] m_sync;
-  logic [GATES-1:0] m_en;
-  logic [GATES-1:0] m_reason_q;
-  int             m_rd_out;
-  int             m_wr_out;
-  int unsigned    accepts;
-  int unsigned    denies;
+  qch_t                    m_state;
+  logic        [     11:0] m_wait;
+  logic        [      1:0] m_sync;
+  logic        [GATES-1:0] m_en;
+  logic        [GATES-1:0] m_reason_q;
+  int                      m_rd_out;
+  int                      m_wr_out;
+  int unsigned             accepts;
+  int unsigned             denies;
 
   // Units of each mode as listed in the Microarchitecture, section 7.2
   function automatic logic [OMQ_UNITS:0] takes_part(input logic [OMQ_MODE_W-1:0] m, input logic s);
     logic [OMQ_UNITS:0] u = '0;
     case (m)
       OMQ_MODE_SCAN: begin
-        u[OMQ_UNIT_RD] = 1; u[OMQ_UNIT_FLT] = 1; u[OMQ_UNIT_WR] = 1; u[OMQ_UNIT_LIKE] = 1;
+        u[OMQ_UNIT_RD]   = 1;
+        u[OMQ_UNIT_FLT]  = 1;
+        u[OMQ_UNIT_WR]   = 1;
+        u[OMQ_UNIT_LIKE] = 1;
       end
       OMQ_MODE_BUILD_A: begin
-        u[OMQ_UNIT_RD] = 1; u[OMQ_UNIT_FLT] = !s; u[OMQ_UNIT_HSH] = 1; u[OMQ_UNIT_JOIN] = 1;
-        u[OMQ_UNIT_PART] = s; u[GATE_TBL] = 1;
+        u[OMQ_UNIT_RD]   = 1;
+        u[OMQ_UNIT_FLT]  = !s;
+        u[OMQ_UNIT_HSH]  = 1;
+        u[OMQ_UNIT_JOIN] = 1;
+        u[OMQ_UNIT_PART] = s;
+        u[GATE_TBL]      = 1;
       end
       OMQ_MODE_BUILD_B: begin
-        u[OMQ_UNIT_JOIN] = 1; u[GATE_TBL] = 1;
+        u[OMQ_UNIT_JOIN] = 1;
+        u[GATE_TBL]      = 1;
       end
       OMQ_MODE_PROBE: begin
-        u[OMQ_UNIT_RD] = 1; u[OMQ_UNIT_FLT] = !s; u[OMQ_UNIT_WR] = 1; u[OMQ_UNIT_HSH] = 1;
-        u[OMQ_UNIT_JOIN] = 1; u[OMQ_UNIT_PART] = s; u[GATE_TBL] = 1;
+        u[OMQ_UNIT_RD]   = 1;
+        u[OMQ_UNIT_FLT]  = !s;
+        u[OMQ_UNIT_WR]   = 1;
+        u[OMQ_UNIT_HSH]  = 1;
+        u[OMQ_UNIT_JOIN] = 1;
+        u[OMQ_UNIT_PART] = s;
+        u[GATE_TBL]      = 1;
       end
       OMQ_MODE_AGGREGATE: begin
-        u[OMQ_UNIT_RD] = 1; u[OMQ_UNIT_FLT] = !s; u[OMQ_UNIT_LIKE] = !s; u[OMQ_UNIT_HSH] = 1;
-        u[OMQ_UNIT_AGG] = 1; u[OMQ_UNIT_PART] = s; u[GATE_TBL] = 1;
+        u[OMQ_UNIT_RD]   = 1;
+        u[OMQ_UNIT_FLT]  = !s;
+        u[OMQ_UNIT_LIKE] = !s;
+        u[OMQ_UNIT_HSH]  = 1;
+        u[OMQ_UNIT_AGG]  = 1;
+        u[OMQ_UNIT_PART] = s;
+        u[GATE_TBL]      = 1;
       end
       OMQ_MODE_GROUP_OUT: begin
-        u[OMQ_UNIT_WR] = 1; u[OMQ_UNIT_AGG] = 1; u[GATE_TBL] = 1;
+        u[OMQ_UNIT_WR]  = 1;
+        u[OMQ_UNIT_AGG] = 1;
+        u[GATE_TBL]     = 1;
       end
       OMQ_MODE_RUN_GEN: begin
-        u[OMQ_UNIT_RD] = 1; u[OMQ_UNIT_FLT] = 1; u[OMQ_UNIT_WR] = 1; u[OMQ_UNIT_LIKE] = 1;
-        u[OMQ_UNIT_SRT] = 1;
+        u[OMQ_UNIT_RD]   = 1;
+        u[OMQ_UNIT_FLT]  = 1;
+        u[OMQ_UNIT_WR]   = 1;
+        u[OMQ_UNIT_LIKE] = 1;
+        u[OMQ_UNIT_SRT]  = 1;
       end
       OMQ_MODE_MERGE: begin
-        u[OMQ_UNIT_RD] = 1; u[OMQ_UNIT_WR] = 1; u[OMQ_UNIT_SRT] = 1;
+        u[OMQ_UNIT_RD]  = 1;
+        u[OMQ_UNIT_WR]  = 1;
+        u[OMQ_UNIT_SRT] = 1;
       end
       OMQ_MODE_HISTOGRAM: begin
-        u[OMQ_UNIT_RD] = 1; u[OMQ_UNIT_FLT] = 1; u[OMQ_UNIT_LIKE] = 1; u[OMQ_UNIT_HSH] = 1;
+        u[OMQ_UNIT_RD]   = 1;
+        u[OMQ_UNIT_FLT]  = 1;
+        u[OMQ_UNIT_LIKE] = 1;
+        u[OMQ_UNIT_HSH]  = 1;
         u[OMQ_UNIT_PART] = 1;
       end
       OMQ_MODE_SCATTER: begin
-        u[OMQ_UNIT_RD] = 1; u[OMQ_UNIT_FLT] = 1; u[OMQ_UNIT_WR] = 1; u[OMQ_UNIT_LIKE] = 1;
-        u[OMQ_UNIT_HSH] = 1; u[OMQ_UNIT_PART] = 1;
+        u[OMQ_UNIT_RD]   = 1;
+        u[OMQ_UNIT_FLT]  = 1;
+        u[OMQ_UNIT_WR]   = 1;
+        u[OMQ_UNIT_LIKE] = 1;
+        u[OMQ_UNIT_HSH]  = 1;
+        u[OMQ_UNIT_PART] = 1;
       end
       default: u = '0;
     endcase
@@ -180,11 +212,11 @@ module tb_pwr;
   endfunction
 
   function automatic logic [GATES-1:0] reasons();
-    logic [GATES-1:0] r = '0;
-    logic [OMQ_UNITS:0] units;
-    units = {job_units[OMQ_UNIT_JOIN] | job_units[OMQ_UNIT_AGG], job_units};
+    logic [  GATES-1:0] r = '0;
+    logic [OMQ_UNITS:0] used;
+    used = {job_units[OMQ_UNIT_JOIN] | job_units[OMQ_UNIT_AGG], job_units};
     if (cfg_open) r[OMQ_UNITS-1:0] = job_units;
-    if (phase) r[OMQ_UNITS:0] |= takes_part(mode, spill) & units;
+    if (phase) r[OMQ_UNITS:0] |= takes_part(mode, spill) & used;
     r[OMQ_UNITS:0] |= busy;
     if (fetch) r[OMQ_UNIT_RD] = 1'b1;
     if (record) r[OMQ_UNIT_WR] = 1'b1;
@@ -209,14 +241,14 @@ module tb_pwr;
     end else begin
       next = m_state;
       case (m_state)
-        M_RUN:     if (!m_sync[1]) next = M_REQUEST;
+        M_RUN:   if (!m_sync[1]) next = M_REQUEST;
         M_REQUEST: begin
           if (m_sync[1]) next = M_RUN;
           else if (job || work) next = M_DENIED;
           else if (m_wait == 12'hfff && lite_busy && !burst_out()) next = M_DENIED;
           else if (!lite_busy && !burst_out()) next = M_STOPPED;
         end
-        default:   if (m_sync[1]) next = M_RUN;
+        default: if (m_sync[1]) next = M_RUN;
       endcase
       if (m_state == M_REQUEST && next == M_STOPPED) accepts++;
       if (m_state == M_REQUEST && next == M_DENIED) denies++;
@@ -248,8 +280,9 @@ module tb_pwr;
       m_wr_flush_q <= 1'b0;
     end else begin
       if (phase)
-        m_take <= takes_part(mode, spill) & {job_units[OMQ_UNIT_JOIN] | job_units[OMQ_UNIT_AGG],
-                                             job_units};
+        m_take <= takes_part(
+            mode, spill
+        ) & {job_units[OMQ_UNIT_JOIN] | job_units[OMQ_UNIT_AGG], job_units};
       m_start_q    <= start;
       m_drain_q    <= drain;
       m_flush_q    <= flush;
@@ -298,8 +331,14 @@ module tb_pwr;
 
   task automatic expect_state(input string name, input qch_t state);
     if (m_state != state || qacceptn !== (state != M_STOPPED) || qdeny !== (state == M_DENIED))
-      fail($sformatf("%s: state %s, qacceptn %b qdeny %b, expected %s", name, m_state.name(),
-                     qacceptn, qdeny, state.name()));
+      fail($sformatf(
+           "%s: state %s, qacceptn %b qdeny %b, expected %s",
+           name,
+           m_state.name(),
+           qacceptn,
+           qdeny,
+           state.name()
+           ));
   endtask
 
   task automatic expect_en(input string name, input logic [GATES-1:0] want);
@@ -352,30 +391,30 @@ module tb_pwr;
 
   // One phase: S_MODE for four cycles, S_START, run, drain and end
   task automatic run_phase(input logic [OMQ_MODE_W-1:0] m, input logic s, input int cycles);
-    logic [OMQ_UNITS:0] part;
-    logic [OMQ_UNITS:0] units;
+    logic [  OMQ_UNITS:0] part;
+    logic [  OMQ_UNITS:0] used;
     logic [OMQ_UNITS-1:0] substitute;
-    units = {job_units[OMQ_UNIT_JOIN] | job_units[OMQ_UNIT_AGG], job_units};
-    part  = takes_part(m, s) & units;
+    used  = {job_units[OMQ_UNIT_JOIN] | job_units[OMQ_UNIT_AGG], job_units};
+    part  = takes_part(m, s) & used;
     mode  = m;
     spill = s;
     phase = 1'b1;
     step();
     if ((en & GATES'(part)) !== GATES'(part))
-      fail($sformatf("phase %0d: enables %b, units taking part %b", m, en, part));
+      fail($sformatf("phase %0d: enables %b, used taking part %b", m, en, part));
     step(4);
     start = 1'b1;
     step();
-    start = 1'b0;
+    start      = 1'b0;
 
     // The substitute done of each unit outside the phase follows the start
     substitute = ~part[OMQ_UNITS-1:0] & ~(OMQ_UNITS'(1) << OMQ_UNIT_WR);
     if (done_out !== substitute)
-      fail($sformatf("done after start %b, units taking part %b", done_out, part));
+      fail($sformatf("done after start %b, used taking part %b", done_out, part));
     done_in = part[OMQ_UNITS-1:0];
     settle();
     if (done_out !== (substitute | part[OMQ_UNITS-1:0]))
-      fail("done of the units taking part is not passed through");
+      fail("done of the used taking part is not passed through");
     step();
     done_in = '0;
     settle();
@@ -437,14 +476,28 @@ module tb_pwr;
     run = 1'b1;
     run_job(FILTER_UNITS, '{OMQ_MODE_SCAN}, '{1'b0});
     run_job(FILTER_UNITS | (1 << OMQ_UNIT_LIKE), '{OMQ_MODE_SCAN}, '{1'b0});
-    run_job(JOIN_UNITS, '{OMQ_MODE_BUILD_A, OMQ_MODE_BUILD_B, OMQ_MODE_PROBE},
-            '{1'b0, 1'b0, 1'b0});
-    run_job(PART_JOIN_UNITS, '{OMQ_MODE_HISTOGRAM, OMQ_MODE_SCATTER, OMQ_MODE_HISTOGRAM,
-                               OMQ_MODE_SCATTER, OMQ_MODE_BUILD_A, OMQ_MODE_BUILD_B,
-                               OMQ_MODE_PROBE}, '{0, 0, 0, 0, 1, 1, 1});
+    run_job(JOIN_UNITS, '{OMQ_MODE_BUILD_A, OMQ_MODE_BUILD_B, OMQ_MODE_PROBE}, '{1'b0, 1'b0, 1'b0});
+    run_job(PART_JOIN_UNITS,
+            '{
+                OMQ_MODE_HISTOGRAM,
+                OMQ_MODE_SCATTER,
+                OMQ_MODE_HISTOGRAM,
+                OMQ_MODE_SCATTER,
+                OMQ_MODE_BUILD_A,
+                OMQ_MODE_BUILD_B,
+                OMQ_MODE_PROBE
+            },
+            '{0, 0, 0, 0, 1, 1, 1});
     run_job(GROUP_UNITS, '{OMQ_MODE_AGGREGATE, OMQ_MODE_GROUP_OUT}, '{1'b0, 1'b0});
-    run_job(GROUP_UNITS, '{OMQ_MODE_AGGREGATE, OMQ_MODE_HISTOGRAM, OMQ_MODE_SCATTER,
-                           OMQ_MODE_AGGREGATE, OMQ_MODE_GROUP_OUT}, '{0, 0, 0, 1, 1});
+    run_job(GROUP_UNITS,
+            '{
+                OMQ_MODE_AGGREGATE,
+                OMQ_MODE_HISTOGRAM,
+                OMQ_MODE_SCATTER,
+                OMQ_MODE_AGGREGATE,
+                OMQ_MODE_GROUP_OUT
+            },
+            '{0, 0, 0, 1, 1});
     run_job(SORT_UNITS, '{OMQ_MODE_RUN_GEN, OMQ_MODE_MERGE, OMQ_MODE_MERGE}, '{0, 0, 0});
 
     // A failed fetch uses omq_rd and then omq_wr for its record
@@ -489,7 +542,7 @@ module tb_pwr;
     step(3);
     expect_en("work gone", '0);
 
-    // Flush and write flush acks for units outside the phase
+    // Flush and write flush acks for used outside the phase
     job_units = OMQ_UNITS'(GROUP_UNITS);
     phase     = 1'b1;
     mode      = OMQ_MODE_GROUP_OUT;
@@ -503,7 +556,7 @@ module tb_pwr;
     err_in = '1;
     settle();
     if (err_out !== OMQ_UNITS'((1 << OMQ_UNIT_WR) | (1 << OMQ_UNIT_AGG)))
-      fail($sformatf("errors of units outside the phase passed: %b", err_out));
+      fail($sformatf("errors of used outside the phase passed: %b", err_out));
     err_in = '0;
     step();
     wr_flush = 1'b1;
@@ -524,7 +577,7 @@ module tb_pwr;
   task automatic test_cases();
     bit accepted;
     exit_stopped();
-    run = 1'b1;
+    run       = 1'b1;
 
     // TAIL write to an enabled ring: BVALID and the ring's work rise
     // together while the write is still in progress
@@ -538,7 +591,7 @@ module tb_pwr;
     request(accepted);
     if (accepted) fail("accepted with an enabled ring holding work");
     withdraw();
-    work = 1'b0;
+    work      = 1'b0;
 
     // TAIL write to a disabled ring: wait for B, then accept
     lite_busy = 1'b1;
@@ -627,7 +680,7 @@ module tb_pwr;
     step();
     expect_state("after the last B", M_STOPPED);
     exit_stopped();
-    bready = 1'b0;
+    bready  = 1'b0;
 
     // Valid without a handshake counts as outstanding
     awvalid = 1'b1;
@@ -639,7 +692,7 @@ module tb_pwr;
     step();
     expect_state("AWVALID dropped", M_STOPPED);
 
-    // Busy units and a closed block: every gate closed in STOPPED
+    // Busy used and a closed block: every gate closed in STOPPED
     busy = '1;
     step(20);
     expect_en("busy while stopped", '0);
@@ -659,8 +712,8 @@ module tb_pwr;
   // Reset while stopped and while running leaves the block stopped
   task automatic test_reset();
     exit_stopped();
-    busy  = '1;
-    job   = 1'b1;
+    busy = '1;
+    job  = 1'b1;
     step(5);
     reset_block(3);
     step();
