@@ -401,7 +401,7 @@ module tb_pwr;
     phase = 1'b1;
     step();
     if ((en & GATES'(part)) !== GATES'(part))
-      fail($sformatf("phase %0d: enables %b, used taking part %b", m, en, part));
+      fail($sformatf("phase %0d: enables %b, units taking part %b", m, en, part));
     step(4);
     start = 1'b1;
     step();
@@ -410,11 +410,11 @@ module tb_pwr;
     // The substitute done of each unit outside the phase follows the start
     substitute = ~part[OMQ_UNITS-1:0] & ~(OMQ_UNITS'(1) << OMQ_UNIT_WR);
     if (done_out !== substitute)
-      fail($sformatf("done after start %b, used taking part %b", done_out, part));
+      fail($sformatf("done after start %b, units taking part %b", done_out, part));
     done_in = part[OMQ_UNITS-1:0];
     settle();
     if (done_out !== (substitute | part[OMQ_UNITS-1:0]))
-      fail("done of the used taking part is not passed through");
+      fail("done of the units taking part is not passed through");
     step();
     done_in = '0;
     settle();
@@ -542,7 +542,7 @@ module tb_pwr;
     step(3);
     expect_en("work gone", '0);
 
-    // Flush and write flush acks for used outside the phase
+    // Flush and write flush acks for units outside the phase
     job_units = OMQ_UNITS'(GROUP_UNITS);
     phase     = 1'b1;
     mode      = OMQ_MODE_GROUP_OUT;
