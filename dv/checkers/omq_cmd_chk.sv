@@ -41,6 +41,15 @@ module omq_cmd_chk (
   input logic [171:0] regs_cmpl
 );
 
+  // The unit is not clocked during reset, so the first edge after it has no
+  // history for $past and $stable
+  logic chk_live_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) chk_live_q <= 1'b0;
+    else chk_live_q <= 1'b1;
+  end
+
   localparam int WR = 2;
   localparam logic [8:0] WR_BIT = 9'd1 << WR;
   localparam int SRT = 7;
@@ -107,41 +116,41 @@ module omq_cmd_chk (
   end
 
   a_start_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     cmd_phase_start_o |-> !phase_q && !flushing_q && !wr_flushing_q);
 
   a_cfg_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     cmd_cfg_valid_o |-> !phase_q && !cmd_phase_start_o);
 
   a_ctl_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_ctl_req_valid_o |-> !phase_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) cmd_ctl_req_valid_o |-> !phase_q);
 
   a_one_drain :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     cmd_phase_drain_o |-> phase_q && !drained_q && !flushing_q);
 
   a_flush_in_phase :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     cmd_phase_flush_o |-> phase_q && !flushing_q && !wr_flushing_q);
 
   a_wr_flush_after_acks :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     cmd_wr_flush_o |-> flushing_q && !cmd_phase_flush_o && ((acks_q | WR_BIT) == 9'h1ff));
 
   // A job whose checks found a fault (SORT_KEY_WIDE, SCRATCH_SMALL and the
   // rest) gets no configuration and no phase, so it writes only its record
   a_cfg_after_checks :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_cfg_valid_o |-> fch_status == 8'h00)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) cmd_cfg_valid_o |-> fch_status == 8'h00)
   else $error("omq_cmd_chk: configuration sent for a job with status %0h", fch_status);
 
   a_start_after_checks :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     cmd_phase_start_o |-> fch_run && (fch_status == 8'h00))
   else $error("omq_cmd_chk: phase started for a job with status %0h", fch_status);
 
   a_pulses_single :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_phase_start_o |=> !cmd_phase_start_o);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) cmd_phase_start_o |=> !cmd_phase_start_o);
 
   // Age in cycles of the mode and the attributes held with it, saturating
   // at four
@@ -166,12 +175,12 @@ module omq_cmd_chk (
   end
 
   a_mode_between_phases :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     mode != mode_q |-> !phase_q && !cmd_phase_start_o)
   else $error("omq_cmd_chk: mode, side, spill, partition or keep changed in a phase");
 
   a_mode_before_start :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     cmd_phase_start_o |-> mode == mode_q && mode_age_q == 3'd4)
   else $error("omq_cmd_chk: phase attributes held for less than four cycles before the start");
 
@@ -181,20 +190,20 @@ module omq_cmd_chk (
 
   // Side only in the first pass, spill and partition only in the second
   a_side_modes :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     cmd_phase_start_o && cmd_phase_side_o |->
       cmd_phase_mode_o inside {MODE_HISTOGRAM, MODE_SCATTER} && fch_opcode == OP_JOIN)
   else $error("omq_cmd_chk: side 1 in mode %0d", cmd_phase_mode_o);
 
   a_spill_modes :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     cmd_phase_start_o && cmd_phase_spill_o |->
       cmd_phase_mode_o inside {MODE_BUILD_A, MODE_BUILD_B, MODE_PROBE, MODE_AGGREGATE,
                                MODE_GROUP_OUT})
   else $error("omq_cmd_chk: spill set in mode %0d", cmd_phase_mode_o);
 
   a_part_spill :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     cmd_phase_start_o && (cmd_phase_part_o != 6'd0) |-> cmd_phase_spill_o)
   else $error("omq_cmd_chk: partition %0d outside the second pass", cmd_phase_part_o);
 
@@ -275,7 +284,7 @@ module omq_cmd_chk (
   end
 
   a_phase_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     cmd_phase_start_o && (fch_opcode inside {OP_JOIN, OP_GROUPBY}) |-> next_ok)
   else
     $error(
@@ -291,13 +300,13 @@ module omq_cmd_chk (
   // Keep is set in every phase of a partitioned job but its last, so an OK
   // record follows a phase without it, and only a partitioned job sets it
   a_keep_partitioned :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     cmd_phase_start_o && cmd_phase_keep_o |->
       cmd_phase_spill_o || cmd_phase_mode_o inside {MODE_HISTOGRAM, MODE_SCATTER})
   else $error("omq_cmd_chk: keep set in a job without partitioning");
 
   a_keep_until_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     cmd_phase_start_o && (cmd_phase_spill_o || cmd_phase_mode_o inside {MODE_HISTOGRAM,
                                                                         MODE_SCATTER}) |->
       cmd_phase_keep_o == !(cmd_phase_spill_o && cmd_phase_part_o == 6'd63 &&
@@ -311,7 +320,7 @@ module omq_cmd_chk (
     );
 
   a_ok_after_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     cmd_cmpl_valid_o && (cmd_cmpl_data_o[15:8] == 8'h00) && (fch_opcode inside {OP_JOIN,
                                                                                  OP_GROUPBY}) |->
       prev_valid_q && !prev_keep_q &&
@@ -341,25 +350,25 @@ module omq_cmd_chk (
   end
 
   a_sort_modes :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     cmd_phase_start_o && (cmd_phase_mode_o inside {MODE_RUN_GEN, MODE_MERGE}) |->
       fch_opcode == OP_SORT)
   else $error("omq_cmd_chk: sort phase in a job of opcode %0d", fch_opcode);
 
   a_sort_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     cmd_phase_start_o && (fch_opcode == OP_SORT) && job_first_q |->
       cmd_phase_mode_o == MODE_RUN_GEN)
   else $error("omq_cmd_chk: SORT does not start with RUN_GEN");
 
   a_sort_merge :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     cmd_phase_start_o && (fch_opcode == OP_SORT) && !job_first_q |->
       (cmd_phase_mode_o == MODE_MERGE) && srt_more_q)
   else $error("omq_cmd_chk: MERGE phase without srt_more, or another mode after RUN_GEN");
 
   a_sort_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     cmd_cmpl_valid_o && (fch_opcode == OP_SORT) && !job_first_q &&
       (cmd_cmpl_data_o[15:8] == 8'h00) |-> !srt_more_q)
   else $error("omq_cmd_chk: SORT completed while omq_srt asked for another MERGE");
@@ -379,21 +388,21 @@ module omq_cmd_chk (
   end
 
   a_srt_more_with_done :
-  assert property (@(posedge clk) disable iff (!rst_n) srt_more_i |-> unit_done_i[SRT])
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) srt_more_i |-> unit_done_i[SRT])
   else $error("omq_cmd_chk: srt_more without the done of omq_srt");
 
   a_srt_done_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     unit_done_i[SRT] |-> phase_q && !srt_done_q && !flushing_q && !wr_flushing_q)
   else $error("omq_cmd_chk: done of omq_srt outside a phase, twice or after a flush");
 
   a_srt_ack_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     unit_ack_i[SRT] |-> flushing_q && !acks_q[SRT])
   else $error("omq_cmd_chk: ack of omq_srt without a flush, or twice");
 
   a_srt_drain_after_done :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_phase_drain_o |-> srt_done_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) cmd_phase_drain_o |-> srt_done_q)
   else $error("omq_cmd_chk: drain before the done of omq_srt");
 
   // ==========================================================================
@@ -413,24 +422,24 @@ module omq_cmd_chk (
   end
 
   a_cmpl_after_phase :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_cmpl_valid_o |-> !phase_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) cmd_cmpl_valid_o |-> !phase_q);
 
   a_cmpl_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     cmd_cmpl_valid_o && !cmd_cmpl_ready_i |=> cmd_cmpl_valid_o && $stable(
       cmd_cmpl_addr_o
   ));
 
   a_cmpl_valid_byte :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     cmd_cmpl_valid_o |-> cmd_cmpl_data_o[7:0] == 8'd1);
 
   a_one_record :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     cmd_cmpl_valid_o |-> seq_active && records_q == 2'd0);
 
   a_end_after_record :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_end |-> records_q == 2'd1);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) seq_end |-> records_q == 2'd1);
 
   // ==========================================================================
   // Ring indices
@@ -456,26 +465,26 @@ module omq_cmd_chk (
   end
 
   a_take_enabled :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     seq_take |-> regs_enable[arb_grant_ring] && !seq_active);
 
   a_cmpl_addr :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     cmd_cmpl_valid_o |-> cmd_cmpl_addr_o == job_cmpl_addr_q);
 
   a_cmpl_ring :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     cmd_cmpl_valid_o |-> cmd_cmpl_data_o[25:24] == job_ring_q);
 
   a_end_index :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     seq_end |-> seq_end_ring == job_ring_q && seq_end_index == job_index_q);
 
   for (genvar ring = 0; ring < 4; ring++) begin : g_ring
     // HEAD moves by one past the finished job, modulo the ring size, or by
     // software while disabled
     a_head_moves :
-    assert property (@(posedge clk) disable iff (!rst_n) regs_head[ring*16+:16] != $past(
+    assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) regs_head[ring*16+:16] != $past(
         regs_head[ring*16+:16]
     ) |-> !$past(
         regs_enable[ring]
@@ -486,7 +495,7 @@ module omq_cmd_chk (
     ) + 16'd1) & ~(16'hffff << regs_log2[ring*4+:4]))));
 
     a_end_advances :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
       seq_end && seq_end_ok && seq_end_ring == ring |=>
         regs_head[ring*16+:16] == (($past(
         seq_end_index

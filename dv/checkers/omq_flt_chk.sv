@@ -38,6 +38,15 @@ module omq_flt_chk (
     input logic [  7:0] flt_lanes_s1
 );
 
+  // The unit is not clocked during reset, so the first edge after it has no
+  // history for $past and $stable
+  logic chk_live_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) chk_live_q <= 1'b0;
+    else chk_live_q <= 1'b1;
+  end
+
   localparam int PAY_W = 621;
   localparam int DEPTH = 64;
 
@@ -73,33 +82,33 @@ module omq_flt_chk (
 
   // Inputs hold until taken, except that a flush may end them
   a_bat_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     (rd_bat_valid_i && !rd_bat_ready_o && !cmd_phase_flush_i) |=>
       (cmd_phase_flush_i || (rd_bat_valid_i && $stable(
       chk_in_pay
   ))));
 
   a_lk_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     (lk_valid_i && !lk_ready_o && !cmd_phase_flush_i) |=>
       (cmd_phase_flush_i || (lk_valid_i && $stable(
       {lk_true_i, lk_null_i}
   ))));
 
   a_sel_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     (flt_sel_valid_o && !flt_sel_ready_i && !cmd_phase_flush_i) |=>
       (flt_sel_valid_o && $stable(
       {chk_out_pay, flt_sel_mask_o}
   )));
 
   a_sel_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) !$isunknown(
       {flt_sel_valid_o, rd_bat_ready_o, lk_ready_o, flt_done_o, flt_ack_o}
   ));
 
   a_mask_in_lanes :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     flt_sel_valid_o |-> ((flt_sel_mask_o & ~flt_sel_lanes_o) == 8'd0));
 
   // ==========================================================================
@@ -133,14 +142,14 @@ module omq_flt_chk (
   end
 
   a_no_take_after_flush :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     (cmd_phase_flush_i || chk_flushed_q) |-> (!rd_bat_ready_o && !lk_ready_o));
 
   a_done_in_phase :
-  assert property (@(posedge clk) disable iff (!rst_n) flt_done_o |-> chk_phase_open_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) flt_done_o |-> chk_phase_open_q);
 
   a_ack_after_flush :
-  assert property (@(posedge clk) disable iff (!rst_n) flt_ack_o |-> chk_flush_open_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) flt_ack_o |-> chk_flush_open_q);
 
   // ==========================================================================
   // Order and batch mask
@@ -208,13 +217,13 @@ module omq_flt_chk (
   // Operand isolation: a lane without a row keeps its operands
   for (genvar lane = 0; lane < 8; lane++) begin : g_hold
     a_hold_s1 :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
                      !(rd_bat_valid_i && rd_bat_ready_o && rd_bat_lanes_i[lane]) |=>
                      $stable(flt_data_s1[lane*64+:64]))
     else $error("omq_flt_chk: encoder operand of lane %0d changed without a row", lane);
 
     a_hold_s2 :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
                      !(flt_valid_s1 && flt_lanes_s1[lane]) |=> $stable(flt_data_s2[lane*64+:64]))
     else $error("omq_flt_chk: compare operand of lane %0d changed without a row", lane);
   end

@@ -40,6 +40,15 @@ module omq_join_chk #(
   input logic [63:0] join_mt_build
 );
 
+  // The unit is not clocked during reset, so the first edge after it has no
+  // history for $past and $stable
+  logic chk_live_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) chk_live_q <= 1'b0;
+    else chk_live_q <= 1'b1;
+  end
+
   `include "omq_cfg.vh"
   `include "omq_job.vh"
 
@@ -94,11 +103,11 @@ module omq_join_chk #(
   end
 
   a_done_in_phase :
-  assert property (@(posedge clk) disable iff (!rst_n) prb_done_o |-> chk_phase_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) prb_done_o |-> chk_phase_q)
   else report("done_idle");
 
   a_ack_after_flush :
-  assert property (@(posedge clk) disable iff (!rst_n) prb_ack_o |-> (chk_flush_q || prb_flush_i))
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) prb_ack_o |-> (chk_flush_q || prb_flush_i))
   else report("ack_idle");
 
   // ==========================================================================
@@ -112,7 +121,7 @@ module omq_join_chk #(
   // The key stream is shared with the build engine, so its rules apply only
   // while a probe phase runs.
   a_key_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     (chk_phase_q && hsh_key_valid_i && !prb_key_ready_o && !prb_flush_i) |=>
       (prb_flush_i || (hsh_key_valid_i && $stable(
       chk_key_pay
@@ -120,22 +129,22 @@ module omq_join_chk #(
   else report("key_held");
 
   a_key_lanes :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     (chk_phase_q && hsh_key_valid_i) |-> (hsh_key_lanes_i != 2'b10))
   else report("key_lanes");
 
   a_key_empty :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     (chk_phase_q && hsh_key_valid_i && hsh_key_lanes_i == 2'b00) |-> hsh_key_last_i)
   else report("key_empty");
 
   a_key_take :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     prb_key_take == (hsh_key_valid_i && prb_key_ready_o))
   else report("key_take");
 
   a_key_ready_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     prb_key_ready_o |-> (chk_phase_q || prb_start_i))
   else report("key_ready_idle");
 
@@ -161,7 +170,7 @@ module omq_join_chk #(
   end
 
   a_mt_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     (join_mt_valid != 2'b00 && !join_mt_ready && !prb_flush_i) |=>
       (prb_flush_i || $stable(
       chk_mt_pay
@@ -169,12 +178,12 @@ module omq_join_chk #(
   else report("mt_held");
 
   a_mt_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     (join_mt_valid != 2'b00 && join_mt_ready) |-> (chk_phase_q || chk_flush_q || prb_flush_i))
   else report("mt_idle");
 
   a_mt_empty :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     (join_mt_valid & ~(join_mt_match | join_mt_end)) == 2'b00)
   else report("mt_empty");
 

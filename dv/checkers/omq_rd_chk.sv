@@ -71,6 +71,15 @@ module omq_rd_chk (
     input logic [ 15:0] rd_spare_q
 );
 
+  // The unit is not clocked during reset, so the first edge after it has no
+  // history for $past and $stable
+  logic chk_live_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) chk_live_q <= 1'b0;
+    else chk_live_q <= 1'b1;
+  end
+
   localparam int WALKERS = 18;
   localparam int STR_WALKER = 16;
   localparam int TAGS = 64;
@@ -90,23 +99,23 @@ module omq_rd_chk (
   assign r_fire = m_axi_rvalid && m_axi_rready;
 
   a_ar_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
       ar_payload
   ));
 
   a_ar_fixed :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     m_axi_arvalid |-> (m_axi_arsize == 3'd5) && (m_axi_arburst == 2'b01) &&
                       (m_axi_arcache == 4'b0011) && (m_axi_arprot == 3'b000));
 
   a_ar_block :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     m_axi_arvalid |-> (m_axi_arlen <= 8'd3) && (m_axi_araddr[4:0] == 5'd0) &&
                       ({1'b0, m_axi_araddr[6:5]} + m_axi_arlen[2:0] <= 3'd3));
 
   a_rready :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> m_axi_rready);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) $past(rst_n) |-> m_axi_rready);
 
   // --------------------------------------------------------------------------
   // Outstanding reads by ARID
@@ -141,10 +150,10 @@ module omq_rd_chk (
   end
 
   a_arid_free :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_fire |-> !id_busy_q[m_axi_arid]);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) ar_fire |-> !id_busy_q[m_axi_arid]);
 
   a_rid_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n) r_fire |-> id_busy_q[m_axi_rid]);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) r_fire |-> id_busy_q[m_axi_rid]);
 
   // --------------------------------------------------------------------------
   // Tag allocation and release
@@ -174,17 +183,17 @@ module omq_rd_chk (
   end
 
   a_tag_once :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_alloc |-> !tag_held_q[rd_alloc_tag]);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) rd_alloc |-> !tag_held_q[rd_alloc_tag]);
 
   a_alloc_active :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     rd_alloc |-> ((rd_alloc_walker[15:0] & ~rd_active[15:0]) == '0));
 
   a_alloc_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_alloc |-> $onehot(rd_alloc_walker));
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) rd_alloc |-> $onehot(rd_alloc_walker));
 
   a_pop_held :
-  assert property (@(posedge clk) disable iff (!rst_n) (tag_popped & ~tag_held_q) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) (tag_popped & ~tag_held_q) == '0);
 
   // --------------------------------------------------------------------------
   // Pool tags of a merge pass
@@ -205,38 +214,38 @@ module omq_rd_chk (
   end
 
   a_spare_one :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rd_spare_q));
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) $onehot0(rd_spare_q));
 
   a_spare_merge :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_spare_q != '0 |-> ph_merge_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) rd_spare_q != '0 |-> ph_merge_q);
 
   // A run takes a pool tag only once popped since its last one, or as the
   // spare run
   a_pool_popped :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     rd_alloc && rd_grant_pool_q && ph_merge_q && !$past(rd_clear || rd_start) |->
       (rd_alloc_walker[15:0] & ~$past(run_popped_q | rd_spare_q)) == '0);
 
   a_pop_avail_walker :
-  assert property (@(posedge clk) disable iff (!rst_n) (rd_pop & ~rd_avail) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) (rd_pop & ~rd_avail) == '0);
 
   a_pop_avail :
-  assert property (@(posedge clk) disable iff (!rst_n) (unp_ctx_pop_i & ~eng_ctx_avail_o) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) (unp_ctx_pop_i & ~eng_ctx_avail_o) == '0);
 
   a_held_count :
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(tag_held_q) == count_sum);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) $countones(tag_held_q) == count_sum);
 
   // Dropped reads belong to held tags, and after a flush only an AR left
   // waiting on the bus may stay valid
   a_drop_held :
-  assert property (@(posedge clk) disable iff (!rst_n) (rd_drop & ~tag_held_q) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) (rd_drop & ~tag_held_q) == '0);
 
   a_flush_ar :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     (cmd_phase_flush_i || rd_flush_q) && !(m_axi_arvalid && !m_axi_arready) |=> !m_axi_arvalid);
 
   a_start_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_start |-> (count_sum == '0));
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) rd_start |-> (count_sum == '0));
 
   // --------------------------------------------------------------------------
   // Context lengths
@@ -289,22 +298,22 @@ module omq_rd_chk (
   generate
     for (genvar walker = 0; walker < 16; walker++) begin : g_len
       a_walk_length :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
         rd_alloc && rd_alloc_walker[walker] |-> walk_issued_q[walker] < walk_limit_q[walker]);
     end
   endgenerate
 
   a_str_length :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     rd_alloc && rd_alloc_walker[STR_WALKER] |->
       str_first_seen_q && ({1'b0, str_first_q} + str_issued_q < str_end));
 
   a_str_col :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     unp_str_valid_i |-> (unp_str_col_i == rd_like_col_q));
 
   a_str_limit :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     unp_str_valid_i |-> (unp_str_limit_i >= unp_str_first_i));
 
   // --------------------------------------------------------------------------
@@ -320,7 +329,7 @@ module omq_rd_chk (
   assign ctl_fire    = rd_ctl_valid_o && rd_ctl_ready_i;
 
   a_ctl_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     rd_ctl_valid_o && !rd_ctl_ready_i && !cmd_phase_flush_i |=>
       rd_ctl_valid_o && $stable(
       ctl_payload
@@ -358,7 +367,7 @@ module omq_rd_chk (
   end
 
   a_ctl_request :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     cmd_ctl_req_valid_i && cmd_ctl_req_ready_o |->
       (cmd_ctl_req_bytes_i[4:0] == 5'd0) && (cmd_ctl_req_bytes_i != 12'd0) &&
       (cmd_ctl_req_bytes_i <= 12'd2048));
@@ -368,22 +377,22 @@ module omq_rd_chk (
   // --------------------------------------------------------------------------
 
   a_rob_port :
-  assert property (@(posedge clk) disable iff (!rst_n) !(unp_rob_rd_en_i && rd_ctl_rob_en));
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) !(unp_rob_rd_en_i && rd_ctl_rob_en));
 
   a_done_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_done_o |=> !rd_done_o);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) rd_done_o |=> !rd_done_o);
 
   a_ack_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_ack_o |=> !rd_ack_o);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) rd_ack_o |=> !rd_ack_o);
 
   a_err_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_err_o |=> !rd_err_o);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) rd_err_o |=> !rd_err_o);
 
   a_ack_drained :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_ack_o |-> (id_busy_q == '0));
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) rd_ack_o |-> (id_busy_q == '0));
 
   a_no_start_in_flush :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_phase_start_i |-> !rd_flush_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) cmd_phase_start_i |-> !rd_flush_q);
 
 endmodule
 
@@ -468,42 +477,42 @@ module omq_rd_rec_chk (
   end
 
   a_rec_credit :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     rd_rec_valid_o |-> credit_q[rd_rec_ctx_o] > 0);
 
   a_rec_open :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     rd_rec_valid_o |-> open_q[rd_rec_ctx_o] && merge_q);
 
   a_rec_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     rd_rec_valid_o |-> rd_rec_last_o == (left_q[rd_rec_ctx_o] == 1));
 
   // Entries of a group wait for every record of the group before
   a_ctx_group :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     take && !srt_ctx_end_i |-> !open_q[srt_ctx_idx_i] && merge_q && !end_seen_q);
 
   a_ctx_entry :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     take && !srt_ctx_end_i |-> (srt_ctx_addr_i[6:0] == 7'd0) && (srt_ctx_bytes_i[4:0] == 5'd0) &&
                                (srt_ctx_bytes_i != '0));
 
   a_ctx_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) srt_ctx_ready_o |-> merge_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) srt_ctx_ready_o |-> merge_q);
 
   a_end_last :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_done_o |-> end_seen_q && (open_q == '0));
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) rec_done_o |-> end_seen_q && (open_q == '0));
 
   a_rec_pop_avail :
-  assert property (@(posedge clk) disable iff (!rst_n) (rec_ctx_pop_o & ~eng_ctx_avail_i) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) (rec_ctx_pop_o & ~eng_ctx_avail_i) == '0);
 
   a_rec_pop_read :
-  assert property (@(posedge clk) disable iff (!rst_n) (rec_ctx_pop_o != '0) |-> rec_rob_rd_en_o &&
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) (rec_ctx_pop_o != '0) |-> rec_rob_rd_en_o &&
                                                                                  $onehot(rec_ctx_pop_o));
 
   a_rec_flush :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     cmd_phase_flush_i |-> !rec_rob_rd_en_o && (rec_ctx_pop_o == '0) && !rd_rec_valid_o);
 
 endmodule

@@ -32,6 +32,15 @@ module omq_rd_unpack_chk (
     input logic [ 15:0] rd_str_null_o
 );
 
+  // The unit is not clocked during reset, so the first edge after it has no
+  // history for $past and $stable
+  logic chk_live_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) chk_live_q <= 1'b0;
+    else chk_live_q <= 1'b1;
+  end
+
   logic [620:0] bat_payload;
   logic [175:0] str_payload;
   logic         bat_fire;
@@ -73,63 +82,63 @@ module omq_rd_unpack_chk (
 
   // Stream rules, except across a flush
   a_bat_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     rd_bat_valid_o && !rd_bat_ready_i && !cmd_phase_flush_i |=> rd_bat_valid_o && $stable(
       bat_payload
   ));
 
   a_str_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     rd_str_valid_o && !rd_str_ready_i && !cmd_phase_flush_i |=> rd_str_valid_o && $stable(
       str_payload
   ));
 
   // Tags
   a_pop_avail :
-  assert property (@(posedge clk) disable iff (!rst_n) (unp_ctx_pop_o & ~eng_ctx_avail_i) == 24'd0);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) (unp_ctx_pop_o & ~eng_ctx_avail_i) == 24'd0);
 
   a_no_read_on_flush :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     cmd_phase_flush_i |-> !unp_rob_rd_en_o && (unp_ctx_pop_o == 24'd0));
 
   a_ack_after_flush :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_phase_flush_i |=> unp_flush_ack_o);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) cmd_phase_flush_i |=> unp_flush_ack_o);
 
   a_ack_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     unp_flush_ack_o |-> !rd_bat_valid_o && !rd_str_valid_o && !unp_str_valid_o && !unp_rob_rd_en_o);
 
   // Batch contents
   a_lanes_full :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     rd_bat_valid_o && !rd_bat_last_batch_o |-> rd_bat_lanes_o == 8'hFF);
 
   a_lanes_prefix :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     rd_bat_valid_o |-> rd_bat_lanes_o[0] && ((rd_bat_lanes_o & (rd_bat_lanes_o + 8'd1)) == 8'd0));
 
   a_empty_lanes_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     rd_bat_valid_o |-> ((rd_bat_data_o & ~bat_lane_bits) == '0) && ((rd_bat_null_o & ~bat_lane_nulls) == '0));
 
   a_row_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_bat_valid_o |-> rd_bat_row_o[2:0] == 3'd0);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) rd_bat_valid_o |-> rd_bat_row_o[2:0] == 3'd0);
 
   // String slots
   a_str_prefix :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     rd_str_valid_o |-> str_used[0] && ((str_used & (str_used + 16'd1)) == 16'd0));
 
   a_str_null_end :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     rd_str_valid_o |-> ((rd_str_null_o & ~rd_str_end_o) == 16'd0) && ((rd_str_null_o & rd_str_byte_o) == 16'd0));
 
   a_str_empty_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     rd_str_valid_o |-> (rd_str_data_o & ~str_byte_bits) == '0);
 
   a_str_range :
-  assert property (@(posedge clk) disable iff (!rst_n) unp_str_valid_o && $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) unp_str_valid_o && $past(
       unp_str_valid_o
   ) && !cmd_phase_start_i |-> $stable(
       unp_str_first_o
@@ -189,10 +198,10 @@ module omq_rd_unpack_chk (
   end
 
   a_done_once :
-  assert property (@(posedge clk) disable iff (!rst_n) unp_done_o |-> phase_open_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) unp_done_o |-> phase_open_q);
 
   a_done_after_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     unp_done_o && bat_next_row_q != 32'd0 |-> bat_ended_q && !rd_bat_valid_o && !rd_str_valid_o);
 
 endmodule

@@ -64,6 +64,15 @@ module omq_wr_chk (
   input logic [ 47:0] wr_rows_out_o
 );
 
+  // The unit is not clocked during reset, so the first edge after it has no
+  // history for $past and $stable
+  logic chk_live_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) chk_live_q <= 1'b0;
+    else chk_live_q <= 1'b1;
+  end
+
   localparam int MAX_BURSTS = 32;
   localparam int MAX_LEN = 3;
   localparam int STREAMS = 17;
@@ -92,7 +101,7 @@ module omq_wr_chk (
   // ==========================================================================
 
   a_aw_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid &&
       $stable(
       {m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst}
@@ -100,7 +109,7 @@ module omq_wr_chk (
   else $error("omq_wr_chk: AW changed or dropped before AWREADY");
 
   a_w_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid &&
       $stable(
       {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
@@ -108,34 +117,34 @@ module omq_wr_chk (
   else $error("omq_wr_chk: W changed or dropped before WREADY");
 
   a_aw_fields :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     m_axi_awvalid |-> (m_axi_awlen <= MAX_LEN) && (m_axi_awsize == 3'd5) &&
       (m_axi_awburst == 2'b01) && (m_axi_awcache == 4'b0011) && (m_axi_awprot == 3'b000) &&
       (m_axi_awaddr[4:0] == 5'd0) && ({1'b0, m_axi_awaddr[6:5]} + m_axi_awlen[2:0] <= 3'd3))
   else $error("omq_wr_chk: AW burst fields out of range or crossing a 128-byte block");
 
   a_bready :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_bready)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) m_axi_bready)
   else $error("omq_wr_chk: BREADY low");
 
   // The hold rule of flt_sel is checked in omq_flt_chk, which sees the flush
   // that may end the stream without a transfer
 
   a_sel_mask :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     flt_sel_valid_i |-> ((flt_sel_mask_i & ~flt_sel_lanes_i) == 8'd0))
   else $error("omq_wr_chk: flt_sel_mask selects a lane without a row");
 
   // The record data may change before the handshake, the address may not
   a_cmpl_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     cmd_cmpl_valid_i && !cmd_cmpl_ready_o |=> cmd_cmpl_valid_i && $stable(
       cmd_cmpl_addr_i
   ))
   else $error("omq_wr_chk: completion record address changed or valid dropped before ready");
 
   a_cmpl_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_cmpl_ready_o |-> cmd_cmpl_valid_i)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) cmd_cmpl_ready_o |-> cmd_cmpl_valid_i)
   else $error("omq_wr_chk: cmd_cmpl_ready without a record");
 
   // ==========================================================================
@@ -182,16 +191,16 @@ module omq_wr_chk (
   end
 
   a_max_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n) outstanding <= MAX_BURSTS)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) outstanding <= MAX_BURSTS)
   else $error("omq_wr_chk: more than %0d write bursts outstanding", MAX_BURSTS);
 
   a_b_known :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid |-> b_known)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) m_axi_bvalid |-> b_known)
   else $error("omq_wr_chk: B response for ID %0d with no burst outstanding", m_axi_bid);
 
   // The record AW is the first AW at or after the record handshake
   a_rec_aw :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_hs |-> !m_axi_awvalid || m_axi_awready)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) rec_hs |-> !m_axi_awvalid || m_axi_awready)
   else $error("omq_wr_chk: record accepted while another AW waits");
 
   // ==========================================================================
@@ -369,19 +378,19 @@ module omq_wr_chk (
   // A flush, which omq_wr does not see, may drop valid, so only the fields
   // are checked here while valid stays high
   a_scr_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     scr_rec_valid_i && !scr_rec_ready_o |=> !scr_rec_valid_i || $stable(
       {scr_rec_data_i, scr_rec_base_i}
   ))
   else $error("omq_wr_chk: scratch record changed while waiting");
 
   a_scr_base :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     scr_hs |-> (scr_rec_base_i[6:0] == 7'd0) && (!scr_seen || (scr_rec_base_i == scr_base)))
   else $error("omq_wr_chk: scratch base %h unaligned or changed in the phase", scr_rec_base_i);
 
   a_scr_opcode :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     scr_rec_ready_o |-> (opcode == OP_SORT) && (cmd_phase_mode_i inside {MODE_RUN_GEN, MODE_MERGE}))
   else $error("omq_wr_chk: scratch port ready outside a sort phase");
 
@@ -465,14 +474,14 @@ module omq_wr_chk (
 
   // As on the scratch port, a flush may drop valid without a transfer
   a_prt_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     prt_wr_valid_i && !prt_wr_ready_o |=> !prt_wr_valid_i || $stable(
       {prt_wr_stream_i, prt_wr_block_i, prt_wr_beat_i, prt_wr_data_i}
   ))
   else $error("omq_wr_chk: partition beat changed while waiting");
 
   a_prt_mode :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     prt_wr_ready_o |-> (cmd_phase_mode_i == MODE_SCATTER))
   else $error("omq_wr_chk: partition port ready outside SCATTER");
 
@@ -498,50 +507,50 @@ module omq_wr_chk (
   end
 
   a_scr_in_phase :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     scr_rec_ready_o |-> in_phase && !drain_seen && !cmd_phase_start_i)
   else $error("omq_wr_chk: scratch port ready after the drain or outside a phase");
 
   a_prt_in_phase :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     prt_wr_ready_o |-> in_phase && !drain_seen && !cmd_phase_start_i)
   else $error("omq_wr_chk: partition port ready after the drain or outside a phase");
 
   a_prt_all_written :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_done_o |-> prt_blocks.size() == 0)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) wr_done_o |-> prt_blocks.size() == 0)
   else
     $error(
         "omq_wr_chk: phase done with partition beats of %0d blocks not written", prt_blocks.size()
     );
 
   a_scr_before_drain :
-  assert property (@(posedge clk) disable iff (!rst_n) scr_hs |-> !cmd_phase_drain_i)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) scr_hs |-> !cmd_phase_drain_i)
   else $error("omq_wr_chk: scratch record taken with the drain");
 
   a_scr_all_written :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_done_o |-> scr_expect.size() == 0)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) wr_done_o |-> scr_expect.size() == 0)
   else $error("omq_wr_chk: phase done with %0d scratch records not written", scr_expect.size());
 
   a_done_after_drain :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_done_o |-> drain_seen && in_phase)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) wr_done_o |-> drain_seen && in_phase)
   else $error("omq_wr_chk: done without a drain in the phase");
 
   a_done_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     wr_done_o |-> (outstanding == rec_outstanding) && !m_axi_awvalid)
   else $error("omq_wr_chk: done with data bursts outstanding");
 
   a_ack_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     wr_ack_o |-> (outstanding == rec_outstanding) && !m_axi_awvalid && !m_axi_wvalid)
   else $error("omq_wr_chk: flush ack with bursts outstanding");
 
   a_done_ack :
-  assert property (@(posedge clk) disable iff (!rst_n) !(wr_done_o && wr_ack_o))
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) !(wr_done_o && wr_ack_o))
   else $error("omq_wr_chk: done and ack together");
 
   a_err_code :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     wr_err_o |-> (wr_err_code_o inside {8'h0E, 8'h0F, 8'h10}))
   else $error("omq_wr_chk: unexpected error code %h", wr_err_code_o);
 
