@@ -422,6 +422,15 @@ module omq_rd_rec_chk (
     input logic [ 15:0] srt_rec_pop_i
 );
 
+  // The unit is not clocked during reset, so the first edge after it has no
+  // history for $past and $stable
+  logic chk_live_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) chk_live_q <= 1'b0;
+    else chk_live_q <= 1'b1;
+  end
+
   `include "omq_cfg.vh"
 
   localparam int WAYS = 16;
