@@ -5,6 +5,9 @@
 +incdir+rtl/include
 +incdir+dv/top
 
+// The block has omq_pwr and its clock gates
++define+OMQ_PWR_BUILT
+
 // Model functions stay out of line, inlining them at every call site makes
 // the bench too large to compile
 -fno-inline-funcs-eager
@@ -49,6 +52,10 @@ dv/checkers/omq_srt_chk.sv
 dv/checkers/omq_srt_bind.sv
 dv/checkers/omq_part_chk.sv
 dv/checkers/omq_part_bind.sv
+dv/checkers/omq_qch_chk.sv
+dv/checkers/omq_qch_bind.sv
+dv/checkers/omq_pwr_chk.sv
+dv/checkers/omq_pwr_bind.sv
 
 // Bus-functional models and bench
 dv/top/omq_tb_pkg.sv
