@@ -25,14 +25,13 @@ the sink consumes the marked rows.
                   |               ^          |            ^
                   |               |          v            | records
                   +--string--> omq_like   omq_hsh --key--> omq_join <--> omq_tbl
-  Q-channel <--> omq_qch (deny only until omq_pwr is present)
+  Q-channel <--> omq_pwr --en--> omq_cg, one per unit
 
 2. Units
 ========
 
-The units of this release are listed below. Units of later releases
-(omq_like, omq_pwr) attach to the same configuration and phase
-interfaces.
+The units of this release are listed below. omq_like, a unit of a later
+release, attaches to the same configuration and phase interfaces.
 
 ========= ================================================================
 Unit      Function
@@ -54,7 +53,9 @@ omq_agg   Group cache, update engine, group output
 omq_srt   Record build, bitonic network, run generation, merge tree
 omq_part  Histogram, region table, scatter of partition records, contexts
           of the second pass
-omq_qch   Q-channel device state machine
+omq_pwr   Clock enables of the unit gates, done and ack of units outside a
+          phase, AXI4 burst counts, qactive, and omq_qch (Q-channel device
+          state machine)
 ========= ================================================================
 
 3. Configuration and phases
@@ -86,8 +87,9 @@ sent only after validation, so units never see a malformed job.
 -------------------
 
 The phase interface is listed below. Signals from the units are vectors with
-one bit per unit (omq_stream.vh gives the unit numbers). Units that are not
-present are tied to acknowledge at once at the top level.
+one bit per unit (omq_stream.vh gives the unit numbers). omq_pwr passes the
+done, ack and err of the units that take part in the phase and answers for
+every other unit, including units absent from the build (7.2).
 
 =================== ===== =================================================
 Signal              Width Description
@@ -130,13 +132,15 @@ flush cycle without a transfer, and the receiver drops a transfer that was
 in progress.
 
 cmd_phase_mode changes only while no phase runs, and it holds the mode of
-the next phase for at least four cycles before the start pulse, so a unit
+the next phase for five cycles before the start pulse. A unit whose gate
+opens for the phase sees it at four clocked edges before the start, so it
 can derive its per-phase tables from it in registers. cmd_phase_side,
 cmd_phase_spill, cmd_phase_part and cmd_phase_keep change and hold with the
 mode.
 
-The units that take part in each phase are listed below. Every other unit
-pulses done in the cycle after the start.
+The units that take part in each phase are listed below. omq_pwr pulses
+done for every other unit in the cycle after the start, and that unit's
+gate stays closed.
 
 =========== ===================================== =========================
 Mode        Units                                 Rows read
@@ -160,8 +164,9 @@ omq_rd, omq_hsh and omq_part take part in BUILD_A, PROBE and AGGREGATE,
 which read the records of one partition (8.6.4). BUILD_B and GROUP_OUT
 have the same units as in a job without partitioning.
 
-omq_wr takes part in every phase in the sense that it pulses done after the
-drain pulse once every write of the phase has its B response.
+In a phase that writes nothing (BUILD_A, BUILD_B, AGGREGATE and HISTOGRAM)
+omq_wr is gated, and omq_pwr pulses its done in the cycle after the drain
+pulse.
 
 3.3 Phase view of the columns
 -----------------------------
@@ -778,22 +783,22 @@ clk directly. Every other flop and every memory of the block sits behind a
 gate. omq_pwr is present in every build. In a build with CAPS bit 5 clear it
 holds every enable high and omq_qch denies every request, and it still
 supplies done and ack for the units that do not take part in a phase (7.2).
-Until omq_pwr is built, the top level clocks every unit, ties off the done
-and ack of absent units and denies every request.
+This release sets CAPS bit 5.
 
-omq_pwr is not built in this release, and this section gives its design. The
-changes it brings to other sections (the mode held five cycles before a
-start, the table sweep moved from reset to the first BUILD_A or AGGREGATE,
-AXI4 readies driven from flops and the accepting Q-channel) come with it.
-Until then the other sections and the Interface Specification describe the
-block as built.
+omq_pwr brings four changes to other sections: the mode is held five cycles
+before a start (3.2), the table sweep waits for the first BUILD_A or
+AGGREGATE after reset (8.3), RREADY and BREADY are driven from flops (7.4),
+and the Q-channel accepts (Interface Specification, section 9.2). Operand
+isolation (7.3) is built in omq_flt only.
 
 7.1 Clock gates
 ---------------
 
-omq_top places the gates below and connects each gclk_o to the clk port of
-the unit it names. test_en_i is tied low, because the block has no scan port
-in this release.
+omq_top places the gates below as u_cg_<gate> (u_cg_cmd to u_cg_tbl) and
+connects each gclk_o to the clk port of the unit it names. Gate like has no
+load until omq_like is present. Its gclk_o (like_gclk) is then connected to
+the clk port of omq_like. test_en_i is tied low, because the block has no
+scan port in this release.
 
 ====== ===================================================================
 Gate   Clocks
@@ -845,7 +850,7 @@ run freely in a unit.
 
 In synthesis each omq_cg is one ICGx1_ASAP7_75t_R cell of the asap7sc7p5t
 SEQ library, with CLK on clk, ENA on en_i, SE on test_en_i and GCLK on
-gclk_o. make synth and make pnr read a synthesis-only omq_cg that
+gclk_o. make synth and make pnr read a synthesis-only omq_cg (in syn) that
 instantiates the cell, while simulation, make lint and make elab read the
 latch model. The instance is written out rather than left to the flow's
 clock-gate map, because that map ties SE low, and because Yosys turns the
@@ -858,10 +863,14 @@ to ENA has one cycle less the amount by which the clock reaches pwr_en_q
 later than the gate's CLK pin.
 
 Every test clocks the units through the omq_cg model, so a wrong enable
-shows as a functional failure. The common testbench checks that a value
-sent at one edge arrives at the next edge from an ungated flop to a gated
-flop and from a flop behind one gate to a flop behind another, as it does
-in silicon, in Verilator and in Icarus.
+shows as a functional failure. The common testbench (common sync) checks in
+Verilator that a value sent at one edge arrives at the next edge from an
+ungated flop to a gated flop and from a flop behind one gate to a flop
+behind another, as it does in silicon. The same check has not been run in
+Icarus.
+
+A unit is not clocked during reset, so the bound checkers inside units skip
+the first clocked edge after reset, at which $past has no history.
 
 7.2 Enables
 -----------
@@ -942,30 +951,38 @@ outstanding transaction, a valid pipeline stage, a FIFO that is not empty, a
 walk or a sweep. Data kept for a later phase, such as runs in the sort
 buffer, table entries, configuration, the output row count or the partial
 data that cmd_phase_keep leaves in omq_wr, is not work, because a closed gate
-keeps it. Each unit reports work on a registered busy output (rd_busy,
-flt_busy and so on), and omq_pwr holds the unit's enable while busy is high,
-in every window. The conditions are listed below.
+keeps it. Each unit reports work on a busy output decoded from its own
+flops (rd_busy, flt_busy and so on, and tbl_work for omq_tbl, whose tbl_busy
+keeps its meaning for the table clients). omq_pwr holds the unit's enable
+while busy is high, in every window. The conditions as built are listed
+below.
 
 ====== ======================================================================
 Unit   Busy while
 ====== ======================================================================
-rd     A tag is held, a control read is in progress, or the unpacker or the
-       string side holds data
-flt    A beat is in the batch buffer, the mask queue or a pipeline stage
-wr     The AW and W queue holds data, a B response is owed, or the combining
-       buffer holds data whose AW has been issued
-like   The pattern walk runs, or the pipeline or the verdict FIFO holds a row
-hsh    A pipeline stage or the row buffer holds a row
-join   A build or probe context is active, or the output stage holds a
-       record
-agg    The group cache holds a group, an update context is active, or the
-       output stage holds a record
-srt    A record is in the network, a leaf, a sub-run, the run writer or the
-       output stage
+rd     A held tag waits for its data, an AR is queued or a control read is
+       in progress. Data in the unpacker and the string side is used up
+       within its phase, or dropped by the flush, and is not counted.
+flt    A beat is in a pipeline stage, the tree, the batch buffer or the mask
+       queue, or a LIKE result is held
+wr     The AW and W queue or the combining buffer read holds data, a write
+       into the buffer is in its pipeline, or an AW, W beat or B response is
+       owed
+like   omq_like is not present, and omq_pwr reads zero
+hsh    A pipeline stage, the row buffer, the record buffer or the side and
+       hash FIFOs hold a row
+join   A build context is active, a table request or write waits, the
+       response pipeline holds data, a probe context or null row is
+       pending, or the output stage holds a record
+agg    The group cache is not idle or holds a group, its result FIFO is not
+       empty, an update context is active or a request waits, the output
+       stage is not idle, or a flush drain runs
+srt    RUN_GEN or MERGE runs, or run generation, the merge or the output
+       stage is not idle
 part   The region walk or the write pointer load runs, or a beat on the
        partition write port or an entry on the run context port waits for
        its handshake
-tbl    A sweep runs, the bitmap update queue is not empty, or a read is in
+tbl    A sweep runs, the bitmap update queue is not idle, or a read is in
        the response pipeline
 ====== ======================================================================
 
@@ -1085,6 +1102,13 @@ srt    Compare inputs of the bitonic    A record or an end marker enters
 A bound checker asserts for each held register that it keeps its value in
 every cycle in which its load condition is false.
 
+In this release only omq_flt holds its operands. Its encoder inputs
+(flt_data_s1) and the compare inputs shared by the 16 leaves (flt_data_s2)
+load per lane when the lane carries a row, and omq_flt_chk checks both. The
+leaves have no operand registers of their own, so the comparators of leaves
+at or above NLEAVES still follow the shared registers. The held registers
+of the other units in the table are not built.
+
 7.4 Q-channel
 -------------
 
@@ -1129,7 +1153,8 @@ REQUEST cycle.
 The wait count is a 12-bit counter of REQUEST cycles that saturates at 4,095
 and is cleared in every other state. It bounds the wait of the Interface
 Specification, section 9.2, for a host that holds up its own AXI4-Lite
-transfer, for example with s_axil_rready low. A burst outstanding on the
+transfer, for example with s_axil_rready low. A request kept waiting by such
+a transfer alone is denied at the edge that ends its 4,096th REQUEST cycle. A burst outstanding on the
 AXI4 port is waited for without a bound, because it ends once the memory
 answers.
 
@@ -1183,8 +1208,8 @@ the synchronized qreqn is high. rst_n may be asserted alone only while the
 Q-channel is stopped or exiting (Interface Specification, section 9.1), so
 no reset cuts a handshake short.
 
-The omq_tbl sweep that follows reset waits for the first table phase (8.3),
-so an idle engine leaves reset with every gate closed.
+The omq_tbl sweep that used to follow reset waits for the first table phase
+(8.3), so an idle engine leaves reset with every gate closed.
 
 7.6 Cases
 ---------
@@ -1387,11 +1412,12 @@ directory of its home slot (two pointers with fingerprints). Every entry
 carries a four-bit epoch, and an entry is valid only when its epoch equals
 the current job's epoch.
 
-Epoch 0 is never used by a job. After every reset, and when the epoch counter
-wraps from 15 to 1, a sweep of 2,048 cycles writes epoch 0 into every entry
-and clears the occupancy and parked bitmaps. No job starts before the sweep
-ends, so entries left by a job that was cut off by reset never become valid
-again.
+Epoch 0 is never used by a job. The epoch resets to 15, so the first BUILD_A
+or AGGREGATE after reset wraps it like any later wrap from 15 to 1. At every
+wrap a sweep of 2,048 cycles writes epoch 0 into every entry and clears the
+occupancy and parked bitmaps. No request is granted before the sweep ends,
+so entries left by a job that was cut off by reset never become valid again,
+and an idle engine leaves reset with the omq_tbl gate closed (7.5).
 
 The build has two phases. BUILD_A gives each row its home slot when the slot
 is empty or holds a parked row, and parks every other row in a free slot.
@@ -1455,6 +1481,7 @@ tbl_rsp_valid   4      Read data, OMQ_TBL_RD_LAT cycles after the grant
 tbl_rsp_tag     24
 tbl_rsp_data    2048   Stale entries read as zero
 tbl_busy        1      Sweep in progress, no request is granted
+tbl_work        1      Busy of omq_tbl for its clock enable (7.2)
 =============== ====== ===================================================
 
 Requests are arbitrated in the cycle they are presented, and tbl_req_ready
@@ -1568,9 +1595,9 @@ port 0 in C                 take, E is no longer offered, and its occupancy
 =========================== ===============================================
 
 The epoch advances at the start of every BUILD_A and AGGREGATE phase. When
-it would pass 15, and after every reset, omq_tbl sweeps the table for 2,048
-cycles, writing epoch 0 into every entry and clearing both bitmaps, and the
-epoch restarts at 1. No request is granted during a sweep, so no phase uses
+it would pass 15, which includes the first such start after reset, omq_tbl
+sweeps the table for 2,048 cycles, writing epoch 0 into every entry and
+clearing both bitmaps, and the epoch restarts at 1. No request is granted during a sweep, so no phase uses
 the table before the sweep ends.
 
 8.3.2 Bitmaps and allocator

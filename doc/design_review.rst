@@ -92,7 +92,12 @@ the finding in this repository, or states that the part is not built yet.
      - high
      - Fence the register slave and freeze the arbiter before deciding; count
        only enabled rings.
-     - Not built yet (omq_pwr). This release denies every request.
+     - pwr cases (BVALID of a TAIL write with the ring's work rising, a
+       disabled ring's write accepted after its B, a job started in the
+       first REQUEST cycle), common qch, top qchannel_sweep (a request at
+       41 offsets from a job-starting TAIL write, failing if the block
+       stops while the ring holds the job, and from a TAIL read after it,
+       which must deny).
    * - 9
      - Two probes a cycle need two validity reads from one-read-port bitmaps,
        about 1.5 probes a cycle.
@@ -479,9 +484,11 @@ and the RTL.
 ================
 
 The power-control plan (Microarchitecture, section 7, and Interface
-Specification, sections 2 and 9) was reviewed in the same way, and the plan
-was changed for each case below. No power-control RTL exists yet, so none of
-the tests named is built yet.
+Specification, sections 2 and 9) was reviewed in the same way before any of
+its RTL was written, and the plan was changed for each case below. The last
+column names the tests of the design as built, and says which of the
+top-level Q-channel tests and enable checkers named by the review are not
+built yet.
 
 .. list-table:: Power control
    :header-rows: 1
@@ -502,9 +509,9 @@ the tests named is built yet.
        its own fence term, pwr_qch_run or the other half held on AWREADY
        and WREADY and pwr_qch_run on ARREADY (Microarchitecture, section
        7.2).
-     - top qch_half_write (AW in cycle r with W in r + 1 to r + 5, and W
-       first with AW later, each ending in B and then an accept or a
-       deny): not built yet.
+     - pwr cases (REQUEST waits while a transfer is in progress). The
+       held-half terms are kept in omq_cmd_regs. top qch_half_write (AW in
+       cycle r with W in r + 1 to r + 5, and W first with AW later): not built.
    * - 45
      - The participation table was keyed on the mode alone, so omq_part was
        gated in the second-pass BUILD_A, PROBE and AGGREGATE. It then sends
@@ -516,8 +523,10 @@ the tests named is built yet.
        takes part in the second-pass phases, omq_flt is gated in them, CLEAR
        is deleted, and cmd_phase_spill is a port of omq_pwr
        (Microarchitecture, section 7.2).
-     - The join_spill_* and groupby_spill_* top tests with omq_pwr and the
-       job-units checker bound: not built yet.
+     - pwr jobs (partitioned JOIN and restarted GROUPBY with their
+       second-pass phases, every enable compared with the bench's model in
+       every cycle), and the join_spill_* and groupby_spill_* top tests with
+       the gates in place. The job-units checker: not built.
    * - 46
      - A GROUPBY that restarts partitioned relied on a second configuration
        window that omq_cmd never sends. omq_part, gated through the only
@@ -527,9 +536,9 @@ the tests named is built yet.
      - omq_part is a unit of every GROUPBY and latches the configuration
        with the other units. Its gate opens in phases only after a restart.
        No configuration is sent again (Microarchitecture, section 7.2).
-     - top groupby_restart_after_spill (a partitioned JOIN, then an
-       overflowing GROUPBY with another SCRATCH_ADDR, with the scratch
-       addresses written checked): not built yet.
+     - pwr jobs (omq_part enabled in the configuration window of every
+       GROUPBY), top groupby_restart_scratch and groupby_restart_abort with
+       the gates in place. top groupby_restart_after_spill: not built.
    * - 47
      - Reset in Run, Request or Denied breaks the Q-channel protocol.
        qacceptn falls with qreqn high, qdeny and qacceptn fall together, and
@@ -540,9 +549,8 @@ the tests named is built yet.
        Q-channel controller and the memory system are reset with the block.
        The reset rows that read a low qacceptn as an accept are removed
        (Interface Specification, section 9.1).
-     - top reset_qch_run, reset_qch_request and reset_qch_denied, with the
-       protocol checker of the controller BFM active through reset: not
-       built yet.
+     - pwr reset (reset in RUN and with QREQn low), top reset. top
+       reset_qch_run, reset_qch_request and reset_qch_denied: not built.
    * - 48
      - A build with CAPS bit 5 clear and no omq_pwr has no source for the
        done and ack of units that are absent.
@@ -550,9 +558,10 @@ the tests named is built yet.
      - omq_pwr is present in every build. CAPS bit 5 clear only holds every
        enable high and makes omq_qch deny, and the done and ack substitution
        stays (Microarchitecture, section 7).
-     - top filter_directed on every CAPS build variant: not built yet. The
-       review proposed filter_basic, which does not exist, and
-       filter_directed already runs every malformed and UNSUPPORTED case.
+     - common qch (the deny-only omq_qch). top filter_directed runs on the
+       build with CAPS bit 5 set only. The review proposed filter_basic,
+       which does not exist, and filter_directed already runs every
+       malformed and UNSUPPORTED case.
    * - 49
      - The busy of omq_wr counted the packing registers and all combining
        data, so partial data kept by cmd_phase_keep held its gate open in
@@ -562,8 +571,9 @@ the tests named is built yet.
      - omq_wr's busy covers only the AW and W queue, owed B responses and
        combining data whose AW has been issued. Kept data is not work
        (Microarchitecture, section 7.2).
-     - Idle-on-close and job-units checkers in the join_spill_* and
-       groupby_spill_* top tests: not built yet.
+     - The join_spill_* and groupby_spill_* top tests, in which omq_wr is
+       gated in every second-pass BUILD_A and AGGREGATE. Idle-on-close and
+       job-units checkers: not built.
    * - 50
      - BREADY is tied high, so a B is taken during reset and while omq_wr is
        gated or the block is stopped.
@@ -572,8 +582,8 @@ the tests named is built yet.
        flop, and RREADY likewise with the rd enable. The quiet checker
        also requires every AXI4 valid and ready of the block low in STOPPED
        (Microarchitecture, section 7.4).
-     - top reset_first_cycle_b (a B presented during reset and in the first
-       cycle after it) and the quiet checker: not built yet.
+     - pwr cases (bursts counted only on handshakes). top
+       reset_first_cycle_b and the quiet checker: not built.
    * - 51
      - The 3 percent quiescent target named no netlist, activity window or
        way of reading the activity.
@@ -582,7 +592,7 @@ the tests named is built yet.
        plus glue with their powers summed, with gate-level VCD of the
        10,000 STOPPED cycles against the busy window of the filter test,
        read with read_vcd -scope (Microarchitecture, section 7.8).
-     - make pnr step quiescent_ratio: not built yet.
+     - make pnr step quiescent_ratio: not built.
    * - 52
      - Wording: "section 65" meant descriptor half 65, the F_VWAIT sentence
        left open whether a cycle is added, and the enable path budget
@@ -592,8 +602,7 @@ the tests named is built yet.
        registered at val_done with no extra cycle, and the enable path has
        the cycle less the latency difference between pwr_en_q and the
        gate's clock pin (Microarchitecture, sections 7.1 and 7.2).
-     - Wording. The enable path is timed by make pnr, which is not built
-       yet.
+     - Wording. The enable path is timed by make pnr, which is not built.
    * - 53
      - Four clocked edges before the start hold only if the phase enables
        use the live cmd_phase_mode. The choice latched in S_MODE is one
@@ -601,7 +610,9 @@ the tests named is built yet.
      - low
      - The enables are decoded from the live mode and spill, and the latched
        choice serves only done and ack (Microarchitecture, section 7.2).
-     - common mode_edges checker: not built yet.
+     - pwr jobs (every unit of a phase enabled from the second S_MODE
+       cycle, MODE_HOLD of three in omq_cmd_seq). The mode_edges checker:
+       not built.
    * - 54
      - The handshake checker spoke of a configuration beat involving a unit,
        but the bus is broadcast. The job-units checker needed cmd_job_units
@@ -610,7 +621,7 @@ the tests named is built yet.
      - The checker requires the enable of every unit in cmd_job_units in
        each configuration beat, and cmd_job_units no longer changes within
        a job, as row 46 gives (Microarchitecture, section 7.7).
-     - Handshake and job-units checkers: not built yet.
+     - Handshake and job-units checkers: not built.
    * - 55
      - REQUEST waits without a bound while an AXI4-Lite transfer is in
        progress, so a host that holds s_axil_rready low keeps the
@@ -620,8 +631,8 @@ the tests named is built yet.
        only an AXI4-Lite transfer keeps it waiting from the 4,098th edge on
        (Interface Specification, section 9.2, and Microarchitecture,
        section 7.4).
-     - top qch_lite_stall (s_axil_rready low for 5,000 cycles ends in a
-       deny): not built yet.
+     - common qch (deny at the edge that ends the 4,096th REQUEST cycle),
+       pwr cases (a read held past the count). top qch_lite_stall: not built.
    * - 56
      - Left to synthesis, the omq_cg model becomes a latch and an AND that
        clock-tree synthesis does not treat as a clock gate.
@@ -629,4 +640,5 @@ the tests named is built yet.
      - Synthesis reads an omq_cg that instantiates ICGx1_ASAP7_75t_R, with
        SE on test_en_i. The flow's clock-gate map is not used because it
        ties SE low (Microarchitecture, section 7.1).
-     - make synth cell report and make pnr clock tree: not built yet.
+     - syn/omq_cg.v replaces the model in syn/config.mk. make synth has
+       not been run with it, and make pnr is not built.

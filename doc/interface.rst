@@ -134,11 +134,18 @@ either order or together. Addresses are word addresses (bits 1 to 0 are
 ignored). A read of an unmapped address returns zero and a write to one is
 ignored, both with OKAY.
 
+While the block is idle the register slave is clock gated, so a valid that
+arrives then is taken at the earliest in the cycle after it rises. Every
+ready is driven from flops. No ready rises while the Q-channel fences the
+slave, except for the second half of a write (section 9.2).
+
 2.4 Q-channel
 -------------
 
-The block has an AMBA low-power Q-channel for its one clock domain. The
-table below lists the signals.
+The block has an AMBA low-power Q-channel for its one clock domain. It
+accepts a request only when the block is idle and nothing is outstanding on
+either bus, and while stopped every clock of the block except the Q-channel
+logic is gated. The table below lists the signals.
 
 ========= ===== ===== =======================================================
 Port      Dir   Width Description
@@ -146,7 +153,9 @@ Port      Dir   Width Description
 qreqn     in    1     Quiescence request, active low. Synchronized inside.
 qacceptn  out   1     Accept, active low
 qdeny     out   1     Deny
-qactive   out   1     High while the block has work or a response pending
+qactive   out   1     Registered. High in the cycle after a job runs, an
+                            enabled ring holds work, an AXI4-Lite transfer is
+                            in progress or an AXI4-Lite valid is high
 ========= ===== ===== =======================================================
 
 The Q-channel behaviour is described in section 9.
@@ -177,6 +186,7 @@ Offset Name         Type Description
                          bit 4 LIKE, bit 5 Q-channel power control, bit 6
                          PARTITION (partitioned JOIN and GROUPBY). A set
                          bit means the feature is present in the build.
+                         This release reads 0x0000006F.
 ====== ============ ==== =================================================
 
 Each ring n (0 to 3) has the registers below at 0x100 + 0x40 x n plus the
@@ -284,6 +294,14 @@ ABORT written after the commit point            Only ENABLE is cleared.
 INT_STATUS bit written 1 as the engine sets it  The bit stays set.
 HEAD, BASE, SIZE or CMPL written while enabled  Ignored.
 CTRL.RUN cleared while a job runs               The job runs to completion.
+Q-channel request while a register access is    The access completes (section
+in progress                                     9.2). A TAIL or CTRL write
+                                                that leaves an enabled ring
+                                                holding work makes the
+                                                request deny.
+Register access presented while the Q-channel   Not taken until the run state
+is in Request or Stopped                        is reached again (section
+                                                9.2).
 =============================================== =============================
 
 4. Descriptor
@@ -776,23 +794,64 @@ does (section 3.3).
 ``rst_n`` is asserted asynchronously and released through a two-stage
 synchronizer. During reset and for two cycles after ``rst_n`` rises, no
 AXI4-Lite ready and no AXI4 valid is driven high, ``irq`` is low and
-``qacceptn``, ``qdeny`` and ``qactive`` are low. Reset abandons every AXI4
-transaction, so the memory system must be reset together with the engine.
-All registers take their reset values. On-chip memories are not cleared by
-reset and no result depends on their contents.
+``qacceptn``, ``qdeny`` and ``qactive`` are low. ``m_axi_rready`` and
+``m_axi_bready`` are low during reset and in the first cycle after it, so no
+response is taken then. Reset abandons every AXI4 transaction, so the memory
+system must be reset together with the engine. All registers take their
+reset values. On-chip memories are not cleared by reset and no result
+depends on their contents.
+
+``rst_n`` may be asserted alone only while the Q-channel is stopped (after
+an accept) or exiting (``qreqn`` high again and ``qacceptn`` still low). In
+the run, request and denied states the Q-channel controller and the memory
+system must be reset with the block, because reset drives ``qacceptn`` and
+``qdeny`` low without a handshake.
 
 9.2 Q-channel
 -------------
 
-Leaving reset, the Q-channel is in the stopped state (``qacceptn`` and
-``qdeny`` low). The block moves to the run state and drives ``qacceptn``
-high once the synchronized ``qreqn`` is high. The AXI4-Lite slave accepts no
-transfer until then.
+``qreqn`` passes a two-flop synchronizer, so the Q-channel state answers a
+change of ``qreqn`` at the third rising edge of ``clk`` after it. Leaving
+reset, the Q-channel is in the stopped state (``qacceptn`` and ``qdeny``
+low). With ``qreqn`` high, the block moves to the run state and drives
+``qacceptn`` high at the third edge after reset release. The AXI4-Lite
+slave accepts no transfer until then.
 
-In the run state a request (``qreqn`` low) is answered with a deny
-(``qdeny`` high) in this release, which has no power control (CAPS bit 5
-clear). The block keeps running and lowers ``qdeny`` after ``qreqn`` returns
-high. Register accesses and jobs proceed normally while a request is denied.
+A request (``qreqn`` low) moves the block from the run state to the request
+state, in which it is fenced: the register slave takes no new transfer and
+no job starts. The block then decides as listed below, in table order, in
+every cycle until one row other than the third applies.
 
-``qactive`` is high while a job runs, an enabled ring holds work, or an
-AXI4-Lite response is pending.
+=================================================== =========================
+Condition                                           Answer
+=================================================== =========================
+A job runs, or an enabled ring holds work           Deny (``qdeny`` high)
+An AXI4-Lite transfer alone has kept the request    Deny
+waiting for 4,096 cycles
+An AXI4-Lite transfer is in progress, or an AXI4    Wait
+burst is outstanding
+Otherwise                                           Accept (``qacceptn`` low)
+=================================================== =========================
+
+An AXI4-Lite transfer is in progress from the cycle after its address (or
+the first half of a write) is taken until its response handshake. The half
+of a write that arrives after the fence is still taken, so the write
+completes. An AXI4 burst is outstanding from ARVALID or AWVALID high until
+the R beat with RLAST or the B response, and while WVALID is high. A
+disabled ring holds no work whatever its HEAD and TAIL, and CTRL.RUN does
+not enter the decision. A burst is waited for without a bound.
+
+After a deny the block runs normally and lowers ``qdeny`` when it sees
+``qreqn`` high again. Register accesses and jobs proceed while the deny
+is held, and the next request is decided afresh.
+
+After an accept no clock edge reaches any unit, and nothing is outstanding
+on either bus. Every register, ``irq`` and the contents of every memory are
+kept. An AXI4-Lite valid raises ``qactive`` in the next cycle, and the
+transfer is taken only after the exit. When the block sees ``qreqn`` high,
+``qacceptn`` rises and the block resumes where it stopped. A transfer
+that waited through the stopped state is taken in the first run cycle.
+
+``qactive`` is high in the cycle after a job runs, an enabled ring holds
+work, an AXI4-Lite transfer is in progress or an AXI4-Lite valid is high.
+In the stopped state only the valid can raise it.

@@ -90,10 +90,15 @@ target, with its reason.
        start from different data, which makes the miter much harder than
        the configuration modules.
    * - Q-channel power control
-     - omq_pwr and the clock gates in front of the units are not built yet.
-       Every Q-channel request is denied (CAPS bit 5 reads zero). Their
-       design is written and reviewed (Microarchitecture, section 7, and
-       Design Review, section 7), and none of its tests exist yet.
+     - omq_pwr, one clock gate per unit and the accepting Q-channel are
+       built (CAPS bit 5 reads one). Operand isolation is built in omq_flt
+       only, without registers of its own per leaf, so the held operands of
+       omq_like, omq_hsh, omq_join, omq_agg and omq_srt are missing
+       (Microarchitecture, section 7.3). The 3 percent quiescent target is
+       not measured, because make pnr and its quiescent_ratio step are not
+       built, and make synth has not been run with the clock gate cell. The
+       top-level Q-channel tests and enable checkers named in the Design
+       Review, section 7, are not in the suite yet.
    * - String stream rate of omq_rd
      - The unpacker sends the bytes of one row per transfer, so strings of 12
        bytes or less move at about one row a cycle, and it reads string bytes

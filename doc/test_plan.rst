@@ -40,7 +40,14 @@ The benches are listed below.
 Bench     Content
 ========= =============================================================
 checkers  Each protocol checker against a violating and a legal sequence
-common    Leaf modules (FIFO, skid, RAM wrappers, arbiters, Q-channel)
+common    Leaf modules (FIFO, skid, RAM wrappers, arbiters, Q-channel
+          decision, wait count and deny-only build)
+pwr       omq_pwr unit bench: every enable compared in every cycle with
+          the bench's own model of the windows, the participation table,
+          busy and the hold cycle, and of the Q-channel, through a job of
+          each opcode, the cases of the Microarchitecture, section 7.6,
+          bursts counted at the AXI4 ports, substitute done and ack, and
+          reset in each state
 model     Reference model against hand-computed cases and NumPy
 rd        omq_rd unit bench: contexts, reorder buffer, tags, flush,
           errors and bandwidth, against its own model of the batch layout
@@ -119,10 +126,12 @@ capacity_sweep   CAPACITY overflow at 0 to 70, 127 to 129, 255 to 257 and
                  1023 records with every width and a bitmap projected, then
                  a clean job and an exact fit
 reset            Reset in mid-job with QREQn high and with it low, then a job
-qchannel         Requests while idle, during register traffic, during a job
-                 and with writes in flight (all denied in this release)
+qchannel         Requests while idle (accepted), during register traffic
+                 (either answer), during a job and with writes in flight
+                 (denied)
 qchannel_sweep   A request at each of 41 cycle offsets from a job-starting
-                 TAIL write and from a register read
+                 TAIL write (either answer, never stopped while the ring
+                 holds the job) and from a register read after it (denied)
 acceptance       One million rows against a 200-cycle memory with random
                  stalls, checked by the model and by NumPy
 bw_*             Read-port bandwidth at 25 percent selectivity and a

@@ -31,7 +31,7 @@ module-based SystemVerilog.
  omq_hsh --keys--> omq_part --partition record beats (64 streams)--> omq_wr
  omq_rd --partition records--> omq_hsh   (histogram, regions in scratch,
                                           scatter, second-pass contexts)
- Q-channel <--> omq_qch
+ Q-channel <--> omq_pwr --enables--> one clock gate per unit (omq_cg)
 ```
 
 ## Features
@@ -54,7 +54,7 @@ The table below lists what this release contains.
 | Partitioned JOIN (more than 16,384 build rows, or forced by FLAGS bit 2): every join type, up to 16,384 non-null build rows per partition, scratch of 32 x (ROWS_A + ROWS_B) + 16,384 bytes | built |
 | GROUPBY with more than 8,192 groups: restart after the table overflows, up to 8,192 groups per partition, scratch of 64 x ROWS_A + 8,192 bytes | built |
 | LIKE and ILIKE | not built (UNSUPPORTED status) |
-| Q-channel power control | not built (every request is denied) |
+| Q-channel power control: one clock gate per unit with enables from the job and the phase, accept only with no job, no ring work and no AXI4 or AXI4-Lite transaction outstanding, operand isolation in omq_flt | built (quiescent power not measured) |
 
 The open items are listed in the known-issues document
 (doc/known_issues.rst).
@@ -120,6 +120,7 @@ selectivity, against the requirement of 90 percent of the read port.
 | Spilled inner join, 65,536 build and 65,536 probe INT64 rows (four times the table), equal to the model as a multiset | none stated | 3.661 cycles a row, from the descriptor read to the completion record's response | top join_spill_rate |
 | SCATTER of that join, build side and probe side | about 0.6 beats a cycle (32 bursts in flight) | 0.854 and 0.852 beats a cycle | top join_spill_rate |
 | Spilled group-by, 65,536 distinct INT64 keys (eight times the table's groups) | none stated | 7.414 cycles a row, SCATTER 0.901 beats a cycle | top groupby_spill_rate |
+| Quiescent dynamic power after a Q-channel accept, against the busy filter job | 3 % | not measured (known issue) | make pnr step quiescent_ratio, not built |
 
 Probe rows a cycle are counted over the key-stream transfers into omq_join
 from the first to the last row of PROBE, and group-by rows a cycle over the
