@@ -888,6 +888,7 @@ module tb_tbl;
   task automatic run_take_race(input logic [3:0] mode = MODE_BUILD_A);
     take_rate = 0;
     phase(mode);
+    wait_sweep();
     for (int lane = 0; lane < LANES; lane++) begin
       for (int port = 0; port < PORTS; port++) begin
         race_case(lane, port, mode == MODE_AGGREGATE);
@@ -901,9 +902,11 @@ module tb_tbl;
   // Wait until a directly driven request has been granted
   task automatic wait_granted(input int port, input string what);
     int guard = 0;
+    // Cycles of a sweep do not count, since the first BUILD_A or AGGREGATE
+    // after reset sweeps the table
     while (client[port].valid && guard < 200) begin
       ticks(1);
-      guard++;
+      if (model_busy_left == 0) guard++;
     end
     if (client[port].valid) fail($sformatf("port %0d: %s never granted", port, what));
   endtask
