@@ -140,7 +140,7 @@ mode.
 
 The units that take part in each phase are listed below. omq_pwr pulses
 done for every other unit in the cycle after the start, and that unit's
-gate stays closed.
+gate stays closed unless it still has work of its own (7.2).
 
 =========== ===================================== =========================
 Mode        Units                                 Rows read
