@@ -19,6 +19,15 @@ module omq_fifo_chk #(
   input logic [LEVEL_W-1:0] level_o
 );
 
+  // The unit is not clocked during reset, so an attempt started before it
+  // ends at the first edge after it, where it is disabled
+  logic chk_live_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) chk_live_q <= 1'b0;
+    else chk_live_q <= 1'b1;
+  end
+
   int               fail_count;
   int               caught      [string];
   logic             push;
@@ -58,34 +67,34 @@ module omq_fifo_chk #(
 
   // Occupancy
   a_no_push_full :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> int'(level_o) < DEPTH)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) push |-> int'(level_o) < DEPTH)
   else report("no_push_full");
 
   a_no_pop_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid_o |-> level_o != '0)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) out_valid_o |-> level_o != '0)
   else report("no_pop_empty");
 
   a_head_shown :
-  assert property (@(posedge clk) disable iff (!rst_n) level_o != '0 |-> out_valid_o)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) level_o != '0 |-> out_valid_o)
   else report("head_shown");
 
   a_level_tracks :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(level_o) == level_model)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) int'(level_o) == level_model)
   else report("level_tracks");
 
   // Output handshake and order
   a_out_held :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid_o && !out_ready_i |=> out_valid_o)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) out_valid_o && !out_ready_i |=> out_valid_o)
   else report("out_held");
 
   a_out_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid_o && !out_ready_i |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) out_valid_o && !out_ready_i |=> $stable(
       out_data_o
   ))
   else report("out_stable");
 
   a_out_order :
-  assert property (@(posedge clk) disable iff (!rst_n) pop && held > 0 |-> out_data_o == head_data)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) pop && held > 0 |-> out_data_o == head_data)
   else report("out_order");
 
 endmodule

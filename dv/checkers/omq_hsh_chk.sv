@@ -43,6 +43,15 @@ module omq_hsh_chk (
   input logic         rec_run_q
 );
 
+  // The unit is not clocked during reset, so an attempt started before it
+  // ends at the first edge after it, where it is disabled
+  logic chk_live_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) chk_live_q <= 1'b0;
+    else chk_live_q <= 1'b1;
+  end
+
   localparam int SEL_W = 629;
   localparam int KEY_W = 849;
 
@@ -121,31 +130,31 @@ module omq_hsh_chk (
   );
 
   a_outputs_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) !$isunknown(
       {hsh_key_valid_o, hsh_sel_ready_o, hsh_done_o, hsh_ack_o}
   ));
 
   a_lane1_with_lane0 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     hsh_key_valid_o |-> (hsh_key_lanes_o != 2'b10))
   else $error("omq_hsh_chk: lane 1 without lane 0");
 
   a_empty_is_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     hsh_key_valid_o && (hsh_key_lanes_o == 2'b00) |-> hsh_key_last_o)
   else $error("omq_hsh_chk: transfer without rows that is not the last");
 
   a_mask_in_lanes :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     flt_sel_valid_i |-> ((flt_sel_mask_i & ~flt_sel_lanes_i) == 8'd0));
 
   // The hash pipeline cannot stall, so both FIFOs must always have room
   a_side_room :
-  assert property (@(posedge clk) disable iff (!rst_n) hsh_valid_s1 |-> hsh_side_in_ready)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) hsh_valid_s1 |-> hsh_side_in_ready)
   else $error("omq_hsh_chk: pair pushed into a full side FIFO");
 
   a_hash_room :
-  assert property (@(posedge clk) disable iff (!rst_n) hsh_hash_push |-> hsh_hash_in_ready)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) hsh_hash_push |-> hsh_hash_in_ready)
   else $error("omq_hsh_chk: hash pushed into a full FIFO");
 
   // ==========================================================================
@@ -186,27 +195,27 @@ module omq_hsh_chk (
   end
 
   a_ready_in_phase :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     hsh_sel_ready_o |-> (chk_input_open_q && !cmd_phase_flush_i))
   else $error("omq_hsh_chk: batch ready outside the input of a phase");
 
   a_key_in_phase :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     (hsh_key_valid_o && !cmd_phase_flush_i) |-> (chk_phase_open_q && !chk_last_seen_q))
   else $error("omq_hsh_chk: key transfer outside a phase or after its last");
 
   // A phase with rows ends its key stream only after its last batch
   a_last_after_input :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     (chk_key_take && hsh_key_last_o && chk_beat_seen_q) |-> !chk_input_open_q)
   else $error("omq_hsh_chk: last key transfer before the last batch arrived");
 
   a_done_in_phase :
-  assert property (@(posedge clk) disable iff (!rst_n) hsh_done_o |-> chk_phase_open_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) hsh_done_o |-> chk_phase_open_q)
   else $error("omq_hsh_chk: done outside a phase");
 
   a_ack_after_flush :
-  assert property (@(posedge clk) disable iff (!rst_n) hsh_ack_o |-> chk_flush_open_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) hsh_ack_o |-> chk_flush_open_q)
   else $error("omq_hsh_chk: ack without a flush");
 
   // ==========================================================================
@@ -237,29 +246,29 @@ module omq_hsh_chk (
   end
 
   a_rec_room :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_push |-> rec_in_ready)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) rec_push |-> rec_in_ready)
   else $error("omq_hsh_chk: partition record pushed into a full FIFO");
 
   a_rec_credit :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     chk_rec_phase_q |-> (chk_rec_credit_q >= 0) && (chk_rec_credit_q <= REC_CREDITS) &&
                         (int'(rec_level) + chk_rec_credit_q <= REC_CREDITS))
   else $error("omq_hsh_chk: %0d credits with %0d beats held", chk_rec_credit_q, rec_level);
 
   a_rec_level :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(rec_level) <= REC_CREDITS);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) int'(rec_level) <= REC_CREDITS);
 
   a_rec_start_empty :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     cmd_phase_start_i && hsh_spill |-> (rec_level == '0))
   else $error("omq_hsh_chk: second-pass phase starts with records held");
 
   a_rec_in_phase :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     rec_push |-> rec_run_q && chk_rec_phase_q && rd_rec_valid_i && (rd_rec_ctx_i == 4'd0));
 
   a_rec_pop_in_phase :
-  assert property (@(posedge clk) disable iff (!rst_n) hsh_rec_pop_o |-> chk_rec_phase_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) hsh_rec_pop_o |-> chk_rec_phase_q)
   else $error("omq_hsh_chk: record credit returned outside a second-pass phase");
 
 endmodule

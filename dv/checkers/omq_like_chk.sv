@@ -25,6 +25,15 @@ module omq_like_chk (
   input logic [  5:0] fifo_level_q
 );
 
+  // The unit is not clocked during reset, so an attempt started before it
+  // ends at the first edge after it, where it is disabled
+  logic chk_live_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) chk_live_q <= 1'b0;
+    else chk_live_q <= 1'b1;
+  end
+
   localparam int STR_W = 176;
   localparam int LEAF_W = 16;
   localparam int MAX_ENDS = 4;
@@ -76,7 +85,7 @@ module omq_like_chk (
   );
 
   a_outputs_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) !$isunknown(
       {rd_str_ready_o, lk_valid_o, lk_done_o, lk_ack_o}
   ));
 
@@ -101,19 +110,19 @@ module omq_like_chk (
   endfunction
 
   a_ends_per_transfer :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_str_valid_i |-> (count_ones(
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) rd_str_valid_i |-> (count_ones(
       rd_str_end_i
   ) <= MAX_ENDS))
   else $error("omq_like_chk: more than %0d row ends in a string transfer", MAX_ENDS);
 
   a_slots_packed :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_str_valid_i |-> slots_packed(
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) rd_str_valid_i |-> slots_packed(
       rd_str_byte_i | rd_str_end_i
   ))
   else $error("omq_like_chk: string slots not contiguous from slot 0");
 
   a_null_no_byte :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     rd_str_valid_i |-> ((rd_str_null_i & ~rd_str_end_i) == 16'd0) &&
                        ((rd_str_null_i & rd_str_byte_i) == 16'd0))
   else $error("omq_like_chk: null flag off an end slot or on a byte");
@@ -181,12 +190,12 @@ module omq_like_chk (
   else $error("omq_like_chk: lane past the last row is not zero");
 
   a_true_or_null :
-  assert property (@(posedge clk) disable iff (!rst_n) lk_valid_o |-> ((lk_true_o & lk_null_o) == 8'd0))
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) lk_valid_o |-> ((lk_true_o & lk_null_o) == 8'd0))
   else $error("omq_like_chk: a row both true and unknown");
 
   // One verdict per row: at done every row has its verdict and no more
   a_done_rows :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     lk_done_o && lk_run_q == 1'b0 && chk_rows_in != 0 |->
       ((chk_rows_in == int'(lk_rows_q)) && (chk_batches_out == (chk_rows_in + 7) / 8)))
   else
@@ -209,7 +218,7 @@ module omq_like_chk (
   end
 
   a_verdicts_drain :
-  assert property (@(posedge clk) disable iff (!rst_n) chk_drain_cycles < DRAIN_LIMIT)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) chk_drain_cycles < DRAIN_LIMIT)
   else
     $error(
         "omq_like_chk: %0d rows in and %0d batches out, no done after %0d free cycles",
@@ -219,11 +228,11 @@ module omq_like_chk (
     );
 
   a_leaf_in_phase :
-  assert property (@(posedge clk) disable iff (!rst_n) (lk_valid_o || rd_str_ready_o) |-> lk_run_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) (lk_valid_o || rd_str_ready_o) |-> lk_run_q)
   else $error("omq_like_chk: stream activity outside a phase");
 
   a_fifo_room :
-  assert property (@(posedge clk) disable iff (!rst_n) p2_push |-> (int'(fifo_level_q) < FIFO_DEPTH))
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) p2_push |-> (int'(fifo_level_q) < FIFO_DEPTH))
   else $error("omq_like_chk: verdict batch pushed into a full FIFO");
 
   // ==========================================================================
@@ -231,15 +240,15 @@ module omq_like_chk (
   // ==========================================================================
 
   a_done_in_phase :
-  assert property (@(posedge clk) disable iff (!rst_n) lk_done_o |-> chk_phase_open)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) lk_done_o |-> chk_phase_open)
   else $error("omq_like_chk: done outside a phase");
 
   a_ack_after_flush :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_phase_flush_i |=> lk_ack_o)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) cmd_phase_flush_i |=> lk_ack_o)
   else $error("omq_like_chk: no ack in the cycle after a flush");
 
   a_ack_only_after_flush :
-  assert property (@(posedge clk) disable iff (!rst_n) lk_ack_o |-> chk_flush_open)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) lk_ack_o |-> chk_flush_open)
   else $error("omq_like_chk: ack without a flush");
 
 endmodule

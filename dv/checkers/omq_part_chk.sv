@@ -46,6 +46,15 @@ module omq_part_chk (
   input logic [ 72:0] tbl_wr_data
 );
 
+  // The unit is not clocked during reset, so an attempt started before it
+  // ends at the first edge after it, where it is disabled
+  logic chk_live_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) chk_live_q <= 1'b0;
+    else chk_live_q <= 1'b1;
+  end
+
   localparam int PARTS = 64;
   localparam int KEY_W = 849;
   localparam int WR_W = 305;
@@ -140,7 +149,7 @@ module omq_part_chk (
   );
 
   a_outputs_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) !$isunknown(
       {
         prt_key_ready_o,
         prt_wr_valid_o,
@@ -154,11 +163,11 @@ module omq_part_chk (
 
   // The run context port is ORed with that of omq_srt
   a_ctx_zero_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !prt_ctx_valid_o |-> (chk_ctx_pay == '0))
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) !prt_ctx_valid_o |-> (chk_ctx_pay == '0))
   else $error("omq_part_chk: run context fields not zero without valid");
 
   a_snk_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     snk_rec_valid_o |-> (snk_rec_count_o inside {4'd1, 4'd2}) && (snk_rec_bytes_o != 6'd0))
   else $error("omq_part_chk: sink transfer without one or two records");
 
@@ -215,12 +224,12 @@ module omq_part_chk (
   end
 
   a_wr_in_scatter :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     prt_wr_valid_o && !cmd_phase_flush_i |-> chk_scat_q)
   else $error("omq_part_chk: partition write outside SCATTER");
 
   a_wr_consecutive :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     chk_wr_take && chk_scat_q |-> (chk_wr_addr == chk_next[prt_wr_stream_o]))
   else
     $error(

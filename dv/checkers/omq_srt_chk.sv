@@ -59,6 +59,15 @@ module omq_srt_chk (
   input logic [   3:0] snk_rec_count_o
 );
 
+  // The unit is not clocked during reset, so an attempt started before it
+  // ends at the first edge after it, where it is disabled
+  logic chk_live_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) chk_live_q <= 1'b0;
+    else chk_live_q <= 1'b1;
+  end
+
   `include "omq_cfg.vh"
 
   localparam int CMP_W = OMQ_SRT_KEY_HI + 2;
@@ -125,7 +134,7 @@ module omq_srt_chk (
   // end marker
   for (genvar leaf = 0; leaf < WAYS; leaf++) begin : g_leaf_pop
     a_pop_valid :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
       tree_leaf_pop[leaf] |-> tree_leaf_valid[leaf] &&
                               (!tree_leaf_data[leaf*OMQ_SRT_REC_W+OMQ_SRT_END_BIT] ||
                                tree_leaf_data[leaf*OMQ_SRT_REC_W+SEP_BIT]))
@@ -222,13 +231,13 @@ module omq_srt_chk (
   for (genvar way = 0; way < WAYS; way++) begin : g_ctx
     // Credit never above its maximum, nor below zero
     a_credit_max :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
       ctx_credit_q[way] <= CREDITS && ctx_credit_q[way] >= 0)
     else report("credit_max", $sformatf("context %0d holds %0d credits", way, ctx_credit_q[way]));
 
     // The leaf never holds more records than its credits allow
     a_leaf_room :
-    assert property (@(posedge clk) disable iff (!rst_n) leaf_used_q[way] <= CREDITS)
+    assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) leaf_used_q[way] <= CREDITS)
     else report("leaf_room", $sformatf("leaf %0d holds %0d records", way, leaf_used_q[way]));
 
     // A pop pulse stands for a record taken from the leaf
@@ -323,7 +332,7 @@ module omq_srt_chk (
   end
 
   a_records_kept :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     srt_done_o && live_q |-> count_in == count_out)
   else report("records_lost", $sformatf("%0d records in, %0d out", count_in, count_out));
 

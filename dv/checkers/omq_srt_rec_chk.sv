@@ -29,6 +29,15 @@ module omq_srt_rec_chk #(
   input logic             rec_last_o
 );
 
+  // The unit is not clocked during reset, so an attempt started before it
+  // ends at the first edge after it, where it is disabled
+  logic chk_live_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) chk_live_q <= 1'b0;
+    else chk_live_q <= 1'b1;
+  end
+
   typedef struct packed {
     logic one;
     logic last;
@@ -53,29 +62,29 @@ module omq_srt_rec_chk #(
 
   // A batch with selected rows needs a free bank, or the one released now
   a_fill_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     rec_take && !rec_batch_skip |->
       !bank_full_q[bank_fill_q] || (pick_release && (bank_fill_q == bank_drain_q)))
   else report("fill_free");
 
   a_close_skip :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_batch_close |-> !rec_batch_skip)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) rec_batch_close |-> !rec_batch_skip)
   else report("close_skip");
 
   // Two records move only when the bank holds two
   a_two_left :
-  assert property (@(posedge clk) disable iff (!rst_n) pick_advance && pick_two |-> $countones(
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) pick_advance && pick_two |-> $countones(
       pick_left
   ) >= 2)
   else report("two_left");
 
   a_release_empty :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     pick_advance && !pick_any_a |-> pick_release && !pick_two)
   else report("release_empty");
 
   a_last_released :
-  assert property (@(posedge clk) disable iff (!rst_n) pick_last |-> pick_release)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) pick_last |-> pick_release)
   else report("last_released");
 
   // ==========================================================================
@@ -83,11 +92,11 @@ module omq_srt_rec_chk #(
   // ==========================================================================
 
   a_count_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(fifo_count_q) <= DEPTH)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) int'(fifo_count_q) <= DEPTH)
   else report("count_bound");
 
   a_valid_count :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_valid_o == (fifo_count_q != '0))
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) rec_valid_o == (fifo_count_q != '0))
   else report("valid_count");
 
   // Reference contents, in push order. The head is copied to static

@@ -13,6 +13,15 @@ module omq_stream_chk #(
   input logic [WIDTH-1:0] data_i
 );
 
+  // The unit is not clocked during reset, so an attempt started before it
+  // ends at the first edge after it, where it is disabled
+  logic chk_live_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) chk_live_q <= 1'b0;
+    else chk_live_q <= 1'b1;
+  end
+
   int fail_count;
   int caught     [string];
 
@@ -27,16 +36,16 @@ module omq_stream_chk #(
 
   // Handshake
   a_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n) valid_i && !ready_i |=> valid_i)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) valid_i && !ready_i |=> valid_i)
   else report("valid_held");
 
   a_data_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) valid_i && !ready_i |=> $stable(data_i))
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) valid_i && !ready_i |=> $stable(data_i))
   else report("data_stable");
 
   // Four-state simulators only, Verilator has no X
   a_valid_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(valid_i))
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) !$isunknown(valid_i))
   else report("valid_known");
 
 endmodule

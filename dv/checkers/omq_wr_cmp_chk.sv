@@ -17,6 +17,15 @@ module omq_wr_cmp_chk (
   input logic         cmp_empty_o
 );
 
+  // The unit is not clocked during reset, so an attempt started before it
+  // ends at the first edge after it, where it is disabled
+  logic chk_live_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) chk_live_q <= 1'b0;
+    else chk_live_q <= 1'b1;
+  end
+
   localparam int ROW_BYTES = 4;
 
   // ==========================================================================
@@ -92,16 +101,16 @@ module omq_wr_cmp_chk (
   // An output region holds at most CAPACITY records, and the record count of
   // the job counts the records passed to the selection vector.
   a_passed_cap :
-  assert property (@(posedge clk) disable iff (!rst_n) armed |-> passed <= 33'(cap_job))
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) armed |-> passed <= 33'(cap_job))
   else $error("omq_wr_cmp_chk: %0d rows passed with CAPACITY %0d", passed, cap_job);
 
   a_rows_cap :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     armed && !cmp_rows_clear_i |-> cmp_rows_o <= cap_job)
   else $error("omq_wr_cmp_chk: row count %0d above CAPACITY %0d", cmp_rows_o, cap_job);
 
   a_rows_passed :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     armed && exact && cmp_empty_o && !cmp_rows_clear_i |-> 33'(cmp_rows_o) == passed)
   else $error("omq_wr_cmp_chk: row count %0d, %0d rows passed", cmp_rows_o, passed);
 
