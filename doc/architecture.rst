@@ -869,8 +869,10 @@ ungated flop to a gated flop and from a flop behind one gate to a flop
 behind another, as it does in silicon. The same check has not been run in
 Icarus.
 
-A unit is not clocked during reset, so the bound checkers inside units skip
-the first clocked edge after reset, at which $past has no history.
+A unit is not clocked during reset, so the bound checkers inside units
+disable their properties at the first clocked edge after reset. At that edge
+$past has no history, and an attempt started before the reset would
+otherwise end there.
 
 7.2 Enables
 -----------
