@@ -216,9 +216,11 @@ module omq_tbl_chk #(
     return pair ? (entry & ~4) : entry;
   endfunction
 
+  // The table sees no edge during reset, so the shadow is also cleared at
+  // the first edge after it
   always_ff @(posedge clk) begin
     int entry;
-    if (!rst_n || chk_job_start) begin
+    if (!rst_n || !chk_live_q || chk_job_start) begin
       shadow_occ  <= '{default: 1'b0};
       shadow_lock <= '{default: 1'b0};
     end else begin
