@@ -99,6 +99,15 @@ target, with its reason.
        built, and make synth has not been run with the clock gate cell. The
        top-level Q-channel tests and enable checkers named in the Design
        Review, section 7, are not in the suite yet.
+   * - Top-level tests with the clock gates
+     - Only a subset of the top-level list has run with the gates in place.
+       registers, filter_directed, qchannel, qchannel_sweep, reset and
+       rw_errors passed. join_directed, join_reset, abort, groupby_random,
+       groupby_reset and sort_small failed in bound checkers at the first
+       gated edge of a unit after reset, where an attempt started before
+       the reset ended, and in the shadow occupancy of omq_tbl_chk, which
+       was cleared only at an edge during reset. The checkers were
+       corrected, and those tests have not been rerun since.
    * - String stream rate of omq_rd
      - The unpacker sends the bytes of one row per transfer, so strings of 12
        bytes or less move at about one row a cycle, and it reads string bytes
