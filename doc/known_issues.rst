@@ -100,14 +100,16 @@ target, with its reason.
        top-level Q-channel tests and enable checkers named in the Design
        Review, section 7, are not in the suite yet.
    * - Top-level tests with the clock gates
-     - Only a subset of the top-level list has run with the gates in place.
-       registers, filter_directed, qchannel, qchannel_sweep, reset and
-       rw_errors passed. join_directed, join_reset, abort, groupby_random,
-       groupby_reset and sort_small failed in bound checkers at the first
-       gated edge of a unit after reset, where an attempt started before
-       the reset ended, and in the shadow occupancy of omq_tbl_chk, which
-       was cleared only at an edge during reset. The checkers were
-       corrected, and those tests have not been rerun since.
+     - Only a subset of the top-level list has run with the gates in place
+       (make test). registers, filter_directed, filter_random, qchannel,
+       qchannel_sweep, reset, rw_errors, abort, sort_small and sort_topn
+       pass. join_directed, join_inner, join_epoch, join_reset,
+       groupby_one, groupby_random and groupby_reset fail in the bound
+       omq_pwr_chk rule that omq_tbl is enabled in every configuration beat
+       of a JOIN or GROUPBY. omq_tbl takes no configuration and
+       Microarchitecture, section 7.7, requires only the units of
+       cmd_job_units, so the rule is wrong and the corrected checker is not
+       yet in this tree. The rest of the list has not run with the gates.
    * - String stream rate of omq_rd
      - The unpacker sends the bytes of one row per transfer, so strings of 12
        bytes or less move at about one row a cycle, and it reads string bytes
