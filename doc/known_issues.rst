@@ -108,8 +108,9 @@ target, with its reason.
        omq_pwr_chk rule that omq_tbl is enabled in every configuration beat
        of a JOIN or GROUPBY. omq_tbl takes no configuration and
        Microarchitecture, section 7.7, requires only the units of
-       cmd_job_units, so the rule is wrong and the corrected checker is not
-       yet in this tree. The rest of the list has not run with the gates.
+       cmd_job_units, so the rule was wrong. It has been corrected, and those
+       tests have not been rerun since. The rest of the list has not run
+       with the gates.
    * - String stream rate of omq_rd
      - The unpacker sends the bytes of one row per transfer, so strings of 12
        bytes or less move at about one row a cycle, and it reads string bytes
