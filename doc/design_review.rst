@@ -525,8 +525,9 @@ built yet.
        (Microarchitecture, section 7.2).
      - pwr jobs (partitioned JOIN and restarted GROUPBY with their
        second-pass phases, every enable compared with the bench's model in
-       every cycle), and the join_spill_* and groupby_spill_* top tests with
-       the gates in place. The job-units checker: not built.
+       every cycle). The join_spill_* and groupby_spill_* top tests have not
+       passed with the gates yet (known issues). The job-units checker: not
+       built.
    * - 46
      - A GROUPBY that restarts partitioned relied on a second configuration
        window that omq_cmd never sends. omq_part, gated through the only
@@ -537,8 +538,9 @@ built yet.
        with the other units. Its gate opens in phases only after a restart.
        No configuration is sent again (Microarchitecture, section 7.2).
      - pwr jobs (omq_part enabled in the configuration window of every
-       GROUPBY), top groupby_restart_scratch and groupby_restart_abort with
-       the gates in place. top groupby_restart_after_spill: not built.
+       GROUPBY). top groupby_restart_scratch and groupby_restart_abort have
+       not run with the gates yet. top groupby_restart_after_spill: not
+       built.
    * - 47
      - Reset in Run, Request or Denied breaks the Q-channel protocol.
        qacceptn falls with qreqn high, qdeny and qacceptn fall together, and
@@ -571,9 +573,9 @@ built yet.
      - omq_wr's busy covers only the AW and W queue, owed B responses and
        combining data whose AW has been issued. Kept data is not work
        (Microarchitecture, section 7.2).
-     - The join_spill_* and groupby_spill_* top tests, in which omq_wr is
-       gated in every second-pass BUILD_A and AGGREGATE. Idle-on-close and
-       job-units checkers: not built.
+     - pwr jobs (omq_wr gated in every second-pass BUILD_A and AGGREGATE).
+       The join_spill_* and groupby_spill_* top tests have not passed with
+       the gates yet. Idle-on-close and job-units checkers: not built.
    * - 50
      - BREADY is tied high, so a B is taken during reset and while omq_wr is
        gated or the block is stopped.
