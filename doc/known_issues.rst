@@ -97,8 +97,9 @@ target, with its reason.
        (Microarchitecture, section 7.3). The 3 percent quiescent target is
        not measured, because make pnr and its quiescent_ratio step are not
        built, and make synth has not been run with the clock gate cell. The
-       top-level Q-channel tests and enable checkers named in the Design
-       Review, section 7, are not in the suite yet.
+       accept and enable checkers (omq_qch_chk, omq_pwr_chk) are bound in
+       the top-level bench, but the top-level Q-channel tests named in the
+       Design Review, section 7, are not in the suite yet.
    * - Top-level tests with the clock gates
      - Only a subset of the top-level list has run with the gates in place
        (make test). registers, filter_directed, filter_random, qchannel,
