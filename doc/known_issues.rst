@@ -105,7 +105,8 @@ target, with its reason.
        (make test). registers, filter_directed, filter_random, qchannel,
        qchannel_sweep, reset, rw_errors, abort, sort_small and sort_topn
        pass. join_directed, join_inner, join_epoch, join_reset,
-       groupby_one, groupby_random and groupby_reset fail in the bound
+       join_spill_inner, groupby_one, groupby_random, groupby_reset and
+       groupby_spill_uniform fail in the bound
        omq_pwr_chk rule that omq_tbl is enabled in every configuration beat
        of a JOIN or GROUPBY. omq_tbl takes no configuration and
        Microarchitecture, section 7.7, requires only the units of
