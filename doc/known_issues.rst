@@ -90,10 +90,29 @@ target, with its reason.
        start from different data, which makes the miter much harder than
        the configuration modules.
    * - Q-channel power control
-     - omq_pwr and the clock gates in front of the units are not built yet.
-       Every Q-channel request is denied (CAPS bit 5 reads zero). Their
-       design is written and reviewed (Microarchitecture, section 7, and
-       Design Review, section 7), and none of its tests exist yet.
+     - omq_pwr, one clock gate per unit and the accepting Q-channel are
+       built (CAPS bit 5 reads one). Operand isolation is built in omq_flt
+       only, without registers of its own per leaf, so the held operands of
+       omq_like, omq_hsh, omq_join, omq_agg and omq_srt are missing
+       (Microarchitecture, section 7.3). The 3 percent quiescent target is
+       not measured, because make pnr and its quiescent_ratio step are not
+       built, and make synth has not been run with the clock gate cell. The
+       accept and enable checkers (omq_qch_chk, omq_pwr_chk) are bound in
+       the top-level bench, but the top-level Q-channel tests named in the
+       Design Review, section 7, are not in the suite yet.
+   * - Top-level tests with the clock gates
+     - Only a subset of the top-level list has run with the gates in place
+       (make test). registers, filter_directed, filter_random, qchannel,
+       qchannel_sweep, reset, rw_errors, abort, sort_small and sort_topn
+       pass. join_directed, join_inner, join_epoch, join_reset,
+       join_spill_inner, groupby_one, groupby_random, groupby_reset and
+       groupby_spill_uniform fail in the bound
+       omq_pwr_chk rule that omq_tbl is enabled in every configuration beat
+       of a JOIN or GROUPBY. omq_tbl takes no configuration and
+       Microarchitecture, section 7.7, requires only the units of
+       cmd_job_units, so the rule was wrong. It has been corrected, and those
+       tests have not been rerun since. The rest of the list has not run
+       with the gates.
    * - String stream rate of omq_rd
      - The unpacker sends the bytes of one row per transfer, so strings of 12
        bytes or less move at about one row a cycle, and it reads string bytes
