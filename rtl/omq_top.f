@@ -34,6 +34,7 @@ rtl/rd/omq_rd_rec.v
 rtl/rd/omq_rd_req.v
 rtl/rd/omq_rd_rob.v
 rtl/rd/omq_rd_str.v
+rtl/rd/omq_rd_str_emit.v
 rtl/rd/omq_rd_str_row.v
 rtl/rd/omq_rd_tags.v
 rtl/rd/omq_rd_unpack.v

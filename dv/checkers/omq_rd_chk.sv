@@ -247,6 +247,7 @@ module omq_rd_chk (
   logic [25:0] str_issued_q;
   logic [24:0] str_first_q;
   logic        str_first_seen_q;
+  logic        str_ahead_done_q;
   logic [25:0] str_end;
 
   assign str_end = {1'b0, unp_str_limit_i[31:7]} + {25'd0, |unp_str_limit_i[6:0]};
@@ -255,6 +256,7 @@ module omq_rd_chk (
     if (!rst_n) begin
       str_issued_q     <= '0;
       str_first_seen_q <= 1'b0;
+      str_ahead_done_q <= 1'b0;
       str_first_q      <= '0;
       for (int walker = 0; walker < 16; walker++) begin
         walk_issued_q[walker] <= '0;
@@ -263,6 +265,7 @@ module omq_rd_chk (
     end else if (rd_start) begin
       str_issued_q     <= '0;
       str_first_seen_q <= 1'b0;
+      str_ahead_done_q <= 1'b0;
       for (int walker = 0; walker < 16; walker++) begin
         walk_issued_q[walker] <= '0;
         walk_limit_q[walker]  <= !rd_act[walker] ? 31'd0 :
@@ -278,7 +281,12 @@ module omq_rd_chk (
           walk_issued_q[walker] <= walk_issued_q[walker] + 1;
         end
       end
-      if (rd_alloc && rd_alloc_walker[STR_WALKER]) str_issued_q <= str_issued_q + 1;
+      // The first string-bytes tag of a phase reads the offsets block of
+      // offset[ROWS_A] and is not part of the byte range
+      if (rd_alloc && rd_alloc_walker[STR_WALKER]) begin
+        if (str_ahead_done_q) str_issued_q <= str_issued_q + 1;
+        str_ahead_done_q <= 1'b1;
+      end
       if (unp_str_valid_i && !str_first_seen_q) begin
         str_first_seen_q <= 1'b1;
         str_first_q      <= unp_str_first_i[31:7];
@@ -296,7 +304,7 @@ module omq_rd_chk (
 
   a_str_length :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rd_alloc && rd_alloc_walker[STR_WALKER] |->
+    rd_alloc && rd_alloc_walker[STR_WALKER] && str_ahead_done_q |->
       str_first_seen_q && ({1'b0, str_first_q} + str_issued_q < str_end));
 
   a_str_col :

@@ -17,6 +17,7 @@ module tb_rd;
   localparam int FLUSH_AR_CYCLES = 4;
   localparam real BW_TARGET = 90.0;
   localparam real REC_RATE_TARGET = 0.99;
+  localparam real STR_RATE_TARGET = 0.90;
   localparam int RUN_RECORDS = 2048;
 
   // Clock and reset. Reset starts high and falls at time zero so that the
@@ -324,6 +325,8 @@ module tb_rd;
   int                    null_style          [8];
   int                    str_style;
   int                    str_first_max;
+  int                    str_const_len;
+  int                    str_down_pct;
 
   // Expected streams
   typedef struct {
@@ -401,6 +404,16 @@ module tb_rd;
   longint unsigned        bat_first;
   longint unsigned        bat_last;
   longint unsigned        str_slots;
+  longint unsigned        str_bytes;
+  longint unsigned        str_transfers;
+  longint unsigned        str_first_cycle;
+  longint unsigned        str_last_cycle;
+  longint unsigned        str_bytes_base;
+
+  // Read of the offsets block of offset[ROWS_A] ahead of the walk
+  bit                     ahead_expected;
+  bit                     ahead_seen;
+  longint unsigned        ahead_block;
 
   // Phase mode of the reading jobs
   bit              [ 3:0] scan_mode = OMQ_MODE_SCAN;
@@ -586,11 +599,20 @@ module tb_rd;
 
   function automatic int str_length();
     int pick;
+    int length;
     pick = $urandom_range(99);
     case (str_style)
       1: return 0;
       2: return pick < 50 ? $urandom_range(129, 400) : $urandom_range(0, 3);
       3: return $urandom_range(1, 3);
+      4: return str_const_len;
+      5: begin
+        // Geometric with mean 8: each further byte with probability 8/9
+        length = 0;
+        while ($urandom_range(8) != 0) length++;
+        return length;
+      end
+      6: return pick < 70 ? 1024 : $urandom_range(900, 1100);
       default: begin
         if (pick < 20) return 0;
         if (pick < 70) return $urandom_range(1, 16);
@@ -624,6 +646,7 @@ module tb_rd;
             1:       bits = 8'hFF;
             2:       bits = 8'h00;
             3:       for (int k = 0; k < 8; k++) bits[k] = $urandom_range(15) != 0;
+            4:       for (int k = 0; k < 8; k++) bits[k] = $urandom_range(3) != 0;
             default: bits = 8'($urandom);
           endcase
           mem_wr8(job_nulls[c] + b, bits);
@@ -631,15 +654,22 @@ module tb_rd;
       end
 
       // Offsets and string bytes
+      // Some offsets go down when str_down_pct is set
       if (job_type[c] == OMQ_TYPE_STRING) begin
         int unsigned offset;
+        int unsigned high;
         offset = $urandom_range(3) == 0 ? 0 : $urandom_range(1, str_first_max);
+        high   = offset;
         for (int unsigned r = 0; r <= job_rows; r++) begin
           mem_wr(job_values[c] + 4 * r, 64'(offset), 4);
-          if (r < job_rows) offset += str_length();
+          if (offset > high) high = offset;
+          if (r == job_rows) break;
+          if (str_down_pct != 0 && chance(str_down_pct))
+            offset -= $urandom_range(0, offset < 24 ? offset : 24);
+          else offset += str_length();
         end
-        job_strings[c] = alloc(offset + 64);
-        fill_blocks(job_strings[c], offset + 64);
+        job_strings[c] = alloc(high + 64);
+        fill_blocks(job_strings[c], high + 64);
       end
     end
   endfunction
@@ -772,9 +802,11 @@ module tb_rd;
           w = type_width(job_type[c]);
           for (int l = 0; l < 8; l++) begin
             if (!lanes[l]) continue;
-            for (int k = 0; k < w; k++)
-            beat.data[l*64+(plan_slot[c]*w+k)*8+:8] =
-                mem_rd8(job_values[c] + longint'(first + l) * w + k);
+            // The start offsets of the streamed column are not sent
+            if (c != job_like_col)
+              for (int k = 0; k < w; k++)
+              beat.data[l*64+(plan_slot[c]*w+k)*8+:8] =
+                  mem_rd8(job_values[c] + longint'(first + l) * w + k);
             beat.nulls[l*8+plan_slot[c]] = row_null(c, first + l);
           end
         end
@@ -782,17 +814,26 @@ module tb_rd;
       end
     end
 
-    // String bytes of the LIKE column
+    // String bytes of the LIKE column. A row starts at the largest offset
+    // so far, so an offset below it gives an empty row.
+    ahead_expected = 1'b0;
+    ahead_seen     = 1'b0;
     if (job_like_col >= 0) begin
-      int c;
-      c = job_like_col;
+      int          c;
+      int unsigned cursor;
+      c              = job_like_col;
+      cursor         = mem_rd(job_values[c], 4);
+      ahead_expected = job_rows != 0;
+      ahead_block    = (job_values[c] + 4 * longint'(job_rows)) >> 7;
       for (int unsigned r = 0; r < job_rows; r++) begin
         str_slot_t   slot;
         int unsigned start;
         int unsigned stop;
-        start = mem_rd(job_values[c] + 4 * r, 4);
-        stop  = mem_rd(job_values[c] + 4 * (r + 1), 4);
-        slot  = '{8'd0, 1'b0, 1'b1, 1'b1};
+        start  = cursor;
+        stop   = mem_rd(job_values[c] + 4 * (r + 1), 4);
+        cursor = stop > cursor ? stop : cursor;
+        if (stop < start) stop = start;
+        slot = '{8'd0, 1'b0, 1'b1, 1'b1};
         if (row_null(c, r)) begin
           exp_str.push_back(slot);
           continue;
@@ -824,7 +865,10 @@ module tb_rd;
         longint unsigned first_byte;
         longint unsigned end_byte;
         first_byte = job_strings[c] + mem_rd(job_values[c], 4);
-        end_byte   = job_strings[c] + mem_rd(job_values[c] + 4 * job_rows, 4);
+        end_byte   = first_byte;
+        for (int unsigned r = 1; r <= job_rows; r++)
+        if (job_strings[c] + mem_rd(job_values[c] + 4 * r, 4) > end_byte)
+          end_byte = job_strings[c] + mem_rd(job_values[c] + 4 * r, 4);
         add_region($sformatf("strings %0d", c), first_byte & ~64'h7F,
                    end_byte - (first_byte & ~64'h7F), end_byte > first_byte && !job_nullable[c]);
       end
@@ -899,6 +943,10 @@ module tb_rd;
            rd_str_byte,
            rd_str_end
            ));
+    if (str_bytes == str_bytes_base) str_first_cycle = cycle;
+    str_bytes += $countones(rd_str_byte);
+    str_transfers++;
+    str_last_cycle = cycle;
     if (!compare_on) return;
     if (!in_phase) begin
       fail("string transfer outside a phase");
@@ -1153,6 +1201,10 @@ module tb_rd;
             "data AR 0x%0h len %0d is not a whole aligned 128-byte burst", m_axi_araddr, m_axi_arlen
             ));
       found = 1'b0;
+      if (ahead_expected && !ahead_seen && block == ahead_block) begin
+        ahead_seen = 1'b1;
+        return;
+      end
       foreach (regions[i]) begin
         if (block < regions[i].first || block >= regions[i].last) continue;
         found = 1'b1;
@@ -1559,6 +1611,8 @@ module tb_rd;
     job_like_oper = OMQ_CMP_LIKE;
     str_style     = 0;
     str_first_max = 600;
+    str_const_len = 8;
+    str_down_pct  = 0;
     for (int c = 0; c < 8; c++) begin
       job_type[c]     = OMQ_TYPE_INT64;
       job_nullable[c] = 1'b0;
@@ -1610,6 +1664,8 @@ module tb_rd;
     wait_phase({name, " scan"}, 0);
     step(2);
     if (done_count == 1) begin
+      if (ahead_expected && !ahead_seen)
+        fail($sformatf("%s: the offsets block of offset[ROWS_A] was not read ahead", name));
       foreach (regions[i])
       if (regions[i].needed && regions[i].next != regions[i].last)
         fail($sformatf(
@@ -1779,6 +1835,7 @@ module tb_rd;
     longint unsigned recs;
     errors_at_start = errors;
     recs            = 0;
+    ahead_expected  = 1'b0;
     foreach (mrg_bytes[r]) recs += mrg_bytes[r] / 32;
     rec_phase_reset();
     for (int r = 0; r < mrg_addr.size(); r++) region_ctx.push_back(-1);

@@ -194,6 +194,99 @@ task automatic test_str_mixed();
   end
 endtask
 
+// Row shapes of the string stream with random backpressure
+task automatic test_str_shapes();
+  int unsigned rows[5] = '{0, 1, 7, 8, 9};
+  int          lengths[7] = '{1, 4, 5, 8, 15, 16, 17};
+
+  // Row counts around one offsets beat
+  foreach (rows[i]) begin
+    for (int nullable = 0; nullable < 2; nullable++) begin
+      like_job(1, 0, rows[i], nullable[0], 5);
+      set_knobs(2);
+      run_scan($sformatf("str_rows_%0d", rows[i]));
+    end
+  end
+
+  // Constant lengths, several ending exactly on slot 15
+  foreach (lengths[i]) begin
+    like_job(1, 0, 700, i % 2 == 1, 4);
+    str_const_len = lengths[i];
+    set_knobs(2);
+    run_scan($sformatf("str_const_%0d", lengths[i]));
+  end
+
+  // Short, empty and null rows sharing transfers
+  for (int i = 0; i < 4; i++) begin
+    like_job(1, 0, 2500, 1'b1, i < 2 ? 5 : 3);
+    null_style[0] = i % 2 == 0 ? 4 : 0;
+    set_knobs(2);
+    run_scan("str_short");
+  end
+
+  // Offsets that go down
+  for (int i = 0; i < 4; i++) begin
+    like_job(1, 0, 1500, i % 2 == 1, i < 2 ? 5 : 0);
+    str_down_pct = 10 + 15 * i;
+    set_knobs(2);
+    run_scan("str_down");
+  end
+
+  // Strings of about 1 KiB
+  for (int i = 0; i < 2; i++) begin
+    like_job(1, 0, 120, i == 1, 6);
+    set_knobs(2);
+    run_scan("str_1k");
+  end
+
+  // Streamed column beside others
+  for (int i = 0; i < 4; i++) begin
+    like_job(4, i, 1200, chance(50), 5);
+    set_knobs(2);
+    run_scan("str_shared");
+  end
+endtask
+
+// Offsets 0, 3, 1, 5, 5 with the last row null: four rows, an empty one
+// among them, fit one transfer of seven slots
+task automatic test_str_pack();
+  longint unsigned transfers;
+  int unsigned     offsets[5] = '{0, 3, 1, 5, 5};
+  for (int i = 0; i < 4; i++) begin
+    like_job(1, 0, 4, 1'b1, 4);
+    set_knobs(i == 0 ? 1 : 2);
+    prepare_job();
+    foreach (offsets[r]) mem_wr(job_values[0] + 4 * r, 64'(offsets[r]), 4);
+    mem_wr8(job_nulls[0], 8'h07);
+    transfers = str_transfers;
+    run_scan("str_pack_empty_null", 1'b1);
+    if (str_transfers - transfers != 1)
+      fail($sformatf("str_pack_empty_null: %0d transfers, expected one", str_transfers - transfers));
+  end
+endtask
+
+// A LIKE scan of one string column, counting the bytes of the rows that are
+// not null from the first to the last string transfer
+task automatic test_str_rate(input string name, input int style, input int length,
+                             input bit nullable, input int unsigned rows, input bit gate);
+  real rate;
+  like_job(1, 0, rows, nullable, style);
+  str_const_len      = length;
+  null_style[0]      = 4;
+  job_like_oper      = OMQ_CMP_LIKE;
+  set_knobs(0);
+  u_mem.ar_stall_pct = 10;
+  u_mem.r_gap_pct    = 5;
+  ids_used           = '0;
+  str_bytes_base     = str_bytes;
+  run_scan(name, 1'b0, 1'b1);
+  rate = real'(str_bytes - str_bytes_base) / real'(str_last_cycle - str_first_cycle + 1) / 16.0;
+  $display("RD_STR_RATE %s %0.3f of 16 bytes a cycle, %0d bytes, %0d tags used, most outstanding %0d",
+           name, rate, str_bytes - str_bytes_base, $countones(ids_used), max_outstanding);
+  if (gate && rate < STR_RATE_TARGET)
+    fail($sformatf("%s: %0.3f of 16 string bytes a cycle, below %0.2f", name, rate, STR_RATE_TARGET));
+endtask
+
 // ============================================================================
 // Reorder buffer and tags
 // ============================================================================
@@ -822,6 +915,11 @@ task automatic run_test(input string test);
     "null_x8":         test_null_x8();
     "str_like":        test_str_directed();
     "str_mixed":       test_str_mixed();
+    "str_shapes":      test_str_shapes();
+    "str_pack_empty_null": test_str_pack();
+    "str_rate_8":      test_str_rate("const_8", 4, 8, 1'b0, 16384, 1'b1);
+    "str_rate_100":    test_str_rate("const_100", 4, 100, 1'b0, 2048, 1'b1);
+    "str_rate_geo":    test_str_rate("geo_8_null_25", 5, 0, 1'b1, 16384, 1'b0);
     "rob_order":       test_rob();
     "reserve_x8":      test_reserve();
     "err_slverr":      test_error(OMQ_RESP_SLVERR);

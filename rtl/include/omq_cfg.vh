@@ -97,8 +97,12 @@ localparam integer OMQ_RD_WALKER_W   = 5;
 localparam integer OMQ_RD_COUNT_W    = 7;
 localparam integer OMQ_RD_BLOCKS_W   = 29;
 localparam integer OMQ_RD_READS_W    = 31;
-localparam integer OMQ_RD_STR_DESTS  = 3;
+localparam integer OMQ_RD_STR_DESTS  = 4;
 localparam integer OMQ_RD_STR_DEST_W = 2;
+
+// String rows: queue entries and rows that end in one transfer
+localparam integer OMQ_RD_STR_QUEUE  = 16;
+localparam integer OMQ_RD_STR_ROWS   = 4;
 
 // Write sources: selection vector, then values and validity of each column
 localparam integer OMQ_WR_SOURCES    = 17;

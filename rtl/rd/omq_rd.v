@@ -173,6 +173,9 @@ module omq_rd (
   wire [            OMQ_COL_W-1:0] rd_unp_str_col;
   wire [            OMQ_ROW_W-1:0] rd_unp_str_first;
   wire [            OMQ_ROW_W-1:0] rd_unp_str_limit;
+  wire [            OMQ_ROW_W-1:0] rd_unp_str_rows;
+  wire [            OMQ_ROW_W-1:0] rd_unp_str_cursor;
+  wire [            OMQ_ROW_W-1:0] rd_unp_str_span;
   wire                             rd_unp_done;
   wire                             rd_unp_flush_ack;
   wire                             rd_rob_rd_en;
@@ -248,6 +251,9 @@ module omq_rd (
     .unp_str_col_i      (rd_unp_str_col),
     .unp_str_first_i    (rd_unp_str_first),
     .unp_str_limit_i    (rd_unp_str_limit),
+    .unp_str_rows_i     (rd_unp_str_rows),
+    .unp_str_cursor_i   (rd_unp_str_cursor),
+    .unp_str_span_i     (rd_unp_str_span),
     .unp_done_i         (rd_unp_done),
     .unp_flush_ack_i    (rd_unp_flush_ack),
     .eng_ph_ncols_o     (eng_ph_ncols),
@@ -286,6 +292,9 @@ module omq_rd (
     .unp_str_col_o      (rd_unp_str_col),
     .unp_str_first_o    (rd_unp_str_first),
     .unp_str_limit_o    (rd_unp_str_limit),
+    .unp_str_rows_o     (rd_unp_str_rows),
+    .unp_str_cursor_o   (rd_unp_str_cursor),
+    .unp_str_span_o     (rd_unp_str_span),
     .unp_done_o         (rd_unp_done),
     .unp_flush_ack_o    (rd_unp_flush_ack),
     .rd_bat_valid_o     (rd_bat_valid_o),

@@ -51,6 +51,9 @@ module omq_rd_eng (
   unp_str_col_i,
   unp_str_first_i,
   unp_str_limit_i,
+  unp_str_rows_i,
+  unp_str_cursor_i,
+  unp_str_span_i,
   unp_done_i,
   unp_flush_ack_i,
   eng_ph_ncols_o,
@@ -144,6 +147,9 @@ module omq_rd_eng (
   input wire [OMQ_ROW_W-1:0] unp_str_first_i;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [OMQ_ROW_W-1:0] unp_str_limit_i;
+  input wire [OMQ_ROW_W-1:0] unp_str_rows_i;
+  input wire [OMQ_ROW_W-1:0] unp_str_cursor_i;
+  input wire [OMQ_ROW_W-1:0] unp_str_span_i;
   input wire unp_done_i;
   input wire unp_flush_ack_i;
 
@@ -340,6 +346,14 @@ module omq_rd_eng (
         end
       end
     end
+  end
+
+  // The string-bytes walker first reads the offsets block of offset[ROWS_A]
+  reg [BLK_W-1:0] rd_str_ahead_q;
+
+  always @(posedge clk) begin
+    rd_str_ahead_q <= ph_val_addr_q[rd_like_col_q*BLK_W+:BLK_W] +
+                      {{(BLK_W - 27) {1'b0}}, ph_rows_q[31:5]};
   end
 
   // --------------------------------------------------------------------------
@@ -559,11 +573,14 @@ module omq_rd_eng (
     .rd_val_blocks_i  (rd_val_blocks_q),
     .rd_nul_blocks_i  (rd_nul_blocks_q),
     .rd_wclass_i      (rd_wclass_q),
-    .rd_like_col_i    (rd_like_col_q),
     .rd_str_base_i    (rd_str_addr_q[rd_like_col_q*BLK_W+:BLK_W]),
+    .rd_str_ahead_i   (rd_str_ahead_q),
     .rd_str_valid_i   (unp_str_valid_i),
     .rd_str_first_i   (unp_str_first_i[31:7]),
     .rd_str_limit_i   (unp_str_limit_i),
+    .rd_str_rows_i    (unp_str_rows_i),
+    .rd_str_cursor_i  (unp_str_cursor_i),
+    .rd_str_span_i    (unp_str_span_i),
     .rd_merge_i       (ph_merge_q),
     .rd_single_i      (ph_single_q),
     .rd_run_load_i    (rec_run_load_i),

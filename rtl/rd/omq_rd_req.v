@@ -15,11 +15,14 @@ module omq_rd_req (
   rd_val_blocks_i,
   rd_nul_blocks_i,
   rd_wclass_i,
-  rd_like_col_i,
   rd_str_base_i,
+  rd_str_ahead_i,
   rd_str_valid_i,
   rd_str_first_i,
   rd_str_limit_i,
+  rd_str_rows_i,
+  rd_str_cursor_i,
+  rd_str_span_i,
   rd_merge_i,
   rd_single_i,
   rd_run_load_i,
@@ -73,13 +76,16 @@ module omq_rd_req (
   input wire [OMQ_MAX_COLS*OMQ_RD_BLOCKS_W-1:0] rd_val_blocks_i;
   input wire [OMQ_MAX_COLS*OMQ_RD_BLOCKS_W-1:0] rd_nul_blocks_i;
   input wire [OMQ_MAX_COLS*OMQ_WCLASS_W-1:0] rd_wclass_i;
-  input wire [OMQ_COL_W-1:0] rd_like_col_i;
   input wire [OMQ_BLK_W-1:0] rd_str_base_i;
+  input wire [OMQ_BLK_W-1:0] rd_str_ahead_i;
 
   // String range from the unpacker
   input wire rd_str_valid_i;
   input wire [OMQ_ROW_W-OMQ_BURST_LOG2-1:0] rd_str_first_i;
   input wire [OMQ_ROW_W-1:0] rd_str_limit_i;
+  input wire [OMQ_ROW_W-1:0] rd_str_rows_i;
+  input wire [OMQ_ROW_W-1:0] rd_str_cursor_i;
+  input wire [OMQ_ROW_W-1:0] rd_str_span_i;
 
   // Run contexts of a merge pass on walkers 0 to 15
   input wire rd_merge_i;
@@ -367,6 +373,7 @@ module omq_rd_req (
   // --------------------------------------------------------------------------
 
   reg               rd_str_active_q;
+  reg               rd_str_ahead_q;
   reg               rd_str_seen_q;
   reg               rd_str_known_q;
   reg               rd_str_want_q;
@@ -375,31 +382,42 @@ module omq_rd_req (
   reg  [SBLK_W-1:0] rd_str_end_q;
   reg  [SBLK_W-1:0] rd_str_blk_q;
   reg  [ BLK_W-1:0] rd_str_addr_q;
+  wire              rd_str_bytes_apply;
   wire [SBLK_W-1:0] rd_str_blk_next;
 
-  assign rd_str_blk_next = rd_apply[STR_WALKER] ? rd_str_blk_q + {{(SBLK_W - 1) {1'b0}}, 1'b1} :
-                                                  rd_str_blk_q;
+  // The first tag of the walker reads the offsets block that holds
+  // offset[ROWS_A], then the walker waits for the range of the bytes
+  assign rd_str_bytes_apply = rd_apply[STR_WALKER] && !rd_str_ahead_q;
+  assign rd_str_blk_next = rd_str_bytes_apply ? rd_str_blk_q + {{(SBLK_W - 1) {1'b0}}, 1'b1} :
+                                                rd_str_blk_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_str_active_q <= 1'b0;
+      rd_str_ahead_q  <= 1'b0;
       rd_str_seen_q   <= 1'b0;
       rd_str_known_q  <= 1'b0;
       rd_str_want_q   <= 1'b0;
     end else if (rd_clear_i) begin
       rd_str_active_q <= 1'b0;
+      rd_str_ahead_q  <= 1'b0;
       rd_str_seen_q   <= 1'b0;
       rd_str_known_q  <= 1'b0;
       rd_str_want_q   <= 1'b0;
     end else if (rd_start_i) begin
       rd_str_active_q <= rd_act_i[STR_WALKER];
+      rd_str_ahead_q  <= rd_act_i[STR_WALKER];
       rd_str_seen_q   <= 1'b0;
       rd_str_known_q  <= 1'b0;
       rd_str_want_q   <= 1'b0;
     end else begin
-      rd_str_seen_q  <= rd_str_seen_q || (rd_str_valid_i && rd_str_active_q);
+      if (rd_apply[STR_WALKER]) begin
+        rd_str_ahead_q <= 1'b0;
+      end
+      rd_str_seen_q <= rd_str_seen_q || (rd_str_valid_i && rd_str_active_q);
       rd_str_known_q <= rd_str_known_q || rd_str_seen_q;
-      rd_str_want_q  <= rd_str_active_q && rd_str_known_q && (rd_str_blk_next < rd_str_end_q);
+      rd_str_want_q  <= rd_str_active_q && rd_str_known_q && !rd_str_ahead_q &&
+                        (rd_str_blk_next < rd_str_end_q);
     end
   end
 
@@ -415,13 +433,65 @@ module omq_rd_req (
     if (rd_str_seen_q && !rd_str_known_q) begin
       rd_str_blk_q  <= {1'b0, rd_str_first_q};
       rd_str_addr_q <= rd_str_base_i + {{(BLK_W - 25) {1'b0}}, rd_str_first_q};
-    end else if (rd_apply[STR_WALKER]) begin
+    end else if (rd_str_bytes_apply) begin
       rd_str_blk_q  <= rd_str_blk_next;
       rd_str_addr_q <= rd_str_addr_q + {{(BLK_W - 1) {1'b0}}, 1'b1};
     end
   end
 
-  assign rd_want[STR_WALKER]   = rd_str_want_q;
+  // Row of the next unrequested byte, in units of 16 rows. The walker ranks
+  // at row 0 until its range is known and stays in the lowest-row search
+  // while its phase runs, so that the offsets of its column cannot take the
+  // pool before the first string byte is requested. Rows set up so far are
+  // counted exactly, and bytes past the cursor are turned into rows
+  // at the rate of the last eight rows, rounded to a power of two, because a
+  // true divide would not fit the cycle. A shift of 3 is eight rows.
+  localparam integer DIFF_W = 35;
+
+  reg signed  [DIFF_W-1:0] rd_skey_diff_q;
+  reg         [       4:0] rd_skey_shift_q;
+  reg         [      31:0] rd_skey_rows_q;
+  reg signed  [DIFF_W-1:0] rd_skey_est_q;
+  reg         [      31:0] rd_skey_base_q;
+  reg         [ KEY_W-1:0] rd_str_key_q;
+  reg         [       2:0] rd_skey_want_q;
+  reg         [       4:0] rd_skey_lead;
+  wire signed [DIFF_W-1:0] rd_skey_sum;
+  integer                  lead_bit;
+
+  always @(*) begin
+    rd_skey_lead = 5'd0;
+    for (lead_bit = 0; lead_bit < 32; lead_bit = lead_bit + 1) begin
+      if (rd_str_span_i[lead_bit]) begin
+        rd_skey_lead = lead_bit[4:0];
+      end
+    end
+  end
+
+  assign rd_skey_sum = $signed({3'd0, rd_skey_base_q}) + rd_skey_est_q;
+
+  always @(posedge clk) begin
+    rd_skey_diff_q  <= $signed({2'd0, rd_str_blk_q, 7'd0}) - $signed({3'd0, rd_str_cursor_i});
+    rd_skey_shift_q <= rd_skey_lead;
+    rd_skey_rows_q  <= rd_str_rows_i;
+    rd_skey_est_q   <= (rd_skey_diff_q <<< 3) >>> rd_skey_shift_q;
+    rd_skey_base_q  <= rd_skey_rows_q;
+    if (rd_str_ahead_q || !rd_str_known_q || rd_skey_sum[DIFF_W-1]) begin
+      rd_str_key_q <= {KEY_W{1'b0}};
+    end else begin
+      rd_str_key_q <= rd_skey_sum[4+:KEY_W];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_skey_want_q <= 3'd0;
+    end else begin
+      rd_skey_want_q <= {rd_skey_want_q[1:0], rd_str_active_q && !rd_merge_i};
+    end
+  end
+
+  assign rd_want[STR_WALKER]   = rd_str_ahead_q || rd_str_want_q;
   assign rd_active[STR_WALKER] = rd_str_active_q;
   assign rd_want[CTL_WALKER]   = rd_ctl_want_i;
   assign rd_active[CTL_WALKER] = 1'b0;
@@ -443,7 +513,10 @@ module omq_rd_req (
   reg     [  KEY_W-1:0] rd_lowest_q;
   reg     [  KEY_W-1:0] rd_run_bound_q;
   reg                   rd_bound_valid_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Bitmap walkers take the pool by their urgency alone
   reg     [       15:0] rd_elig_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg     [       15:0] rd_urgent_q;
   reg     [       15:0] rd_run_elig_q;
   wire    [       15:0] rd_elig_next;
@@ -453,6 +526,15 @@ module omq_rd_req (
   wire    [        3:0] rd_min2_valid_d;
   wire    [        1:0] rd_min3_valid_d;
   integer               pair;
+  wire    [  KEY_W-1:0] rd_min3_pick;
+  wire                  rd_min3_pick_valid;
+  reg                   rd_str_elig_q;
+  reg                   rd_str_urgent_q;
+
+  assign rd_min3_pick_valid = rd_min3_valid_q[0] || rd_min3_valid_q[1];
+  assign rd_min3_pick = (rd_min3_valid_q[0] && (!rd_min3_valid_q[1] ||
+                         (rd_min3_key_q[0+:KEY_W] <= rd_min3_key_q[KEY_W+:KEY_W]))) ?
+                        rd_min3_key_q[0+:KEY_W] : rd_min3_key_q[KEY_W+:KEY_W];
 
   assign rd_min_want = rd_want[15:0] & rd_popped;
 
@@ -493,15 +575,21 @@ module omq_rd_req (
       rd_elig_q        <= 16'd0;
       rd_urgent_q      <= 16'd0;
       rd_run_elig_q    <= 16'd0;
+      rd_str_elig_q    <= 1'b0;
+      rd_str_urgent_q  <= 1'b0;
     end else begin
-      rd_min1_valid_q  <= rd_min1_valid_d;
-      rd_min2_valid_q  <= rd_min2_valid_d;
-      rd_min3_valid_q  <= rd_min3_valid_d;
-      rd_min_valid_q   <= rd_min3_valid_q[0] || rd_min3_valid_q[1];
+      rd_min1_valid_q <= rd_min1_valid_d;
+      rd_min2_valid_q <= rd_min2_valid_d;
+      rd_min3_valid_q <= rd_min3_valid_d;
+      rd_min_valid_q <= rd_min3_valid_q[0] || rd_min3_valid_q[1] || rd_skey_want_q[2];
       rd_bound_valid_q <= rd_min_valid_q;
-      rd_elig_q        <= rd_elig_next;
-      rd_urgent_q      <= rd_urgent_next;
-      rd_run_elig_q    <= rd_run_elig_next;
+      rd_elig_q <= rd_elig_next;
+      rd_urgent_q <= rd_urgent_next;
+      rd_run_elig_q <= rd_run_elig_next;
+      // The string bytes take pool tags within two blocks of 8-byte values
+      // (32 rows) of the lowest row
+      rd_str_elig_q    <= !rd_bound_valid_q || (rd_str_key_q <= rd_bound_q[OMQ_WCLASS_8B*KEY_W+:KEY_W]);
+      rd_str_urgent_q <= !rd_bound_valid_q || (rd_str_key_q <= rd_lowest_q);
     end
   end
 
@@ -525,9 +613,8 @@ module omq_rd_req (
          (rd_min2_key_q[2*pair*KEY_W+:KEY_W] <= rd_min2_key_q[(2*pair+1)*KEY_W+:KEY_W]))) ?
         rd_min2_key_q[2*pair*KEY_W+:KEY_W] : rd_min2_key_q[(2*pair+1)*KEY_W+:KEY_W];
     end
-    rd_min_key_q <= (rd_min3_valid_q[0] && (!rd_min3_valid_q[1] ||
-                     (rd_min3_key_q[0+:KEY_W] <= rd_min3_key_q[KEY_W+:KEY_W]))) ?
-                    rd_min3_key_q[0+:KEY_W] : rd_min3_key_q[KEY_W+:KEY_W];
+    rd_min_key_q <= (rd_skey_want_q[2] && (!rd_min3_pick_valid || (rd_str_key_q < rd_min3_pick))) ?
+                    rd_str_key_q : rd_min3_pick;
     rd_bound_q[0*KEY_W+:KEY_W] <= rd_min_key_q + 29'd16;
     rd_bound_q[1*KEY_W+:KEY_W] <= rd_min_key_q + 29'd8;
     rd_bound_q[2*KEY_W+:KEY_W] <= rd_min_key_q + 29'd4;
@@ -569,7 +656,7 @@ module omq_rd_req (
   assign rd_eligible[15:0]       = rd_merge_i ? ((rd_run_elig_q & rd_popped) | rd_spare_q) :
                                                 {rd_urgent_q[15:8], rd_elig_q[7:0]};
   assign rd_claim = rd_active & {1'b0, 1'b1, {8{rd_merge_i}}, 8'hFF};
-  assign rd_eligible[STR_WALKER] = rd_elig_q[{1'b0, rd_like_col_i}];
+  assign rd_eligible[STR_WALKER] = rd_str_elig_q;
   assign rd_eligible[CTL_WALKER] = 1'b1;
 
   // --------------------------------------------------------------------------
@@ -617,7 +704,7 @@ module omq_rd_req (
 
   // Reserve requests first, then pool requests at the lowest row, then the
   // rest of the pool. The string walker goes ahead of its offsets.
-  assign rd_urgent = {1'b0, rd_urgent_q[{1'b0, rd_like_col_i}], rd_urgent_q};
+  assign rd_urgent = {1'b0, rd_str_urgent_q, rd_urgent_q};
   assign rd_req_order = {
     rd_pool_req[CTL_WALKER],
     rd_pool_req[15:0] & ~rd_urgent[15:0],
@@ -729,7 +816,7 @@ module omq_rd_req (
       end
     end
     if (rd_grant_q[STR_WALKER]) begin
-      rd_ar_blk = rd_ar_blk | rd_str_addr_q;
+      rd_ar_blk = rd_ar_blk | (rd_str_ahead_q ? rd_str_ahead_i : rd_str_addr_q);
     end
     if (rd_grant_q[CTL_WALKER]) begin
       rd_ar_blk = rd_ar_blk | rd_ctl_blk_i;

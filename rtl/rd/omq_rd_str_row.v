@@ -1,5 +1,5 @@
 // ============================================================================
-// omq_rd_str_row.v : string rows from offsets, bitmap and bytes
+// omq_rd_str_row.v : string row setup, one offsets beat a cycle
 // ============================================================================
 
 module omq_rd_str_row (
@@ -15,26 +15,27 @@ module omq_rd_str_row (
   bm_have_i,
   bm_head_i,
   bm_take_o,
-  byte_have_one_i,
-  byte_have_two_i,
-  byte_head0_i,
-  byte_head1_i,
-  byte_take_o,
   first_valid_o,
   first_o,
-  row_end_valid_o,
-  row_end_o,
-  rows_pushed_o,
-  out_done_o,
-  rd_str_valid_o,
-  rd_str_ready_i,
-  rd_str_data_o,
-  rd_str_byte_o,
-  rd_str_end_o,
-  rd_str_null_o
+  cursor_o,
+  rows_o,
+  span_o,
+  setup_done_o,
+  rec_valid_o,
+  rec_count_o,
+  rec_end_o,
+  rec_len_o,
+  rec_null_o,
+  rec_last_o,
+  rec_take_i
 );
 
   `include "omq_cfg.vh"
+
+  localparam integer LANES = OMQ_LANES;
+  localparam integer OFFSET_W = 32;
+  localparam integer COUNT_W = OMQ_LANE_CNT_W;
+  localparam integer BEATS_W = OMQ_ROW_W - 3;
 
   input wire clk;
   input wire rst_n;
@@ -48,355 +49,339 @@ module omq_rd_str_row (
   input wire bm_have_i;
   input wire [OMQ_DATA_W-1:0] bm_head_i;
   output wire bm_take_o;
-  input wire byte_have_one_i;
-  input wire byte_have_two_i;
-  input wire [OMQ_DATA_W-1:0] byte_head0_i;
-  input wire [OMQ_DATA_W-1:0] byte_head1_i;
-  output wire byte_take_o;
   output wire first_valid_o;
-  output wire [OMQ_ROW_W-1:0] first_o;
-  output wire row_end_valid_o;
-  output wire [OMQ_ROW_W-1:0] row_end_o;
-  output wire rows_pushed_o;
-  output wire out_done_o;
-  output wire rd_str_valid_o;
-  input wire rd_str_ready_i;
-  output wire [OMQ_STR_BYTES*8-1:0] rd_str_data_o;
-  output wire [OMQ_STR_BYTES-1:0] rd_str_byte_o;
-  output wire [OMQ_STR_BYTES-1:0] rd_str_end_o;
-  output wire [OMQ_STR_BYTES-1:0] rd_str_null_o;
+  output wire [OFFSET_W-1:0] first_o;
+  output wire [OFFSET_W-1:0] cursor_o;
+  output wire [OMQ_ROW_W-1:0] rows_o;
+  output wire [OFFSET_W-1:0] span_o;
+  output wire setup_done_o;
+  output wire rec_valid_o;
+  output wire [COUNT_W-1:0] rec_count_o;
+  output wire [LANES*OFFSET_W-1:0] rec_end_o;
+  output wire [LANES*OFFSET_W-1:0] rec_len_o;
+  output wire [LANES-1:0] rec_null_o;
+  output wire rec_last_o;
+  input wire rec_take_i;
 
-  localparam integer BYTE_W = 8;
-  localparam integer OFFSET_W = 32;
-  localparam integer ROW_REC_W = 2 * OFFSET_W + 2;
-  localparam integer OUT_W = OMQ_STR_BYTES * BYTE_W + 3 * OMQ_STR_BYTES + 1;
-  localparam [1:0] SETUP_IDLE = 2'd0;
-  localparam [1:0] SETUP_FIRST = 2'd1;
-  localparam [1:0] SETUP_ROWS = 2'd2;
-
-  // Row setup
-  reg     [                     1:0] setup_state_q;
-  reg     [                     2:0] setup_index_q;
-  reg     [                    31:0] setup_left_q;
-  reg                                setup_last_q;
-  reg     [                     7:0] setup_row_q;
-  reg                                setup_valid_q;
-  reg     [            OFFSET_W-1:0] setup_offset_q;
-  reg                                setup_null_q;
-  reg                                setup_row_last_q;
-  reg     [            OFFSET_W-1:0] setup_start_q;
-  reg                                first_valid_q;
-  reg     [            OFFSET_W-1:0] first_q;
-  reg                                row_end_valid_q;
-  reg     [            OFFSET_W-1:0] row_end_q;
-  reg                                rows_pushed_q;
-
-  wire    [            OFFSET_W-1:0] setup_offset;
-  wire                               setup_take_first;
-  wire                               setup_take_row;
-  wire                               setup_advance;
-  wire    [              OFFSET_W:0] setup_diff;
-  wire    [            OFFSET_W-1:0] setup_end;
-  wire    [            OFFSET_W-1:0] setup_len;
-  wire                               setup_push;
-  wire                               rec_ready;
-  wire    [           ROW_REC_W-1:0] rec_in;
-  wire                               rec_valid;
-  wire    [           ROW_REC_W-1:0] rec_out;
-  wire                               rec_take;
-
-  // Emission
-  reg                                emit_valid_q;
-  reg     [            OFFSET_W-1:0] emit_pos_q;
-  reg     [            OFFSET_W-1:0] emit_len_q;
-  reg                                emit_small_q;
-  reg                                emit_zero_q;
-  reg                                emit_null_q;
-  reg                                emit_last_q;
-  reg     [                    26:0] emit_head_beat_q;
-  reg                                out_done_q;
-
-  wire    [OMQ_STR_BYTES*BYTE_W-1:0] emit_data;
-  reg     [       OMQ_STR_BYTES-1:0] emit_byte_mask;
-  reg     [       OMQ_STR_BYTES-1:0] emit_end_mask;
-  reg     [       OMQ_STR_BYTES-1:0] emit_null_mask;
-
-  wire    [                     5:0] emit_count;
-  wire    [                     5:0] emit_reach;
-  wire                               emit_needs_bytes;
-  wire                               emit_head_at_pos;
-  wire                               emit_have_bytes;
-  wire                               emit_fire;
-  wire                               emit_row_done;
-  wire                               emit_cross;
-  wire                               emit_lag;
-  wire    [        2*OMQ_DATA_W-1:0] emit_window;
-  wire                               out_ready;
-  wire    [               OUT_W-1:0] out_in;
-  wire    [               OUT_W-1:0] out_payload;
-
-  integer                            slot;
+  function automatic [OFFSET_W-1:0] max2;
+    input [OFFSET_W-1:0] a;
+    input [OFFSET_W-1:0] b;
+    begin
+      max2 = (a > b) ? a : b;
+    end
+  endfunction
 
   // --------------------------------------------------------------------------
-  // Offsets and null bits of the next row
+  // Beat walk
   // --------------------------------------------------------------------------
-  assign setup_offset = off_head_i[setup_index_q*OFFSET_W+:OFFSET_W];
-  assign setup_advance = !setup_valid_q || setup_push;
-  assign setup_take_first = (setup_state_q == SETUP_FIRST) && off_have_i;
-  assign setup_take_row = (setup_state_q == SETUP_ROWS) && setup_advance && off_have_i &&
-                          (!cfg_nullable_i || bm_have_i);
 
-  assign off_take_o = (setup_take_first && (setup_index_q == 3'd7)) ||
-                      (setup_take_row && ((setup_index_q == 3'd7) || setup_last_q));
-  assign bm_take_o = setup_take_row && cfg_nullable_i && ((setup_row_q == 8'hFF) || setup_last_q);
+  reg                       rec_valid_q;
+  reg                       setup_run_q;
+  reg  [       BEATS_W-1:0] setup_beat_q;
+  reg  [       BEATS_W-1:0] setup_last_beat_q;
+  reg  [       BEATS_W-1:0] setup_last_byte_q;
+  reg                       setup_bit7_q;
+  wire                      setup_adv;
+  wire                      setup_first_beat;
+  wire                      setup_last_beat;
+  wire                      setup_uses_byte;
+  wire                      setup_take;
+  wire [               2:0] setup_hi;
+  wire [               7:0] setup_byte;
+  reg  [         LANES-1:0] setup_lane_off;
+  reg  [         LANES-1:0] setup_lane_row;
+  reg  [         LANES-1:0] setup_lane_null;
+  reg  [LANES*OFFSET_W-1:0] setup_level1;
+
+  assign setup_first_beat = (setup_beat_q == {BEATS_W{1'b0}});
+  assign setup_last_beat = (setup_beat_q == setup_last_beat_q);
+  assign setup_hi = setup_last_beat ? cfg_rows_i[2:0] : 3'd7;
+  assign setup_uses_byte = !setup_last_beat || (cfg_rows_i[2:0] != 3'd0);
+  assign setup_byte = bm_head_i[setup_beat_q[4:0]*8+:8];
+  assign setup_take       = setup_run_q && setup_adv && off_have_i &&
+                            (!cfg_nullable_i || !setup_uses_byte || bm_have_i);
+
+  assign off_take_o = setup_take;
+  assign bm_take_o  = setup_take && cfg_nullable_i && setup_uses_byte &&
+                      ((setup_beat_q[4:0] == 5'd31) || (setup_beat_q == setup_last_byte_q));
+
+  // Lane j of beat k holds offset[8k + j], the end of row 8k + j - 1
+  always @(*) begin : lane_loop
+    integer lane;
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      setup_lane_off[lane] = (lane[2:0] <= setup_hi);
+      setup_lane_row[lane] = setup_lane_off[lane] && !(setup_first_beat && (lane == 0));
+      setup_lane_null[lane] = cfg_nullable_i && ((lane == 0) ? !setup_bit7_q : !setup_byte[(lane+7)%8]);
+    end
+  end
+
+  // First level of the prefix maximum, straight from the staged beat
+  always @(*) begin : level1_loop
+    integer                lane;
+    reg     [OFFSET_W-1:0] here;
+    reg     [OFFSET_W-1:0] below;
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      here = setup_lane_off[lane] ? off_head_i[lane*OFFSET_W+:OFFSET_W] : {OFFSET_W{1'b0}};
+      if (lane == 0) begin
+        setup_level1[lane*OFFSET_W+:OFFSET_W] = here;
+      end else begin
+        below = setup_lane_off[(lane+7)%8] ? off_head_i[((lane+7)%8)*OFFSET_W+:OFFSET_W] :
+                                              {OFFSET_W{1'b0}};
+        setup_level1[lane*OFFSET_W+:OFFSET_W] = max2(here, below);
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      setup_state_q    <= SETUP_IDLE;
-      setup_index_q    <= 3'd0;
-      setup_left_q     <= 32'd0;
-      setup_last_q     <= 1'b0;
-      setup_row_q      <= 8'd0;
-      setup_valid_q    <= 1'b0;
-      setup_null_q     <= 1'b0;
-      setup_row_last_q <= 1'b0;
-      first_valid_q    <= 1'b0;
+      setup_run_q  <= 1'b0;
+      setup_beat_q <= {BEATS_W{1'b0}};
+      setup_bit7_q <= 1'b1;
     end else if (clear_i) begin
-      setup_state_q    <= SETUP_IDLE;
-      setup_index_q    <= 3'd0;
-      setup_left_q     <= 32'd0;
-      setup_last_q     <= 1'b0;
-      setup_row_q      <= 8'd0;
-      setup_valid_q    <= 1'b0;
-      setup_null_q     <= 1'b0;
-      setup_row_last_q <= 1'b0;
-      first_valid_q    <= 1'b0;
+      setup_run_q  <= 1'b0;
+      setup_beat_q <= {BEATS_W{1'b0}};
+      setup_bit7_q <= 1'b1;
     end else if (start_i) begin
-      setup_state_q <= SETUP_FIRST;
-      setup_index_q <= 3'd0;
-      setup_left_q  <= cfg_rows_i;
-      setup_last_q  <= (cfg_rows_i == 32'd1);
-      setup_row_q   <= 8'd0;
-      setup_valid_q <= 1'b0;
-      first_valid_q <= 1'b0;
-    end else begin
-      if (setup_take_first) begin
-        setup_state_q <= SETUP_ROWS;
-        setup_index_q <= setup_index_q + 3'd1;
-        first_valid_q <= 1'b1;
+      setup_run_q  <= 1'b1;
+      setup_beat_q <= {BEATS_W{1'b0}};
+      setup_bit7_q <= 1'b1;
+    end else if (setup_take) begin
+      setup_beat_q <= setup_beat_q + {{(BEATS_W - 1) {1'b0}}, 1'b1};
+      setup_bit7_q <= setup_byte[7];
+      if (setup_last_beat) begin
+        setup_run_q <= 1'b0;
       end
-      if (setup_take_row) begin
-        setup_index_q <= setup_index_q + 3'd1;
-        setup_left_q  <= setup_left_q - 32'd1;
-        setup_last_q  <= (setup_left_q == 32'd2);
-        setup_row_q   <= setup_row_q + 8'd1;
-        if (setup_last_q) begin
-          setup_state_q <= SETUP_IDLE;
-        end
-      end
-      if (setup_take_row) begin
-        setup_valid_q    <= 1'b1;
-        setup_null_q     <= cfg_nullable_i && !bm_head_i[setup_row_q];
-        setup_row_last_q <= setup_last_q;
-      end else if (setup_push) begin
-        setup_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  // Offsets and starts
-  always @(posedge clk) begin
-    if (setup_take_first) begin
-      first_q       <= setup_offset;
-      setup_start_q <= setup_offset;
-    end else if (setup_push) begin
-      setup_start_q <= setup_end;
-    end
-    if (setup_take_row) begin
-      setup_offset_q <= setup_offset;
-    end
-  end
-
-  // A row whose end offset is below its start is taken as empty, so the byte
-  // cursor never moves back and the range grows monotonically.
-  assign setup_diff = {1'b0, setup_offset_q} - {1'b0, setup_start_q};
-  assign setup_end  = setup_diff[OFFSET_W] ? setup_start_q : setup_offset_q;
-  assign setup_len  = setup_diff[OFFSET_W] ? {OFFSET_W{1'b0}} : setup_diff[OFFSET_W-1:0];
-  assign setup_push = setup_valid_q && rec_ready;
-  assign rec_in     = {setup_start_q, setup_len, setup_null_q, setup_row_last_q};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      row_end_valid_q <= 1'b0;
-      rows_pushed_q   <= 1'b0;
-    end else if (clear_i) begin
-      row_end_valid_q <= 1'b0;
-      rows_pushed_q   <= 1'b0;
-    end else begin
-      row_end_valid_q <= setup_push;
-      rows_pushed_q   <= setup_push && setup_row_last_q;
     end
   end
 
   always @(posedge clk) begin
-    if (setup_push) begin
-      row_end_q <= setup_end;
-    end
-  end
-
-  omq_skid #(
-    .WIDTH(ROW_REC_W)
-  ) u_rec (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .clear_i    (clear_i),
-    .in_valid_i (setup_valid_q),
-    .in_ready_o (rec_ready),
-    .in_data_i  (rec_in),
-    .out_valid_o(rec_valid),
-    .out_ready_i(rec_take),
-    .out_data_o (rec_out)
-  );
-
-  // --------------------------------------------------------------------------
-  // Emission of the current row
-  // --------------------------------------------------------------------------
-  assign emit_count = emit_small_q ? {1'b0, emit_len_q[4:0]} : 6'd16;
-  assign emit_reach = {1'b0, emit_pos_q[4:0]} + emit_count;
-  assign emit_needs_bytes = !emit_null_q && !emit_zero_q;
-  assign emit_head_at_pos = (emit_head_beat_q == emit_pos_q[31:5]);
-  assign emit_have_bytes = emit_head_at_pos &&
-                           ((emit_reach > 6'd32) ? byte_have_two_i : byte_have_one_i);
-  assign emit_fire = emit_valid_q && out_ready && (!emit_needs_bytes || emit_have_bytes);
-  assign emit_row_done = emit_fire && (emit_null_q || emit_zero_q || emit_small_q);
-  assign rec_take = rec_valid && (!emit_valid_q || emit_row_done);
-
-  // A beat leaves when the cursor has passed it: either this transfer
-  // reaches its end, or a null row skipped over it.
-  assign emit_cross = emit_fire && emit_needs_bytes && (emit_reach >= 6'd32);
-  assign emit_lag = byte_have_one_i && (emit_head_beat_q < emit_pos_q[31:5]);
-  assign byte_take_o = emit_cross || emit_lag;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      emit_valid_q     <= 1'b0;
-      emit_pos_q       <= 32'd0;
-      emit_len_q       <= 32'd0;
-      emit_small_q     <= 1'b0;
-      emit_zero_q      <= 1'b0;
-      emit_null_q      <= 1'b0;
-      emit_last_q      <= 1'b0;
-      emit_head_beat_q <= 27'd0;
-    end else if (clear_i || start_i) begin
-      emit_valid_q     <= 1'b0;
-      emit_pos_q       <= 32'd0;
-      emit_len_q       <= 32'd0;
-      emit_small_q     <= 1'b0;
-      emit_zero_q      <= 1'b0;
-      emit_null_q      <= 1'b0;
-      emit_last_q      <= 1'b0;
-      emit_head_beat_q <= 27'd0;
-    end else begin
-      if (setup_take_first) begin
-        emit_pos_q       <= setup_offset;
-        emit_head_beat_q <= setup_offset[31:5];
-      end else if (byte_take_o) begin
-        emit_head_beat_q <= emit_head_beat_q + 27'd1;
-      end
-      if (rec_take) begin
-        emit_valid_q <= 1'b1;
-        emit_pos_q   <= rec_out[ROW_REC_W-1-:OFFSET_W];
-        emit_len_q   <= rec_out[2+:OFFSET_W];
-        emit_small_q <= (rec_out[2+:OFFSET_W] <= 32'd16);
-        emit_zero_q  <= (rec_out[2+:OFFSET_W] == 32'd0);
-        emit_null_q  <= rec_out[1];
-        emit_last_q  <= rec_out[0];
-      end else if (emit_row_done) begin
-        emit_valid_q <= 1'b0;
-        emit_pos_q   <= emit_pos_q + emit_len_q;
-      end else if (emit_fire) begin
-        emit_pos_q   <= emit_pos_q + 32'd16;
-        emit_len_q   <= emit_len_q - 32'd16;
-        emit_small_q <= (emit_len_q <= 32'd32);
-      end
+    if (start_i) begin
+      setup_last_beat_q <= cfg_rows_i[OMQ_ROW_W-1:3];
+      setup_last_byte_q <= cfg_rows_i[OMQ_ROW_W-1:3] - {{(BEATS_W - 1) {1'b0}}, (cfg_rows_i[2:0] == 3'd0)};
     end
   end
 
   // --------------------------------------------------------------------------
-  // Slots
+  // Prefix maximum, levels 1 to 3
   // --------------------------------------------------------------------------
-  assign emit_window = {byte_head1_i, byte_head0_i};
 
-  always @(*) begin
-    emit_byte_mask = 16'd0;
-    emit_end_mask  = 16'd0;
-    emit_null_mask = 16'd0;
-    slot           = 0;
-    if (emit_null_q) begin
-      emit_end_mask  = 16'd1;
-      emit_null_mask = 16'd1;
-    end else if (emit_zero_q) begin
-      emit_end_mask = 16'd1;
-    end else if (emit_small_q) begin
-      for (slot = 0; slot < OMQ_STR_BYTES; slot = slot + 1) begin
-        emit_byte_mask[slot] = (slot < emit_len_q[4:0]) || emit_len_q[4];
-        emit_end_mask[slot]  = ({1'b0, emit_len_q[4:0]} == slot[5:0] + 6'd1);
-      end
-    end else begin
-      emit_byte_mask = 16'hFFFF;
-    end
-  end
+  reg                       pm1_valid_q;
+  reg                       pm2_valid_q;
+  reg                       pm3_valid_q;
+  reg  [LANES*OFFSET_W-1:0] pm1_max_q;
+  reg  [LANES*OFFSET_W-1:0] pm2_max_q;
+  reg  [LANES*OFFSET_W-1:0] pm3_max_q;
+  reg  [       LANES*3-1:0] pm1_flags_q;
+  reg  [       LANES*3-1:0] pm2_flags_q;
+  reg  [       LANES*3-1:0] pm3_flags_q;
+  reg  [               1:0] pm1_beat_q;
+  reg  [               1:0] pm2_beat_q;
+  reg  [               1:0] pm3_beat_q;
+  reg  [LANES*OFFSET_W-1:0] pm2_max_d;
+  reg  [LANES*OFFSET_W-1:0] pm3_max_d;
+  wire [       LANES*3-1:0] setup_flags;
 
-  genvar gslot;
+  genvar gl;
   generate
-    for (gslot = 0; gslot < OMQ_STR_BYTES; gslot = gslot + 1) begin : g_slot
-      wire [5:0] source;
-
-      assign source = {1'b0, emit_pos_q[4:0]} + gslot;
-      assign emit_data[gslot*BYTE_W+:BYTE_W] = emit_window[source*BYTE_W+:BYTE_W] &
-                                               {BYTE_W{emit_byte_mask[gslot]}};
+    for (gl = 0; gl < LANES; gl = gl + 1) begin : g_flags
+      assign setup_flags[gl*3+:3] = {
+        setup_lane_row[gl],
+        setup_lane_null[gl],
+        setup_lane_row[gl] && setup_last_beat && (gl == setup_hi)
+      };
     end
   endgenerate
 
-  assign out_in = {
-    emit_data, emit_byte_mask, emit_end_mask, emit_null_mask, emit_last_q && emit_row_done
-  };
-
-  omq_skid #(
-    .WIDTH(OUT_W)
-  ) u_out (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .clear_i    (clear_i),
-    .in_valid_i (emit_fire),
-    .in_ready_o (out_ready),
-    .in_data_i  (out_in),
-    .out_valid_o(rd_str_valid_o),
-    .out_ready_i(rd_str_ready_i),
-    .out_data_o (out_payload)
-  );
-
-  assign rd_str_data_o = out_payload[OUT_W-1-:OMQ_STR_BYTES*BYTE_W];
-  assign rd_str_byte_o = out_payload[3*OMQ_STR_BYTES:2*OMQ_STR_BYTES+1];
-  assign rd_str_end_o  = out_payload[2*OMQ_STR_BYTES:OMQ_STR_BYTES+1];
-  assign rd_str_null_o = out_payload[OMQ_STR_BYTES:1];
-
-  // End of the string stream
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_done_q <= 1'b0;
-    end else if (clear_i || start_i) begin
-      out_done_q <= 1'b0;
-    end else if (rd_str_valid_o && rd_str_ready_i && out_payload[0]) begin
-      out_done_q <= 1'b1;
+  always @(*) begin : level23_loop
+    integer lane;
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      if (lane >= 2) begin
+        pm2_max_d[lane*OFFSET_W+:OFFSET_W] =
+            max2(pm1_max_q[lane*OFFSET_W+:OFFSET_W], pm1_max_q[((lane+6)%8)*OFFSET_W+:OFFSET_W]);
+      end else begin
+        pm2_max_d[lane*OFFSET_W+:OFFSET_W] = pm1_max_q[lane*OFFSET_W+:OFFSET_W];
+      end
+      if (lane >= 4) begin
+        pm3_max_d[lane*OFFSET_W+:OFFSET_W] =
+            max2(pm2_max_q[lane*OFFSET_W+:OFFSET_W], pm2_max_q[((lane+4)%8)*OFFSET_W+:OFFSET_W]);
+      end else begin
+        pm3_max_d[lane*OFFSET_W+:OFFSET_W] = pm2_max_q[lane*OFFSET_W+:OFFSET_W];
+      end
     end
   end
 
-  assign first_valid_o   = first_valid_q;
-  assign first_o         = first_q;
-  assign row_end_valid_o = row_end_valid_q;
-  assign row_end_o       = row_end_q;
-  assign rows_pushed_o   = rows_pushed_q;
-  assign out_done_o      = out_done_q;
+  // The whole setup moves together and holds while its records wait
+  assign setup_adv = !rec_valid_q || rec_take_i;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pm1_valid_q <= 1'b0;
+      pm2_valid_q <= 1'b0;
+      pm3_valid_q <= 1'b0;
+    end else if (clear_i || start_i) begin
+      pm1_valid_q <= 1'b0;
+      pm2_valid_q <= 1'b0;
+      pm3_valid_q <= 1'b0;
+    end else if (setup_adv) begin
+      pm1_valid_q <= setup_take;
+      pm2_valid_q <= pm1_valid_q;
+      pm3_valid_q <= pm2_valid_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (setup_adv) begin
+      pm1_max_q   <= setup_level1;
+      pm1_flags_q <= setup_flags;
+      pm1_beat_q  <= {setup_first_beat, setup_last_beat};
+      pm2_max_q   <= pm2_max_d;
+      pm2_flags_q <= pm1_flags_q;
+      pm2_beat_q  <= pm1_beat_q;
+      pm3_max_q   <= pm3_max_d;
+      pm3_flags_q <= pm2_flags_q;
+      pm3_beat_q  <= pm2_beat_q;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Running cursor
+  // --------------------------------------------------------------------------
+
+  reg                       cur_valid_q;
+  reg  [      OFFSET_W-1:0] cur_cursor_q;
+  reg  [      OFFSET_W-1:0] cur_before_q;
+  reg  [LANES*OFFSET_W-1:0] cur_end_q;
+  reg  [       LANES*3-1:0] cur_flags_q;
+  reg                       cur_first_beat_q;
+  reg                       first_valid_q;
+  reg  [      OFFSET_W-1:0] first_q;
+  reg                       setup_done_q;
+  reg  [     OMQ_ROW_W-1:0] rows_q;
+  reg  [      OFFSET_W-1:0] span_q;
+  reg  [LANES*OFFSET_W-1:0] cur_end_d;
+  reg  [       COUNT_W-1:0] pm3_rows;
+  wire                      cur_load;
+
+  // Only this compare with the cursor sits in the loop
+  always @(*) begin : cursor_loop
+    integer lane;
+    pm3_rows = {COUNT_W{1'b0}};
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      cur_end_d[lane*OFFSET_W+:OFFSET_W] = max2(cur_cursor_q, pm3_max_q[lane*OFFSET_W+:OFFSET_W]);
+      pm3_rows = pm3_rows + {{(COUNT_W - 1) {1'b0}}, pm3_flags_q[lane*3+2]};
+    end
+  end
+
+  assign cur_load = setup_adv && pm3_valid_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_valid_q   <= 1'b0;
+      cur_cursor_q  <= {OFFSET_W{1'b0}};
+      first_valid_q <= 1'b0;
+      setup_done_q  <= 1'b0;
+      rows_q        <= {OMQ_ROW_W{1'b0}};
+      span_q        <= {OFFSET_W{1'b0}};
+    end else if (clear_i || start_i) begin
+      cur_valid_q   <= 1'b0;
+      cur_cursor_q  <= {OFFSET_W{1'b0}};
+      first_valid_q <= 1'b0;
+      setup_done_q  <= 1'b0;
+      rows_q        <= {OMQ_ROW_W{1'b0}};
+      span_q        <= {OFFSET_W{1'b0}};
+    end else if (setup_adv) begin
+      cur_valid_q <= pm3_valid_q;
+      if (pm3_valid_q) begin
+        cur_cursor_q <= cur_end_d[(LANES-1)*OFFSET_W+:OFFSET_W];
+        rows_q <= rows_q + {{(OMQ_ROW_W - COUNT_W) {1'b0}}, pm3_rows};
+        span_q       <= cur_end_d[(LANES-1)*OFFSET_W+:OFFSET_W] -
+                        (pm3_beat_q[1] ? cur_end_d[0+:OFFSET_W] : cur_cursor_q);
+        if (pm3_beat_q[1]) begin
+          first_valid_q <= 1'b1;
+        end
+        if (pm3_beat_q[0]) begin
+          setup_done_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cur_load) begin
+      cur_before_q     <= cur_cursor_q;
+      cur_end_q        <= cur_end_d;
+      cur_flags_q      <= pm3_flags_q;
+      cur_first_beat_q <= pm3_beat_q[1];
+      if (pm3_beat_q[1]) begin
+        first_q <= cur_end_d[0+:OFFSET_W];
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Row records
+  // --------------------------------------------------------------------------
+
+  // Rows sit in lanes 0 up, so beat 0, whose lane 0 starts row 0, shifts by one
+  reg [       COUNT_W-1:0] rec_count_q;
+  reg [LANES*OFFSET_W-1:0] rec_end_q;
+  reg [LANES*OFFSET_W-1:0] rec_len_q;
+  reg [         LANES-1:0] rec_null_q;
+  reg                      rec_last_q;
+  reg [LANES*OFFSET_W-1:0] rec_end_d;
+  reg [LANES*OFFSET_W-1:0] rec_len_d;
+  reg [         LANES-1:0] rec_null_d;
+  reg                      rec_last_d;
+  reg [       COUNT_W-1:0] rec_count_d;
+
+  always @(*) begin : rec_loop
+    integer                lane;
+    integer                src;
+    reg     [OFFSET_W-1:0] start;
+    rec_count_d = {COUNT_W{1'b0}};
+    rec_last_d  = 1'b0;
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      src = cur_first_beat_q ? ((lane + 1) % LANES) : lane;
+      start = (src == 0) ? cur_before_q : cur_end_q[((src+7)%8)*OFFSET_W+:OFFSET_W];
+      rec_end_d[lane*OFFSET_W+:OFFSET_W] = cur_end_q[src*OFFSET_W+:OFFSET_W];
+      rec_len_d[lane*OFFSET_W+:OFFSET_W] = cur_end_q[src*OFFSET_W+:OFFSET_W] - start;
+      rec_null_d[lane] = cur_flags_q[src*3+1];
+      rec_count_d = rec_count_d + {{(COUNT_W - 1) {1'b0}}, cur_flags_q[lane*3+2]};
+      rec_last_d = rec_last_d | cur_flags_q[lane*3];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_valid_q <= 1'b0;
+    end else if (clear_i || start_i) begin
+      rec_valid_q <= 1'b0;
+    end else if (setup_adv) begin
+      rec_valid_q <= cur_valid_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (setup_adv) begin
+      rec_end_q   <= rec_end_d;
+      rec_len_q   <= rec_len_d;
+      rec_null_q  <= rec_null_d;
+      rec_last_q  <= rec_last_d;
+      rec_count_q <= rec_count_d;
+    end
+  end
+
+  assign first_valid_o = first_valid_q;
+  assign first_o       = first_q;
+  assign cursor_o      = cur_cursor_q;
+  assign rows_o        = rows_q;
+  assign span_o        = span_q;
+  assign setup_done_o  = setup_done_q;
+  assign rec_valid_o   = rec_valid_q;
+  assign rec_count_o   = rec_count_q;
+  assign rec_end_o     = rec_end_q;
+  assign rec_len_o     = rec_len_q;
+  assign rec_null_o    = rec_null_q;
+  assign rec_last_o    = rec_last_q;
 
 endmodule

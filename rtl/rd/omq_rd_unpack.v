@@ -22,6 +22,9 @@ module omq_rd_unpack (
   unp_str_col_o,
   unp_str_first_o,
   unp_str_limit_o,
+  unp_str_rows_o,
+  unp_str_cursor_o,
+  unp_str_span_o,
   unp_done_o,
   unp_flush_ack_o,
   rd_bat_valid_o,
@@ -66,6 +69,9 @@ module omq_rd_unpack (
   output wire [OMQ_COL_W-1:0] unp_str_col_o;
   output wire [OMQ_ROW_W-1:0] unp_str_first_o;
   output wire [OMQ_ROW_W-1:0] unp_str_limit_o;
+  output wire [OMQ_ROW_W-1:0] unp_str_rows_o;
+  output wire [OMQ_ROW_W-1:0] unp_str_cursor_o;
+  output wire [OMQ_ROW_W-1:0] unp_str_span_o;
   output wire unp_done_o;
   output wire unp_flush_ack_o;
   output wire rd_bat_valid_o;
@@ -94,6 +100,7 @@ module omq_rd_unpack (
   localparam [4:0] DEST_STR_OFFSETS = 5'd16;
   localparam [4:0] DEST_STR_BITMAP = 5'd17;
   localparam [4:0] DEST_STR_BYTES = 5'd18;
+  localparam [4:0] DEST_STR_AHEAD = 5'd19;
 
   // Configuration
   wire [     OMQ_MAX_COLS*OMQ_BEAT_IDX_W-1:0] cfg_beat;
@@ -147,6 +154,7 @@ module omq_rd_unpack (
   wire [                    OMQ_MAX_COLS-1:0] val_take_two;
   wire [                    OMQ_MAX_COLS-1:0] bm_take;
   wire                                        bat_done;
+  reg  [                    OMQ_MAX_COLS-1:0] bat_skip;
 
   // String side
   wire                                        str_off_evt;
@@ -254,12 +262,16 @@ module omq_rd_unpack (
     end
   end
 
-  // Beats to read per context
+  // Beats to read per context. The batch side skips the offsets of the
+  // streamed column, whose lanes carry zero and whose tags the string side
+  // pops alone.
   always @(*) begin : ctx_loop_1
     integer ctx;
     for (ctx = 0; ctx < OMQ_MAX_COLS; ctx = ctx + 1) begin
-      walk_load_reads[ctx*31+:31] = cfg_in_batch[ctx] ? cfg_class_reads[cfg_wclass[ctx*2+:2]*31+:31] : 31'd0;
-      walk_load_skip[ctx] = cfg_in_batch[ctx] && cfg_string[ctx] && cfg_offset_skip;
+      bat_skip[ctx] = cfg_like && (cfg_like_col == ctx[2:0]);
+      walk_load_reads[ctx*31+:31] = (cfg_in_batch[ctx] && !bat_skip[ctx]) ?
+                                    cfg_class_reads[cfg_wclass[ctx*2+:2]*31+:31] : 31'd0;
+      walk_load_skip[ctx] = cfg_in_batch[ctx] && cfg_string[ctx] && cfg_offset_skip && !bat_skip[ctx];
       walk_load_reads[(ctx+OMQ_MAX_COLS)*31+:31] = cfg_nullable[ctx] ? cfg_bitmap_reads : 31'd0;
       walk_load_skip[ctx+OMQ_MAX_COLS] = 1'b0;
     end
@@ -346,6 +358,7 @@ module omq_rd_unpack (
     .cfg_slot_i         (cfg_slot),
     .cfg_wclass_i       (cfg_wclass),
     .cfg_in_batch_i     (cfg_in_batch),
+    .cfg_skip_i         (bat_skip),
     .cfg_beats_i        (cfg_beats),
     .cfg_nullable_i     (cfg_nullable),
     .cfg_slot_bytes_i   (cfg_slot_bytes),
@@ -431,6 +444,9 @@ module omq_rd_unpack (
     .unp_str_valid_o   (unp_str_valid_o),
     .unp_str_first_o   (unp_str_first_o),
     .unp_str_limit_o   (unp_str_limit_o),
+    .unp_str_rows_o    (unp_str_rows_o),
+    .unp_str_cursor_o  (unp_str_cursor_o),
+    .unp_str_span_o    (unp_str_span_o),
     .str_done_o        (str_done),
     .rd_str_valid_o    (rd_str_valid_o),
     .rd_str_ready_i    (rd_str_ready_i),
@@ -512,6 +528,7 @@ module omq_rd_unpack (
   assign str_fill[0] = ret2_valid_q && (ret2_dest_q == DEST_STR_OFFSETS);
   assign str_fill[1] = ret2_valid_q && (ret2_dest_q == DEST_STR_BITMAP);
   assign str_fill[2] = ret2_valid_q && (ret2_dest_q == DEST_STR_BYTES);
+  assign str_fill[3] = ret2_valid_q && (ret2_dest_q == DEST_STR_AHEAD);
 
   // --------------------------------------------------------------------------
   // Tag release

@@ -11,6 +11,7 @@ module omq_rd_unpack_bat (
   cfg_slot_i,
   cfg_wclass_i,
   cfg_in_batch_i,
+  cfg_skip_i,
   cfg_beats_i,
   cfg_nullable_i,
   cfg_slot_bytes_i,
@@ -48,6 +49,7 @@ module omq_rd_unpack_bat (
   input wire [OMQ_MAX_COLS*OMQ_SLOT_W-1:0] cfg_slot_i;
   input wire [OMQ_MAX_COLS*OMQ_WCLASS_W-1:0] cfg_wclass_i;
   input wire [OMQ_MAX_COLS-1:0] cfg_in_batch_i;
+  input wire [OMQ_MAX_COLS-1:0] cfg_skip_i;
   input wire [OMQ_PLAN_BEATS_W-1:0] cfg_beats_i;
   input wire [OMQ_MAX_COLS-1:0] cfg_nullable_i;
   input wire [OMQ_MAX_COLS*OMQ_SLOTS-1:0] cfg_slot_bytes_i;
@@ -108,8 +110,9 @@ module omq_rd_unpack_bat (
   always @(*) begin : col_loop_1
     integer col;
     for (col = 0; col < OMQ_MAX_COLS; col = col + 1) begin
-      bat_col_ok[col] = ((cfg_wclass_i[col*2+:2] == OMQ_WCLASS_8B) ? val_have_two_i[col] :
-                         val_have_one_i[col]) && (!cfg_nullable_i[col] || bm_have_i[col]);
+      bat_col_ok[col] = (cfg_skip_i[col] ||
+                         ((cfg_wclass_i[col*2+:2] == OMQ_WCLASS_8B) ? val_have_two_i[col] :
+                          val_have_one_i[col])) && (!cfg_nullable_i[col] || bm_have_i[col]);
     end
   end
 
@@ -131,13 +134,15 @@ module omq_rd_unpack_bat (
       val_take_one_o[col] = 1'b0;
       val_take_two_o[col] = 1'b0;
       bm_take_o[col]      = 1'b0;
-      if (bat_emit && bat_in_beat_q[col]) begin
+      if (bat_emit && bat_in_beat_q[col] && !cfg_skip_i[col]) begin
         case (cfg_wclass_i[col*2+:2])
           OMQ_WCLASS_1B: val_take_one_o[col] = (bat_batch_q[1:0] == 2'd3) || bat_last_batch_q;
           OMQ_WCLASS_2B: val_take_one_o[col] = bat_batch_q[0] || bat_last_batch_q;
           OMQ_WCLASS_4B: val_take_one_o[col] = 1'b1;
           default:       val_take_two_o[col] = 1'b1;
         endcase
+      end
+      if (bat_emit && bat_in_beat_q[col]) begin
         bm_take_o[col] = cfg_nullable_i[col] && ((bat_batch_q[4:0] == 5'd31) || bat_last_batch_q);
       end
     end
@@ -244,7 +249,7 @@ module omq_rd_unpack_bat (
                          ({BYTE_W{pick4}} & head0[POS4*BYTE_W+:BYTE_W]) |
                          ({BYTE_W{pick8}} & wide);
           assign bat_col_data[(gcol*OMQ_LANES*OMQ_SLOTS+glane*OMQ_SLOTS+gbyte)*BYTE_W+:BYTE_W] =
-              field & {BYTE_W{lane_on && cfg_slot_bytes_i[gcol*OMQ_SLOTS+gbyte]}};
+              field & {BYTE_W{lane_on && !cfg_skip_i[gcol] && cfg_slot_bytes_i[gcol*OMQ_SLOTS+gbyte]}};
           assign bat_col_null[gcol*OMQ_NULL_W+glane*OMQ_SLOTS+gbyte] =
               lane_on && cfg_nullable_i[gcol] && !bitmap_byte[glane] &&
               (cfg_slot_i[gcol*3+:3] == gbyte);
