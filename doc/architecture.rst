@@ -260,8 +260,14 @@ drained its slot.
 Every active values or string-bytes context holds a reserve of two tags, and
 the rest form a shared pool. The pool goes first to the context whose next
 unrequested byte belongs to the lowest row, so tags are shared in proportion
-to bytes per row. A string-bytes context ranks with the row of its offsets
-context. A bitmap context holds no reserve and requests a block only while
+to bytes per row. A string-bytes context ranks by the row of its own next
+unrequested byte and takes pool tags while that row is within 32 rows of
+the lowest. The row is exact up to the rows set up so far (5.3.6), and
+bytes past the setup cursor are turned into rows at the rate of the last
+eight rows set up, rounded down to a power of two, because a divide would
+not fit the cycle. The estimate is exact for strings of 8 bytes and counts
+up to twice too many rows otherwise, which only makes the context rank
+later. A bitmap context holds no reserve and requests a block only while
 its next block belongs to the lowest row, because one 128-byte block covers
 1,024 rows and would otherwise hold its tag for a long time. The pool size is
 computed every cycle as the free tags less the unused reserves.
@@ -305,6 +311,9 @@ unp_str_valid       1     The string-bytes range below is known
 unp_str_col         3     Column of the string stream
 unp_str_first       32    offset[0] of that column
 unp_str_limit       32    Bytes of the column known to be needed so far
+unp_str_rows        32    Rows set up so far
+unp_str_cursor      32    End of the last row set up
+unp_str_span        32    Bytes of the last eight rows set up
 unp_done            1     Pulse: last batch beat and last string slot sent
 unp_flush_ack       1     Pulse: unpacker state cleared after a flush
 =================== ===== =================================================
@@ -333,14 +342,18 @@ Offsets c           (ROWS_A + 1) x 4 bytes, whether the column is
                     streamed or not
 Bitmap 8 + c        ROWS_A / 8 bytes rounded up, when the column is
                     nullable
-String bytes 16 + c The aligned blocks that cover unp_str_first to
+String bytes 16 + c First the offsets block that holds offset[ROWS_A], then
+                    the aligned blocks that cover unp_str_first to
                     unp_str_limit - 1, for the streamed column only
 =================== =====================================================
 
 The string-bytes context must hold its reserve of two tags from the phase
-start. The offsets and bitmap tags of the streamed column are read by both
-the batch side and the string side, and are popped only when both are done
-with them, so the batch side can wait on string bytes.
+start. Its first tag is the offsets block that holds offset[ROWS_A], of
+which the unpacker reads one beat and pops the tag at once. The offsets
+tags of the streamed column are read and popped by the string side alone.
+Its bitmap tags are read by both the batch side and the string side, and are
+popped only when both are done with them, so the batch side can wait on
+string bytes.
 
 unp_done pulses in the cycle after the phase start when ROWS_A is zero or
 the mode is not SCAN. Otherwise it pulses once every tag of the phase has
@@ -379,7 +392,9 @@ rd_bat_last_beat    1     Last beat of the batch
 rd_bat_last_batch   1     Last batch of the phase
 =================== ===== =================================================
 
-Fields of unused slots and lanes are zero. A job with zero rows sends no
+Fields of unused slots and lanes are zero. The slot of the streamed string
+column (4.5) is zero as well, because no consumer reads the start offset of
+a string row, and only its null bits are sent. A job with zero rows sends no
 batch.
 
 4.5 String stream
@@ -409,8 +424,12 @@ not end a row. Exactly ROWS_A rows are sent in a phase.
 
 The stream is sent only when one of the first NLEAVES leaves is LIKE or
 ILIKE, and it carries the column that leaf names. Data bits of slots without
-a byte are zero. A row whose offset[r + 1] is below offset[r] is sent as an
-empty row, and the next row starts at the larger of the two offsets.
+a byte are zero. Row r starts at the largest of offset[0] to offset[r] and
+ends at offset[r + 1], so a row whose end is below its start is sent as an
+empty row. For offsets that only go up this is the row of the Interface
+Specification. Bytes are never read twice, so after an offset that goes down
+the stream differs from it (offsets 0, 10, 5, 8 give an empty third row, not
+bytes 5 to 7).
 
 5. Filter
 =========
@@ -651,28 +670,46 @@ expected lag is about 30 cycles.
 The string stream of 4.5 keeps its signals, and omq_rd changes in three
 ways to fill every transfer. omq_like is built for this stream already.
 
-Rows share transfers. The row setup takes one offsets beat (eight rows) a
-cycle. The start of a row is the running maximum of the offsets, and each
-row is reduced to its start, its end and its null bit. The maximum within a
-beat is a three-stage prefix tree, and only the compare with the running
-cursor is in a loop. Row records enter a 16-entry shifting queue, and the
-emitter places up to four rows in a transfer from a two-beat window. Each row
-in a transfer has a shift of its own (its start less its first slot),
-because an empty or null row takes an end slot without a byte and a null row
-skips its bytes, so the bytes of a transfer are not one contiguous range. A
+Rows share transfers. The row setup (omq_rd_str_row) takes one offsets beat
+(eight rows) a cycle. The start of a row is the running maximum of the
+offsets, and each row is reduced to its end, its length and its null bit.
+The maximum within a beat is a prefix tree of three levels. The first level
+is computed from the staged beat as it is taken and the other two in the
+next two stages, and only the compare with the running cursor is in a loop.
+A fifth stage forms the row records, and the whole setup holds while its
+records wait. A beat's records enter a 16-entry shifting queue
+(omq_rd_str_emit) when the queue has room for all of them, judged on its
+count before the rows of that cycle leave.
+
+The emitter places up to four rows in a transfer from a two-beat window of
+string bytes. Each row in a transfer has a shift of its own (its window
+offset less its first slot), because an empty or null row takes an end slot
+without a byte and a null row skips its bytes, so the bytes of a transfer
+are not one contiguous range. The layout of a transfer is decided in one
+cycle from the four head rows, whose byte counts are kept saturated at 64,
+and the slots are filled from the registered window in the next cycle. A
 transfer closes early only when the next row's bytes fall outside the
-two-beat window or four rows have ended in it.
+two-beat window, four rows have ended in it or the last row of the phase has
+ended, and otherwise it waits for rows or bytes. A beat leaves the window in
+the transfer that passes it, and beats that a null row skips leave one or
+two a cycle afterwards. The byte stage holds six beats, the two of the
+window and four in the read pipeline of the reorder buffer.
 
 String bytes are read ahead. At the phase start the string-bytes context
-reads the offsets block that holds offset[ROWS_A], and the byte range ends at
-the larger of that offset and every row end seen so far. With ascending
+reads the offsets block that holds offset[ROWS_A], and the byte range ends
+at the larger of that offset and every row end seen so far. With ascending
 offsets the whole range is therefore known after one memory latency. The
 read-ahead stays under the pool ranking of 4.2. The string-bytes context
 ranks by the row of its next unrequested byte and takes tags beyond its
-reserve only from the pool, because a flat read-ahead of 32 tags would starve
-the other columns (three int64 columns beside 8-byte strings would reach
-about 79 percent of the port). Offsets that go down fall back to the row
-ends as they are set up, which is slower but correct.
+reserve only from the pool, because a flat read-ahead of 32 tags would
+starve the other columns (three int64 columns beside 8-byte strings would
+reach about 79 percent of the port). The context ranks at row 0 until its
+range is known and takes part in the search for the lowest row while its
+phase runs. Without this rule the offsets of the streamed column take the
+whole pool in the first memory latency and hold it for most of the phase,
+which cut the rate of 100-byte strings to 0.63 of 16 bytes a cycle in rd
+str_rate_100. Offsets that go down fall back to the row ends as they are set
+up, which is slower but correct.
 
 The batch side skips the offsets of the streamed column. Its lanes carry
 zero, because no consumer reads the start offset of a string row, and the
@@ -692,12 +729,14 @@ Strings           Bytes/cycle Tags needed  Reorder reads/cycle
 100 bytes         16.7        about 29     0.52
 ================= =========== ============ =========================
 
-The rate counts the bytes of rows that are not null. The target is at least
-90 percent of 16 such bytes a cycle on a scan of one string column of
-constant 8-byte strings and on one of constant 100-byte strings, both without
-nulls, with random memory stalls, checked by make test. Other columns in the
-same scan share the 32-byte port, so such a job runs at most at the port rate
-less their bytes.
+The rate counts the bytes of rows that are not null over the cycles from
+the first to the last string transfer, with the sink always ready. The
+target is at least 90 percent of 16 such bytes a cycle on a scan of one
+string column of constant 8-byte strings and on one of constant 100-byte
+strings, both without nulls, with a 200-cycle memory that returns out of
+order, stalls AR in 10 percent of the cycles and leaves R idle in 5 percent.
+Other columns in the same scan share the 32-byte port, so such a job runs
+at most at the port rate less their bytes.
 
 The cap of four row ends a transfer keeps P1 to four outputs and P2 to one
 batch a cycle. Short strings and null rows lose rate, because every empty or
@@ -716,6 +755,21 @@ Geometric, mean 8, 25 percent null  0.89
 Constant 100                        1.00
 =================================== ==========
 
+The rates measured by make test on omq_rd alone are given below.
+
+=================================== ========== ======= ====================
+Strings                             Target     Rate    Test
+=================================== ========== ======= ====================
+Constant 8 bytes, 16,384 rows       0.90       0.978   rd str_rate_8
+Constant 100 bytes, 2,048 rows      0.90       0.990   rd str_rate_100
+Geometric, mean 8, 25 percent null  none       0.824   rd str_rate_geo
+=================================== ========== ======= ====================
+
+The geometric case stays below the slot-packing count. The bytes of null
+rows are read through the reorder buffer like any other, so the buffer read
+port carries about 0.82 reads a cycle at the measured rate, but the cause of
+the gap has not been traced.
+
 5.3.7 Area
 ----------
 
@@ -732,13 +786,21 @@ Loop                  115        65 AND-OR trees of up to 17 terms
 Verdicts, FIFO        630        32 x 17 FIFO in flops
 omq_like total        6,770
 omq_flt mask queue    2,300      128:1 read mux of 24 bits, head register
-omq_rd string side    not sized  Row setup, 16-entry row queue, emitter
+omq_rd string side    7,189      Prefix maximum of eight offsets, 16-entry
+                                 row queue with 13:1 entry muxes, 16 slot
+                                 muxes of 64:1 bytes (synthesized)
 ===================== ========== ============================================
 
 Synthesized alone on ASAP7, omq_like takes 49,952 cells and 6,751 flops and
 meets 2.5 ns before placement with 1,298 ps of setup slack. The worst path
 runs from cmd_phase_flush to rd_str_ready, and the transfer pipeline has
-1,575 ps of slack.
+1,575 ps of slack. The string side of omq_rd (omq_rd_str, make synth
+SYNTH_TOP=omq_rd_str) takes 75,876 cells and 7,189 flops and meets 2.5 ns
+before placement with 757 ps of setup slack, with every port of the module
+at the 500 ps budget of the block's constraints. Its worst path is the
+layout loop of the emitter, from the head-row state through the slot sums to
+the remaining byte count of a partial row. The emitter takes 42,580 of the
+cells and the row setup 15,222.
 
 6. Write engine
 ===============

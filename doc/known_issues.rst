@@ -69,10 +69,9 @@ target, with its reason.
        loss is kept here until its cause is found or ruled out.
    * - LIKE and ILIKE leaves
      - omq_like is built and passes its unit testbench (like), but it is
-       not yet part of omq_top, and omq_rd and omq_flt do not yet have the
-       changes of Microarchitecture, sections 5.3.5 and 5.3.6. A FILTER job
-       with such a leaf therefore still ends with UNSUPPORTED and CAPS bit
-       4 reads zero. make lint and make elab do not cover omq_like, which
+       not yet part of omq_top, and omq_flt does not yet have the changes
+       of Microarchitecture, section 5.3.5. A FILTER job with such a leaf
+       therefore still ends with UNSUPPORTED and CAPS bit 4 reads zero. make lint and make elab do not cover omq_like, which
        was linted alone with Verilator -Wall and slang.
    * - Synthesis of omq_like alone
      - make synth reads its sources from the file list of omq_top, which
@@ -94,15 +93,22 @@ target, with its reason.
        Every Q-channel request is denied (CAPS bit 5 reads zero). Their
        design is written and reviewed (Microarchitecture, section 7, and
        Design Review, section 7), and none of its tests exist yet.
-   * - String stream rate of omq_rd
-     - The unpacker sends the bytes of one row per transfer, so strings of 12
-       bytes or less move at about one row a cycle, and it reads string bytes
-       only as far ahead as about 24 buffered offsets allow, so a long memory
-       latency limits the stream. Both matter once omq_like is built.
-   * - Surviving mutant m15 (omq_rd string-bytes pool eligibility)
-     - The fault changes only when the string-bytes walker may take pool
-       tags, which affects throughput alone. No string-stream throughput test
-       exists until omq_like is built.
+   * - String stream with short and null rows
+     - rd str_rate_geo measures 0.824 of 16 string bytes a cycle on strings
+       of geometric length with mean 8 and 25 percent null rows (make
+       test), against the expectation of 0.89 from a slot-packing count
+       (Microarchitecture, section 5.3.6). It is not a target. The bytes of
+       null rows are read through the reorder buffer, and the rest of the
+       gap has not been traced.
+   * - String rows after an offset that goes down
+     - omq_rd starts row r at the largest of offset[0] to offset[r], because
+       it never reads a string byte twice. After an offset that goes down,
+       a later row that starts below that maximum loses its first bytes or
+       comes out empty (offsets 0, 10, 5, 8 give an empty third row), while
+       the Interface Specification, sections 5.3 and 6.1, and the reference
+       model give it bytes 5 to 7. Offsets that only go up are not
+       affected. Only the omq_rd bench, which follows the microarchitecture,
+       covers such offsets.
    * - Read errors drained by the group-by restart (top groupby_restart_err)
      - The test aims read SLVERR responses at the reads that the restart
        flush drains, but omq_rd reads so far ahead in the first AGGREGATE
@@ -148,10 +154,9 @@ target, with its reason.
        sw/omq_regs.h with the include files, but not OMQ_CAPS_VALUE, which
        is an expression of other defines. Its value was corrected by hand.
    * - Mutant waivers
-     - The requirements allow at most two waived mutants. Five rows are
-       waived without a proof: m04 and m09 (equivalent by reasoning), m15
-       (no string-stream throughput test until LIKE is integrated), m45 and
-       m54 (configuration reset values whose sby proofs, make formal-m45
+     - The requirements allow at most two waived mutants. Four rows are
+       waived without a proof: m04 and m09 (equivalent by reasoning), m45
+       and m54 (configuration reset values whose sby proofs, make formal-m45
        and make formal-m54, did not close within about 20 minutes each).
        m12, m21, m42, m44 and m46 are proved by make formal-mutants.
    * - Layout and size

@@ -43,7 +43,16 @@ checkers  Each protocol checker against a violating and a legal sequence
 common    Leaf modules (FIFO, skid, RAM wrappers, arbiters, Q-channel)
 model     Reference model against hand-computed cases and NumPy
 rd        omq_rd unit bench: contexts, reorder buffer, tags, flush,
-          errors and bandwidth, against its own model of the batch layout
+          errors and bandwidth, against its own model of the batch layout.
+          The string stream is compared slot by slot with the bytes of
+          the bench's generator: ROWS_A of 0, 1, 7, 8 and 9, constant
+          lengths of 1 to 17 (rows ending on slot 15), short, empty and
+          null rows sharing transfers, offsets that go down, 1 KiB
+          strings, the streamed column beside others, and offsets 0, 3,
+          1, 5 in one transfer (str_pack_empty_null). The read of the
+          block of offset[ROWS_A] ahead of the walk is checked, and
+          str_rate_8, str_rate_100 and str_rate_geo measure the stream
+          rate
 hsh       omq_hsh unit bench: keys, hash and aggregate inputs of random
           batches against a plain 128-bit multiply, backpressure, flush,
           zero rows and the two-rows-a-cycle rate
@@ -298,8 +307,6 @@ LIKE jobs at the top level: like_zero_rows, omq_like in omq_top,
 like_class3, like_rate_8,                   omq_rd string stream
 like_rate_8_null25, like_rate_100,
 bw_like_three_int64
-Offsets 0, 3, 1, 5 packed into one          omq_rd string stream
-transfer (str_pack_empty_null)
 A LIKE result one beat behind its batch     omq_flt mask queue
 (like_lag_one_beat)
 =========================================== ================================

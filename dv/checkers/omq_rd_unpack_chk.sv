@@ -124,6 +124,10 @@ module omq_rd_unpack_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     rd_str_valid_o |-> ((rd_str_null_o & ~rd_str_end_o) == 16'd0) && ((rd_str_null_o & rd_str_byte_o) == 16'd0));
 
+  a_str_four_ends :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rd_str_valid_o |-> $countones(rd_str_end_o) <= 4);
+
   a_str_empty_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
     rd_str_valid_o |-> (rd_str_data_o & ~str_byte_bits) == '0);

@@ -40,6 +40,8 @@ dv/checkers/omq_rd_chk.sv
 dv/checkers/omq_rd_bind.sv
 dv/checkers/omq_rd_unpack_chk.sv
 dv/checkers/omq_rd_unpack_bind.sv
+dv/checkers/omq_rd_str_chk.sv
+dv/checkers/omq_rd_str_bind.sv
 
 // Memory model and bench
 dv/model/omq_ref_pkg.sv

@@ -211,19 +211,19 @@ module omq_rd_unpack_bat (
       wire                  pick8;
       wire                  use_col;
 
-      assign head0       = val_head0_i[gcol*OMQ_DATA_W+:OMQ_DATA_W];
-      assign head1       = val_head1_i[gcol*OMQ_DATA_W+:OMQ_DATA_W];
-      assign bitmap      = bm_head0_i[gcol*OMQ_DATA_W+:OMQ_DATA_W];
+      assign head0 = val_head0_i[gcol*OMQ_DATA_W+:OMQ_DATA_W] & {OMQ_DATA_W{!cfg_skip_i[gcol]}};
+      assign head1 = val_head1_i[gcol*OMQ_DATA_W+:OMQ_DATA_W] & {OMQ_DATA_W{!cfg_skip_i[gcol]}};
+      assign bitmap = bm_head0_i[gcol*OMQ_DATA_W+:OMQ_DATA_W];
       assign bitmap_byte = bitmap[bat_batch_q[4:0]*BYTE_W+:BYTE_W];
-      assign use_col     = bat_in_beat_q[gcol];
-      assign pick1[0]    = (cfg_wclass_i[gcol*2+:2] == OMQ_WCLASS_1B) && (bat_batch_q[1:0] == 2'd0);
-      assign pick1[1]    = (cfg_wclass_i[gcol*2+:2] == OMQ_WCLASS_1B) && (bat_batch_q[1:0] == 2'd1);
-      assign pick1[2]    = (cfg_wclass_i[gcol*2+:2] == OMQ_WCLASS_1B) && (bat_batch_q[1:0] == 2'd2);
-      assign pick1[3]    = (cfg_wclass_i[gcol*2+:2] == OMQ_WCLASS_1B) && (bat_batch_q[1:0] == 2'd3);
-      assign pick2[0]    = (cfg_wclass_i[gcol*2+:2] == OMQ_WCLASS_2B) && !bat_batch_q[0];
-      assign pick2[1]    = (cfg_wclass_i[gcol*2+:2] == OMQ_WCLASS_2B) && bat_batch_q[0];
-      assign pick4       = (cfg_wclass_i[gcol*2+:2] == OMQ_WCLASS_4B);
-      assign pick8       = (cfg_wclass_i[gcol*2+:2] == OMQ_WCLASS_8B);
+      assign use_col = bat_in_beat_q[gcol];
+      assign pick1[0] = (cfg_wclass_i[gcol*2+:2] == OMQ_WCLASS_1B) && (bat_batch_q[1:0] == 2'd0);
+      assign pick1[1] = (cfg_wclass_i[gcol*2+:2] == OMQ_WCLASS_1B) && (bat_batch_q[1:0] == 2'd1);
+      assign pick1[2] = (cfg_wclass_i[gcol*2+:2] == OMQ_WCLASS_1B) && (bat_batch_q[1:0] == 2'd2);
+      assign pick1[3] = (cfg_wclass_i[gcol*2+:2] == OMQ_WCLASS_1B) && (bat_batch_q[1:0] == 2'd3);
+      assign pick2[0] = (cfg_wclass_i[gcol*2+:2] == OMQ_WCLASS_2B) && !bat_batch_q[0];
+      assign pick2[1] = (cfg_wclass_i[gcol*2+:2] == OMQ_WCLASS_2B) && bat_batch_q[0];
+      assign pick4 = (cfg_wclass_i[gcol*2+:2] == OMQ_WCLASS_4B);
+      assign pick8 = (cfg_wclass_i[gcol*2+:2] == OMQ_WCLASS_8B);
 
       for (glane = 0; glane < OMQ_LANES; glane = glane + 1) begin : g_lane
         wire lane_on;
@@ -249,7 +249,7 @@ module omq_rd_unpack_bat (
                          ({BYTE_W{pick4}} & head0[POS4*BYTE_W+:BYTE_W]) |
                          ({BYTE_W{pick8}} & wide);
           assign bat_col_data[(gcol*OMQ_LANES*OMQ_SLOTS+glane*OMQ_SLOTS+gbyte)*BYTE_W+:BYTE_W] =
-              field & {BYTE_W{lane_on && !cfg_skip_i[gcol] && cfg_slot_bytes_i[gcol*OMQ_SLOTS+gbyte]}};
+              field & {BYTE_W{lane_on && cfg_slot_bytes_i[gcol*OMQ_SLOTS+gbyte]}};
           assign bat_col_null[gcol*OMQ_NULL_W+glane*OMQ_SLOTS+gbyte] =
               lane_on && cfg_nullable_i[gcol] && !bitmap_byte[glane] &&
               (cfg_slot_i[gcol*3+:3] == gbyte);

@@ -104,6 +104,9 @@ selectivity, against the requirement of 90 percent of the read port.
 | One INT8 column alone, bounded by eight rows a cycle (25 %) | 22.5 % (90 % of the bound) | 27.0 % | top bw_one_int8 |
 | omq_rd alone, eight INT32 columns, out-of-order and interleaved returns | 90 % | 94.3 % | rd bw_int32x8 |
 | omq_rd alone, eight nullable INT32 columns | 90 % | 92.4 % | rd bw_null_x8 |
+| omq_rd alone, string stream of one column, constant 8-byte strings (fraction of 16 bytes a cycle) | 0.90 | 0.978 | rd str_rate_8 |
+| The same with constant 100-byte strings | 0.90 | 0.990 | rd str_rate_100 |
+| The same with geometric lengths of mean 8 and 25 % null rows | none (0.89 expected) | 0.824 (known issue) | rd str_rate_geo |
 | One million rows (four jobs of 250,000) with random stalls, equal to the model and to NumPy | bit for bit | 0 mismatches | top acceptance |
 | Join probe, 8,192 distinct INT64 build keys (50 % load), 65,536 probe rows all present | 1.6 rows a cycle | 1.999 rows a cycle | top join_probe_rate |
 | SRAM reads per probe row on the same run (bank read enables during PROBE) | 1.25 | 1.229 | top join_probe_rate |
@@ -130,6 +133,9 @@ the records of the first burst.
 Partition figures are taken with a 200-cycle memory. A SCATTER rate is the
 W beats accepted on the AXI4 port from the start of the phase to the start
 of the next one, over the cycles between them.
+String stream rates count the bytes of rows that are not null from the
+first to the last string transfer, with the sink always ready and a memory
+that returns out of order and stalls AR in 10 % and R in 5 % of the cycles.
 
 ## Synthesis
 
@@ -142,8 +148,10 @@ clients (tbl_alloc_valid must leave omq_tbl by 350 ps, the clients' takes by
 (syn/constraints.sdc). The table below gives the figures of one run of the
 whole block, except the rows of omq_cmd, omq_rd, omq_hsh, omq_tbl, omq_join,
 omq_agg, omq_wr and omq_part, which come from `make synth SYNTH_TOP=<unit>`
-after the last change of the unit. The omq_flt row predates its
-partitioning inputs. Since the feed-through budgets were added, omq_tbl,
+after the last change of the unit. The omq_rd row predates its string
+stream at full rate, whose string side alone (`make synth
+SYNTH_TOP=omq_rd_str`) takes 75,876 cells and 7,189 flops at +757 ps. The
+omq_flt row predates its partitioning inputs. Since the feed-through budgets were added, omq_tbl,
 omq_join and omq_agg miss 2.5 ns on them (known issue), and no layout exists
 yet. omq_like is synthesized alone (49,952 cells, 6,751 flops, +1,298 ps)
 and is not yet part of omq_top.
