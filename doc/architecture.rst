@@ -425,11 +425,9 @@ not end a row. Exactly ROWS_A rows are sent in a phase.
 The stream is sent only when one of the first NLEAVES leaves is LIKE or
 ILIKE, and it carries the column that leaf names. Data bits of slots without
 a byte are zero. Row r starts at the largest of offset[0] to offset[r] and
-ends at offset[r + 1], so a row whose end is below its start is sent as an
-empty row. For offsets that only go up this is the row of the Interface
-Specification. Bytes are never read twice, so after an offset that goes down
-the stream differs from it (offsets 0, 10, 5, 8 give an empty third row, not
-bytes 5 to 7).
+ends at offset[r + 1], so a row whose end is not above its start is sent as
+an empty row and no string byte is read twice. Offsets 0, 10, 5, 8 thus give
+the rows of bytes 0 to 9, an empty row and another empty row.
 
 5. Filter
 =========

@@ -100,15 +100,6 @@ target, with its reason.
        (Microarchitecture, section 5.3.6). It is not a target. The bytes of
        null rows are read through the reorder buffer, and the rest of the
        gap has not been traced.
-   * - String rows after an offset that goes down
-     - omq_rd starts row r at the largest of offset[0] to offset[r], because
-       it never reads a string byte twice. After an offset that goes down,
-       a later row that starts below that maximum loses its first bytes or
-       comes out empty (offsets 0, 10, 5, 8 give an empty third row), while
-       the Interface Specification, sections 5.3 and 6.1, and the reference
-       model give it bytes 5 to 7. Offsets that only go up are not
-       affected. Only the omq_rd bench, which follows the microarchitecture,
-       covers such offsets.
    * - Read errors drained by the group-by restart (top groupby_restart_err)
      - The test aims read SLVERR responses at the reads that the restart
        flush drains, but omq_rd reads so far ahead in the first AGGREGATE
