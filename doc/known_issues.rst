@@ -71,7 +71,8 @@ target, with its reason.
      - omq_like is built and passes its unit testbench (like), but it is
        not yet part of omq_top, and omq_flt does not yet have the changes
        of Microarchitecture, section 5.3.5. A FILTER job with such a leaf
-       therefore still ends with UNSUPPORTED and CAPS bit 4 reads zero. make lint and make elab do not cover omq_like, which
+       therefore still ends with UNSUPPORTED and CAPS bit 4 reads zero.
+       make lint and make elab do not cover omq_like, which
        was linted alone with Verilator -Wall and slang.
    * - Synthesis of omq_like alone
      - make synth reads its sources from the file list of omq_top, which
