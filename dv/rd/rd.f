@@ -22,6 +22,7 @@ rtl/rd/omq_rd_rec.v
 rtl/rd/omq_rd_req.v
 rtl/rd/omq_rd_rob.v
 rtl/rd/omq_rd_str.v
+rtl/rd/omq_rd_str_emit.v
 rtl/rd/omq_rd_str_row.v
 rtl/rd/omq_rd_tags.v
 rtl/rd/omq_rd_unpack.v
@@ -39,6 +40,8 @@ dv/checkers/omq_rd_chk.sv
 dv/checkers/omq_rd_bind.sv
 dv/checkers/omq_rd_unpack_chk.sv
 dv/checkers/omq_rd_unpack_bind.sv
+dv/checkers/omq_rd_str_chk.sv
+dv/checkers/omq_rd_str_bind.sv
 
 // Memory model and bench
 dv/model/omq_ref_pkg.sv

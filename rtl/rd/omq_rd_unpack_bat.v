@@ -11,6 +11,7 @@ module omq_rd_unpack_bat (
   cfg_slot_i,
   cfg_wclass_i,
   cfg_in_batch_i,
+  cfg_skip_i,
   cfg_beats_i,
   cfg_nullable_i,
   cfg_slot_bytes_i,
@@ -48,6 +49,7 @@ module omq_rd_unpack_bat (
   input wire [OMQ_MAX_COLS*OMQ_SLOT_W-1:0] cfg_slot_i;
   input wire [OMQ_MAX_COLS*OMQ_WCLASS_W-1:0] cfg_wclass_i;
   input wire [OMQ_MAX_COLS-1:0] cfg_in_batch_i;
+  input wire [OMQ_MAX_COLS-1:0] cfg_skip_i;
   input wire [OMQ_PLAN_BEATS_W-1:0] cfg_beats_i;
   input wire [OMQ_MAX_COLS-1:0] cfg_nullable_i;
   input wire [OMQ_MAX_COLS*OMQ_SLOTS-1:0] cfg_slot_bytes_i;
@@ -108,8 +110,9 @@ module omq_rd_unpack_bat (
   always @(*) begin : col_loop_1
     integer col;
     for (col = 0; col < OMQ_MAX_COLS; col = col + 1) begin
-      bat_col_ok[col] = ((cfg_wclass_i[col*2+:2] == OMQ_WCLASS_8B) ? val_have_two_i[col] :
-                         val_have_one_i[col]) && (!cfg_nullable_i[col] || bm_have_i[col]);
+      bat_col_ok[col] = (cfg_skip_i[col] ||
+                         ((cfg_wclass_i[col*2+:2] == OMQ_WCLASS_8B) ? val_have_two_i[col] :
+                          val_have_one_i[col])) && (!cfg_nullable_i[col] || bm_have_i[col]);
     end
   end
 
@@ -131,13 +134,15 @@ module omq_rd_unpack_bat (
       val_take_one_o[col] = 1'b0;
       val_take_two_o[col] = 1'b0;
       bm_take_o[col]      = 1'b0;
-      if (bat_emit && bat_in_beat_q[col]) begin
+      if (bat_emit && bat_in_beat_q[col] && !cfg_skip_i[col]) begin
         case (cfg_wclass_i[col*2+:2])
           OMQ_WCLASS_1B: val_take_one_o[col] = (bat_batch_q[1:0] == 2'd3) || bat_last_batch_q;
           OMQ_WCLASS_2B: val_take_one_o[col] = bat_batch_q[0] || bat_last_batch_q;
           OMQ_WCLASS_4B: val_take_one_o[col] = 1'b1;
           default:       val_take_two_o[col] = 1'b1;
         endcase
+      end
+      if (bat_emit && bat_in_beat_q[col]) begin
         bm_take_o[col] = cfg_nullable_i[col] && ((bat_batch_q[4:0] == 5'd31) || bat_last_batch_q);
       end
     end
@@ -206,19 +211,19 @@ module omq_rd_unpack_bat (
       wire                  pick8;
       wire                  use_col;
 
-      assign head0       = val_head0_i[gcol*OMQ_DATA_W+:OMQ_DATA_W];
-      assign head1       = val_head1_i[gcol*OMQ_DATA_W+:OMQ_DATA_W];
-      assign bitmap      = bm_head0_i[gcol*OMQ_DATA_W+:OMQ_DATA_W];
+      assign head0 = val_head0_i[gcol*OMQ_DATA_W+:OMQ_DATA_W] & {OMQ_DATA_W{!cfg_skip_i[gcol]}};
+      assign head1 = val_head1_i[gcol*OMQ_DATA_W+:OMQ_DATA_W] & {OMQ_DATA_W{!cfg_skip_i[gcol]}};
+      assign bitmap = bm_head0_i[gcol*OMQ_DATA_W+:OMQ_DATA_W];
       assign bitmap_byte = bitmap[bat_batch_q[4:0]*BYTE_W+:BYTE_W];
-      assign use_col     = bat_in_beat_q[gcol];
-      assign pick1[0]    = (cfg_wclass_i[gcol*2+:2] == OMQ_WCLASS_1B) && (bat_batch_q[1:0] == 2'd0);
-      assign pick1[1]    = (cfg_wclass_i[gcol*2+:2] == OMQ_WCLASS_1B) && (bat_batch_q[1:0] == 2'd1);
-      assign pick1[2]    = (cfg_wclass_i[gcol*2+:2] == OMQ_WCLASS_1B) && (bat_batch_q[1:0] == 2'd2);
-      assign pick1[3]    = (cfg_wclass_i[gcol*2+:2] == OMQ_WCLASS_1B) && (bat_batch_q[1:0] == 2'd3);
-      assign pick2[0]    = (cfg_wclass_i[gcol*2+:2] == OMQ_WCLASS_2B) && !bat_batch_q[0];
-      assign pick2[1]    = (cfg_wclass_i[gcol*2+:2] == OMQ_WCLASS_2B) && bat_batch_q[0];
-      assign pick4       = (cfg_wclass_i[gcol*2+:2] == OMQ_WCLASS_4B);
-      assign pick8       = (cfg_wclass_i[gcol*2+:2] == OMQ_WCLASS_8B);
+      assign use_col = bat_in_beat_q[gcol];
+      assign pick1[0] = (cfg_wclass_i[gcol*2+:2] == OMQ_WCLASS_1B) && (bat_batch_q[1:0] == 2'd0);
+      assign pick1[1] = (cfg_wclass_i[gcol*2+:2] == OMQ_WCLASS_1B) && (bat_batch_q[1:0] == 2'd1);
+      assign pick1[2] = (cfg_wclass_i[gcol*2+:2] == OMQ_WCLASS_1B) && (bat_batch_q[1:0] == 2'd2);
+      assign pick1[3] = (cfg_wclass_i[gcol*2+:2] == OMQ_WCLASS_1B) && (bat_batch_q[1:0] == 2'd3);
+      assign pick2[0] = (cfg_wclass_i[gcol*2+:2] == OMQ_WCLASS_2B) && !bat_batch_q[0];
+      assign pick2[1] = (cfg_wclass_i[gcol*2+:2] == OMQ_WCLASS_2B) && bat_batch_q[0];
+      assign pick4 = (cfg_wclass_i[gcol*2+:2] == OMQ_WCLASS_4B);
+      assign pick8 = (cfg_wclass_i[gcol*2+:2] == OMQ_WCLASS_8B);
 
       for (glane = 0; glane < OMQ_LANES; glane = glane + 1) begin : g_lane
         wire lane_on;
