@@ -5,6 +5,8 @@ dv/checkers/omq_fifo_chk.sv
 dv/checkers/omq_axil_slave_chk.sv
 dv/checkers/omq_axi4_master_chk.sv
 dv/checkers/omq_cmpl_chk.sv
+dv/checkers/omq_qch_chk.sv
+dv/checkers/omq_pwr_chk.sv
 dv/checkers/omq_wr_cmp_chk.sv
 dv/checkers/omq_agg_chk.sv
 dv/checkers/omq_srt_chk.sv

@@ -306,6 +306,98 @@ module tb_checkers;
   );
 
   // ==========================================================================
+  // Q-channel accept checker, gated build rules included
+  // ==========================================================================
+
+  logic qc_qacceptn = 1'b0;
+  logic qc_qactive = 1'b0;
+  logic qc_awvalid = 1'b0;
+  logic qc_awready = 1'b0;
+  logic qc_wvalid = 1'b0;
+  logic qc_wready = 1'b0;
+  logic qc_bvalid = 1'b0;
+  logic qc_bready = 1'b0;
+  logic qc_arvalid = 1'b0;
+  logic qc_arready = 1'b0;
+  logic qc_rvalid = 1'b0;
+  logic qc_rready = 1'b0;
+  logic qc_rlast = 1'b0;
+  logic ql_awvalid = 1'b0;
+  logic ql_awready = 1'b0;
+  logic ql_wvalid = 1'b0;
+  logic ql_wready = 1'b0;
+  logic ql_bvalid = 1'b0;
+  logic ql_bready = 1'b0;
+  logic ql_arvalid = 1'b0;
+  logic ql_arready = 1'b0;
+  logic ql_rvalid = 1'b0;
+  logic ql_rready = 1'b0;
+
+  omq_qch_chk #(
+    .SELFTEST(1'b1),
+    .GATED   (1'b1)
+  ) u_qch_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .qacceptn      (qc_qacceptn),
+    .qactive       (qc_qactive),
+    .m_axi_awvalid (qc_awvalid),
+    .m_axi_awready (qc_awready),
+    .m_axi_wvalid  (qc_wvalid),
+    .m_axi_wready  (qc_wready),
+    .m_axi_bvalid  (qc_bvalid),
+    .m_axi_bready  (qc_bready),
+    .m_axi_arvalid (qc_arvalid),
+    .m_axi_arready (qc_arready),
+    .m_axi_rvalid  (qc_rvalid),
+    .m_axi_rready  (qc_rready),
+    .m_axi_rlast   (qc_rlast),
+    .s_axil_awvalid(ql_awvalid),
+    .s_axil_awready(ql_awready),
+    .s_axil_wvalid (ql_wvalid),
+    .s_axil_wready (ql_wready),
+    .s_axil_bvalid (ql_bvalid),
+    .s_axil_bready (ql_bready),
+    .s_axil_arvalid(ql_arvalid),
+    .s_axil_arready(ql_arready),
+    .s_axil_rvalid (ql_rvalid),
+    .s_axil_rready (ql_rready)
+  );
+
+  // ==========================================================================
+  // Clock gate checker, with gated clocks modelled as latch and AND
+  // ==========================================================================
+
+  logic         pw_qacceptn = 1'b0;
+  logic [ 10:0] pw_en = '0;
+  logic [ 10:0] pw_test_en = '0;
+  logic [ 10:0] pw_glitch = '0;
+  logic [ 10:0] pw_en_latch;
+  logic [ 10:0] pw_gclk;
+  logic         pw_job = 1'b0;
+  logic         pw_cfg_valid = 1'b0;
+  logic [  6:0] pw_cfg_index = '0;
+  logic [255:0] pw_cfg_data = '0;
+
+  always_latch if (!clk) pw_en_latch = pw_en | pw_test_en;
+  assign pw_gclk = ({11{clk}} & pw_en_latch) | pw_glitch;
+
+  omq_pwr_chk #(
+    .SELFTEST(1'b1)
+  ) u_pwr_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .qacceptn     (pw_qacceptn),
+    .gate_en      (pw_en),
+    .gate_test_en (pw_test_en),
+    .gate_clk     (pw_gclk),
+    .cmd_job      (pw_job),
+    .cmd_cfg_valid(pw_cfg_valid),
+    .cmd_cfg_index(pw_cfg_index),
+    .cmd_cfg_data (pw_cfg_data)
+  );
+
+  // ==========================================================================
   // Common steps
   // ==========================================================================
 
@@ -334,6 +426,13 @@ module tb_checkers;
     {ag_req_valid, ag_req_write, ag_req_pair, ag_req_ready}              = '0;
     {cm_valid, cm_ready}                                                 = '0;
     mx_bid                                                               = '0;
+    {qc_qacceptn, qc_qactive, qc_awvalid, qc_awready, qc_wvalid, qc_wready}  = '0;
+    {qc_bvalid, qc_bready, qc_arvalid, qc_arready, qc_rvalid, qc_rready}     = '0;
+    qc_rlast                                                             = 1'b0;
+    {ql_awvalid, ql_awready, ql_wvalid, ql_wready, ql_bvalid, ql_bready}     = '0;
+    {ql_arvalid, ql_arready, ql_rvalid, ql_rready}                       = '0;
+    {pw_en, pw_test_en, pw_glitch}                                       = '0;
+    {pw_qacceptn, pw_job, pw_cfg_valid}                                  = '0;
     step(3);
     rst_n = 1'b1;
     step(3);
@@ -1173,6 +1272,339 @@ module tb_checkers;
   endtask
 
   // ==========================================================================
+  // Q-channel accept scenario
+  // ==========================================================================
+
+  task automatic qch_clear();
+    reset_all();
+    u_qch_chk.caught.delete();
+    u_qch_chk.fail_count = 0;
+    qc_qacceptn = 1'b1;
+    step(2);
+  endtask
+
+  // One read burst of two beats and one write burst, all answered
+  task automatic qch_bursts();
+    qc_arvalid = 1'b1;
+    qc_arready = 1'b1;
+    step();
+    {qc_arvalid, qc_arready} = '0;
+    qc_rready = 1'b1;
+    qc_rvalid = 1'b1;
+    step();
+    qc_rlast = 1'b1;
+    step();
+    {qc_rvalid, qc_rlast} = '0;
+    {qc_awvalid, qc_awready, qc_wvalid, qc_wready} = '1;
+    step();
+    {qc_awvalid, qc_awready, qc_wvalid, qc_wready} = '0;
+    qc_bready = 1'b1;
+    qc_bvalid = 1'b1;
+    step();
+    {qc_bvalid, qc_bready, qc_rready} = '0;
+  endtask
+
+  task automatic qch_lite_write(input bit answer);
+    {ql_awvalid, ql_awready, ql_wvalid, ql_wready} = '1;
+    step();
+    {ql_awvalid, ql_awready, ql_wvalid, ql_wready} = '0;
+    if (!answer) return;
+    {ql_bvalid, ql_bready} = '1;
+    step();
+    {ql_bvalid, ql_bready} = '0;
+  endtask
+
+  // Accept at the next edge, then hold the stopped state
+  task automatic qch_accept(input int hold);
+    qc_qacceptn = 1'b0;
+    step(hold);
+  endtask
+
+  task automatic run_qch();
+    // Stopped after reset, run, traffic, an accept with an AXI4-Lite valid
+    // waiting through the stop, and the exit that takes it
+    reset_all();
+    step(3);
+    qc_qacceptn = 1'b1;
+    step(2);
+    qch_bursts();
+    qch_lite_write(1'b1);
+    {ql_arvalid, ql_arready} = '1;
+    step();
+    {ql_arvalid, ql_arready} = '0;
+    {ql_rvalid, ql_rready} = '1;
+    step();
+    {ql_rvalid, ql_rready} = '0;
+    step(2);
+    qch_accept(3);
+    ql_arvalid = 1'b1;
+    step();
+    qc_qactive = 1'b1;
+    step(4);
+    qc_qacceptn = 1'b1;
+    ql_arready  = 1'b1;
+    step();
+    {ql_arvalid, ql_arready, qc_qactive} = '0;
+    {ql_rvalid, ql_rready} = '1;
+    step();
+    {ql_rvalid, ql_rready} = '0;
+    step(2);
+    expect_quiet("Q-channel", u_qch_chk.fail_count);
+
+    // A read without its last beat
+    qch_clear();
+    {qc_arvalid, qc_arready} = '1;
+    step();
+    {qc_arvalid, qc_arready} = '0;
+    qch_accept(2);
+    expect_caught("accept_bursts", u_qch_chk.caught);
+
+    // The last R beat in the decision cycle
+    qch_clear();
+    {qc_arvalid, qc_arready} = '1;
+    step();
+    {qc_arvalid, qc_arready} = '0;
+    step(2);
+    {qc_rvalid, qc_rready, qc_rlast} = '1;
+    step();
+    {qc_rvalid, qc_rready, qc_rlast} = '0;
+    qch_accept(2);
+    expect_caught("accept_bursts", u_qch_chk.caught);
+
+    // A write without its B, and W data waiting for its AW
+    qch_clear();
+    {qc_awvalid, qc_awready} = '1;
+    step();
+    {qc_awvalid, qc_awready} = '0;
+    qch_accept(2);
+    expect_caught("accept_bursts", u_qch_chk.caught);
+    qch_clear();
+    qc_wvalid = 1'b1;
+    step();
+    qch_accept(1);
+    qc_wvalid = 1'b0;
+    step(2);
+    expect_caught("accept_bursts", u_qch_chk.caught);
+
+    // An AXI4-Lite write without its B
+    qch_clear();
+    qch_lite_write(1'b0);
+    qch_accept(2);
+    expect_caught("accept_lite", u_qch_chk.caught);
+
+    // Port activity in the stopped state
+    qch_clear();
+    qch_accept(2);
+    qc_arvalid = 1'b1;
+    step();
+    qc_arvalid = 1'b0;
+    step();
+    expect_caught("stopped_bursts", u_qch_chk.caught);
+    qch_clear();
+    qch_accept(2);
+    ql_awready = 1'b1;
+    step();
+    ql_awready = 1'b0;
+    step();
+    expect_caught("stopped_lite", u_qch_chk.caught);
+    qch_clear();
+    qch_accept(2);
+    qc_bready = 1'b1;
+    step();
+    qc_bready = 1'b0;
+    step();
+    expect_caught("stopped_readies", u_qch_chk.caught);
+
+    // QACTIVE without a valid, and a valid that does not raise it
+    qch_clear();
+    qch_accept(2);
+    qc_qactive = 1'b1;
+    step();
+    qc_qactive = 1'b0;
+    step();
+    expect_caught("stopped_active", u_qch_chk.caught);
+    qch_clear();
+    qch_accept(2);
+    ql_wvalid = 1'b1;
+    step(3);
+    ql_wvalid = 1'b0;
+    step();
+    expect_caught("stopped_wake", u_qch_chk.caught);
+  endtask
+
+  // ==========================================================================
+  // Clock gate scenario
+  // ==========================================================================
+
+  localparam int PW_RD = 0;
+  localparam int PW_FLT = 1;
+  localparam int PW_WR = 2;
+  localparam int PW_LIKE = 3;
+  localparam int PW_HSH = 4;
+  localparam int PW_JOIN = 5;
+  localparam int PW_AGG = 6;
+  localparam int PW_SRT = 7;
+  localparam int PW_PART = 8;
+  localparam int PW_TBL = 9;
+  localparam int PW_CMD = 10;
+
+  task automatic pwr_clear();
+    reset_all();
+    u_pwr_chk.caught.delete();
+    u_pwr_chk.fail_count = 0;
+    pw_qacceptn = '1;
+    step(2);
+  endtask
+
+  // Configuration beats of a job: header, leaves, descriptor halves
+  task automatic pwr_config(input logic [7:0] opcode, input logic [7:0] flags,
+                            input logic [31:0] rows_a, input int nleaves, input int like_leaf);
+    for (int index = 0; index < 32; index++) begin
+      pw_cfg_valid = 1'b1;
+      pw_cfg_index = 7'(index);
+      pw_cfg_data  = '0;
+      if (index == 0) pw_cfg_data[15:8] = 8'(nleaves);
+      if (index >= 9 && index < 9 + nleaves) pw_cfg_data[15:8] = index - 9 == like_leaf ? 8'd9 : 8'd2;
+      step();
+    end
+    pw_cfg_index       = 7'd64;
+    pw_cfg_data        = '0;
+    pw_cfg_data[7:0]   = opcode;
+    pw_cfg_data[15:8]  = flags;
+    pw_cfg_data[159:128] = rows_a;
+    step();
+    pw_cfg_index = 7'd65;
+    pw_cfg_data  = '0;
+    step();
+    pw_cfg_valid = 1'b0;
+  endtask
+
+  // A job: fetch on cmd and rd, configuration and one phase on the units
+  // given, the record on wr, and the enables back to zero
+  task automatic pwr_job(input logic [10:0] units, input logic [10:0] cfg_units,
+                         input logic [7:0] opcode, input logic [7:0] flags,
+                         input logic [31:0] rows_a, input int nleaves, input int like_leaf,
+                         input bit configure = 1'b1);
+    pw_job = 1'b1;
+    step();
+    pw_en[PW_CMD] = 1'b1;
+    pw_en[PW_RD]  = 1'b1;
+    step(3);
+    if (configure) begin
+      pw_en = pw_en | cfg_units;
+      step();
+      pwr_config(opcode, flags, rows_a, nleaves, like_leaf);
+      step();
+      pw_en = (pw_en & ~cfg_units) | units;
+      step(5);
+    end
+    pw_en = 11'(1 << PW_CMD) | 11'(1 << PW_WR);
+    step(3);
+    pw_job = 1'b0;
+    step();
+    pw_en = '0;
+    step(2);
+  endtask
+
+  task automatic run_pwr();
+    logic [10:0] filter;
+    logic [10:0] join_part;
+    logic [10:0] groupby;
+    filter    = 11'(1 << PW_RD) | 11'(1 << PW_FLT) | 11'(1 << PW_WR);
+    join_part = filter | 11'(1 << PW_HSH) | 11'(1 << PW_JOIN) | 11'(1 << PW_TBL) | 11'(1 << PW_PART);
+    groupby   = filter | 11'(1 << PW_HSH) | 11'(1 << PW_AGG) | 11'(1 << PW_TBL) | 11'(1 << PW_PART);
+
+    // Stopped after reset, a FILTER with a LIKE leaf, a partitioned JOIN, a
+    // GROUPBY that finds omq_srt still enabled from an earlier job, a job
+    // whose fetch failed, and a stop on the idle engine
+    reset_all();
+    step(3);
+    pw_qacceptn = '1;
+    step(2);
+    pwr_job(filter | 11'(1 << PW_LIKE), filter | 11'(1 << PW_LIKE), 8'd1, 8'd0, 32'd100, 3, 1);
+    pwr_job(join_part, join_part, 8'd2, 8'd0, 32'd20000, 0, -1);
+    pwr_job(join_part, join_part, 8'd2, 8'h04, 32'd100, 0, -1);
+    pw_en[PW_SRT] = 1'b1;
+    step();
+    pwr_job(groupby, groupby, 8'd3, 8'd0, 32'd100, 0, -1);
+    pwr_job('0, '0, 8'd0, 8'd0, 32'd0, 0, -1, 1'b0);
+    pw_qacceptn = '0;
+    step(10);
+    pw_qacceptn = '1;
+    step(2);
+    expect_quiet("clock gate", u_pwr_chk.fail_count);
+    if (u_pwr_chk.jobs_configured != 4) begin
+      $display("ERROR: clock gate checker configured %0d jobs, expected 4",
+               u_pwr_chk.jobs_configured);
+      errors++;
+    end
+
+    // omq_srt in a FILTER, omq_like without a LIKE leaf, omq_part in a
+    // JOIN that is not partitioned, omq_flt in a job without configuration
+    pwr_clear();
+    pwr_job(filter | 11'(1 << PW_SRT), filter, 8'd1, 8'd0, 32'd100, 0, -1);
+    expect_caught("job_units", u_pwr_chk.caught);
+    pwr_clear();
+    pwr_job(filter | 11'(1 << PW_LIKE), filter, 8'd1, 8'd0, 32'd100, 2, -1);
+    expect_caught("job_units", u_pwr_chk.caught);
+    pwr_clear();
+    pwr_job(join_part, join_part, 8'd2, 8'd0, 32'd16384, 0, -1);
+    expect_caught("job_units", u_pwr_chk.caught);
+    pwr_clear();
+    pw_job = 1'b1;
+    step(2);
+    pw_en[PW_FLT] = 1'b1;
+    step();
+    pw_en[PW_FLT] = 1'b0;
+    pw_job = 1'b0;
+    step(2);
+    expect_caught("job_units", u_pwr_chk.caught);
+
+    // A unit enabled before the job that falls and rises again in it
+    pwr_clear();
+    pw_en[PW_SRT] = 1'b1;
+    step();
+    pw_job = 1'b1;
+    step(2);
+    pw_en[PW_SRT] = 1'b0;
+    step(2);
+    pw_en[PW_SRT] = 1'b1;
+    step();
+    pw_en[PW_SRT] = 1'b0;
+    pw_job = 1'b0;
+    step(2);
+    expect_caught("job_units", u_pwr_chk.caught);
+
+    // omq_agg gated through the configuration of a GROUPBY
+    pwr_clear();
+    pwr_job(groupby, groupby & ~11'(1 << PW_AGG), 8'd3, 8'd0, 32'd100, 0, -1);
+    expect_caught("cfg_enabled", u_pwr_chk.caught);
+
+    // An enable and a gated edge in the stopped state, and the test enable
+    pwr_clear();
+    pw_qacceptn = '0;
+    step(2);
+    pw_en[PW_TBL] = 1'b1;
+    step();
+    pw_en[PW_TBL] = 1'b0;
+    step(2);
+    expect_caught("stopped_closed", u_pwr_chk.caught);
+    pwr_clear();
+    pw_qacceptn = '0;
+    step(2);
+    #2 pw_glitch[PW_HSH] = 1'b1;
+    #1 pw_glitch[PW_HSH] = 1'b0;
+    step(2);
+    expect_caught("stopped_edge", u_pwr_chk.caught);
+    pwr_clear();
+    pw_test_en[PW_CMD] = 1'b1;
+    step();
+    pw_test_en[PW_CMD] = 1'b0;
+    step();
+    expect_caught("test_low", u_pwr_chk.caught);
+  endtask
+
+  // ==========================================================================
   // Test selection
   // ==========================================================================
 
@@ -1186,6 +1618,8 @@ module tb_checkers;
       "axi4":   run_axi4();
       "agg":    run_agg();
       "cmpl":   run_cmpl();
+      "qch":    run_qch();
+      "pwr":    run_pwr();
       default: begin
         $display("ERROR: unknown +check=%s", check);
         errors++;
