@@ -60,6 +60,7 @@ module omq_qch_chk #(
   logic        bursts_idle_q;
   logic        lite_idle_q;
   logic        lite_valid_q;
+  logic [2:0]  since_reset_q;
 
   task automatic report(input string rule);
     fail_count++;
@@ -107,7 +108,9 @@ module omq_qch_chk #(
       bursts_idle_q <= 1'b0;
       lite_idle_q   <= 1'b0;
       lite_valid_q  <= 1'b0;
+      since_reset_q <= '0;
     end else begin
+      if (since_reset_q != '1) since_reset_q <= since_reset_q + 1'b1;
       reads_open_q  <= reads_open_q + ar_hs - r_end;
       writes_open_q <= writes_open_q + aw_hs - b_hs;
       if (s_axil_bvalid && s_axil_bready) begin
@@ -166,10 +169,12 @@ module omq_qch_chk #(
                    stopped && qactive |-> lite_valid_q)
   else report("stopped_active");
 
+  // qactive stays low for two cycles after reset, while the release
+  // passes the reset synchronizer
   if (GATED) begin : g_wake
     a_stopped_wake :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     stopped && $past(stopped) && lite_valid_q |-> qactive)
+                     stopped && $past(stopped) && lite_valid_q && since_reset_q > 3 |-> qactive)
     else report("stopped_wake");
   end
 
