@@ -7,10 +7,10 @@
 // numbers of the phase interface, then omq_tbl and omq_cmd.
 `ifdef OMQ_PWR_BUILT
 bind omq_top omq_pwr_chk u_pwr_chk (
-  .clk          (clk),
-  .rst_n        (rst_n),
-  .qacceptn     (qacceptn),
-  .gate_en      ({
+  .clk(clk),
+  .rst_n(rst_n),
+  .qacceptn(qacceptn),
+  .gate_en({
     u_cg_cmd.en_i,
     u_cg_tbl.en_i,
     u_cg_part.en_i,
@@ -23,7 +23,7 @@ bind omq_top omq_pwr_chk u_pwr_chk (
     u_cg_flt.en_i,
     u_cg_rd.en_i
   }),
-  .gate_test_en ({
+  .gate_test_en({
     u_cg_cmd.test_en_i,
     u_cg_tbl.test_en_i,
     u_cg_part.test_en_i,
@@ -36,7 +36,7 @@ bind omq_top omq_pwr_chk u_pwr_chk (
     u_cg_flt.test_en_i,
     u_cg_rd.test_en_i
   }),
-  .gate_clk     ({
+  .gate_clk({
     u_cg_cmd.gclk_o,
     u_cg_tbl.gclk_o,
     u_cg_part.gclk_o,
@@ -49,9 +49,9 @@ bind omq_top omq_pwr_chk u_pwr_chk (
     u_cg_flt.gclk_o,
     u_cg_rd.gclk_o
   }),
-  .cmd_job      (u_cmd.seq_active),
+  .cmd_job(u_cmd.seq_active),
   .cmd_cfg_valid(u_cmd.cmd_cfg_valid_o),
   .cmd_cfg_index(u_cmd.cmd_cfg_index_o),
-  .cmd_cfg_data (u_cmd.cmd_cfg_data_o)
+  .cmd_cfg_data(u_cmd.cmd_cfg_data_o)
 );
 `endif

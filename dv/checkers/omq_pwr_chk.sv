@@ -17,9 +17,9 @@ module omq_pwr_chk #(
   input logic [255:0] cmd_cfg_data
 );
 
-`include "omq_stream.vh"
-`include "omq_job.vh"
-`include "omq_cfg.vh"
+  `include "omq_stream.vh"
+  `include "omq_job.vh"
+  `include "omq_cfg.vh"
 
   // Gate order: the phase-interface unit numbers, then omq_tbl and omq_cmd
   localparam int GATES = OMQ_UNITS + 2;
@@ -41,22 +41,22 @@ module omq_pwr_chk #(
       "cmd"
   };
 
-  int                 fail_count;
-  int                 caught             [string];
-  int                 jobs_seen;
-  int                 jobs_configured;
-  longint unsigned    stopped_cycles;
+  int                          fail_count;
+  int                          caught          [string];
+  int                          jobs_seen;
+  int                          jobs_configured;
+  longint unsigned             stopped_cycles;
 
-  logic               job_q;
-  logic [GATES-1:0]   carry_q;
-  logic [GATES-1:0]   raised_q;
-  logic [GATES-1:0]   cfg_on_q;
-  logic               cfg_seen_q;
-  logic [        7:0] opcode_q;
-  logic [        7:0] flags_q;
-  logic [       31:0] rows_a_q;
-  logic [        7:0] nleaves_q;
-  logic [        3:0] leaf_oper_q        [LEAVES];
+  logic                        job_q;
+  logic            [GATES-1:0] carry_q;
+  logic            [GATES-1:0] raised_q;
+  logic            [GATES-1:0] cfg_on_q;
+  logic                        cfg_seen_q;
+  logic            [      7:0] opcode_q;
+  logic            [      7:0] flags_q;
+  logic            [     31:0] rows_a_q;
+  logic            [      7:0] nleaves_q;
+  logic            [      3:0] leaf_oper_q     [LEAVES];
 
   task automatic report(input string rule, input string detail = "");
     fail_count++;
@@ -67,44 +67,45 @@ module omq_pwr_chk #(
 
   function automatic string gate_list(input logic [GATES-1:0] gates);
     string text = "";
-    for (int g = 0; g < GATES; g++) if (gates[g]) text = {text, text == "" ? "" : " ", GATE_NAMES[g]};
+    for (int g = 0; g < GATES; g++)
+    if (gates[g]) text = {text, text == "" ? "" : " ", GATE_NAMES[g]};
     return text;
   endfunction
 
   // Units of a configured job, from its descriptor and job block
   function automatic logic [GATES-1:0] job_units();
-    logic [GATES-1:0] units;
+    logic [GATES-1:0] members;
     logic             like;
-    units = '0;
-    like  = 1'b0;
+    members = '0;
+    like    = 1'b0;
     for (int l = 0; l < LEAVES; l++)
     if (l < nleaves_q && (leaf_oper_q[l] == OMQ_CMP_LIKE || leaf_oper_q[l] == OMQ_CMP_ILIKE))
       like = 1'b1;
-    units[OMQ_UNIT_RD]  = 1'b1;
-    units[OMQ_UNIT_FLT] = 1'b1;
-    units[OMQ_UNIT_WR]  = 1'b1;
+    members[OMQ_UNIT_RD]  = 1'b1;
+    members[OMQ_UNIT_FLT] = 1'b1;
+    members[OMQ_UNIT_WR]  = 1'b1;
     case (opcode_q)
-      OMQ_OP_FILTER: units[OMQ_UNIT_LIKE] = like;
+      OMQ_OP_FILTER: members[OMQ_UNIT_LIKE] = like;
       OMQ_OP_JOIN: begin
-        units[OMQ_UNIT_HSH]  = 1'b1;
-        units[OMQ_UNIT_JOIN] = 1'b1;
-        units[GATE_TBL]      = 1'b1;
-        units[OMQ_UNIT_PART] = rows_a_q > OMQ_TBL_ENTRIES || flags_q[OMQ_FLAG_PARTITION];
+        members[OMQ_UNIT_HSH]  = 1'b1;
+        members[OMQ_UNIT_JOIN] = 1'b1;
+        members[GATE_TBL]      = 1'b1;
+        members[OMQ_UNIT_PART] = rows_a_q > OMQ_TBL_ENTRIES || flags_q[OMQ_FLAG_PARTITION];
       end
       OMQ_OP_GROUPBY: begin
-        units[OMQ_UNIT_HSH]  = 1'b1;
-        units[OMQ_UNIT_AGG]  = 1'b1;
-        units[GATE_TBL]      = 1'b1;
-        units[OMQ_UNIT_PART] = 1'b1;
-        units[OMQ_UNIT_LIKE] = like;
+        members[OMQ_UNIT_HSH]  = 1'b1;
+        members[OMQ_UNIT_AGG]  = 1'b1;
+        members[GATE_TBL]      = 1'b1;
+        members[OMQ_UNIT_PART] = 1'b1;
+        members[OMQ_UNIT_LIKE] = like;
       end
       OMQ_OP_SORT: begin
-        units[OMQ_UNIT_SRT]  = 1'b1;
-        units[OMQ_UNIT_LIKE] = like;
+        members[OMQ_UNIT_SRT]  = 1'b1;
+        members[OMQ_UNIT_LIKE] = like;
       end
-      default: ;
+      default:       ;
     endcase
-    return units;
+    return members;
   endfunction
 
   // ==========================================================================
@@ -123,8 +124,8 @@ module omq_pwr_chk #(
 
   // Gated clock edges, counted per gate and compared at the falling edge
   // of clk with the state of the cycle that the rising edge ended
-  int unsigned edges      [GATES];
-  int unsigned edges_seen [GATES];
+  int unsigned edges       [GATES];
+  int unsigned edges_seen  [GATES];
   bit          stopped_mid;
   bit          reset_seen;
 
@@ -147,7 +148,7 @@ module omq_pwr_chk #(
   end
 
   // ==========================================================================
-  // Job units
+  // Job members
   // ==========================================================================
 
   // A unit outside the job may keep an enable that was already high when
@@ -187,8 +188,7 @@ module omq_pwr_chk #(
       if (cmd_job && cmd_cfg_valid) begin
         cfg_on_q   <= cfg_on_q & gate_en;
         cfg_seen_q <= 1'b1;
-        if (cmd_cfg_index == OMQ_SEC_HEADER)
-          nleaves_q <= cmd_cfg_data[8*OMQ_HDR_NLEAVES+:8];
+        if (cmd_cfg_index == OMQ_SEC_HEADER) nleaves_q <= cmd_cfg_data[8*OMQ_HDR_NLEAVES+:8];
         if (cmd_cfg_index >= OMQ_SEC_LEAF0 && cmd_cfg_index < OMQ_SEC_LEAF0 + LEAVES)
           leaf_oper_q[cmd_cfg_index-OMQ_SEC_LEAF0] <= cmd_cfg_data[8*OMQ_LEAF_OPER+:4];
         if (cmd_cfg_index == OMQ_CFG_DESC_LO) begin
@@ -201,10 +201,10 @@ module omq_pwr_chk #(
       // Job end
       if (!cmd_job && job_q && reset_seen) begin
         logic [GATES-1:0] allowed;
-        logic [GATES-1:0] units;
+        logic [GATES-1:0] members;
         jobs_seen++;
-        units   = cfg_seen_q ? job_units() : '0;
-        allowed = units;
+        members              = cfg_seen_q ? job_units() : '0;
+        allowed              = members;
         allowed[OMQ_UNIT_RD] = 1'b1;
         allowed[OMQ_UNIT_WR] = 1'b1;
         allowed[GATE_CMD]    = 1'b1;
@@ -213,16 +213,20 @@ module omq_pwr_chk #(
                  "(opcode %0d configured %0b: %s raised)",
                  opcode_q,
                  cfg_seen_q,
-                 gate_list(raised_q & ~allowed)
+                 gate_list(
+                     raised_q & ~allowed
+                 )
                  ));
         if (cfg_seen_q) begin
           jobs_configured++;
-          units[GATE_CMD] = 1'b1;
-          if ((units & ~cfg_on_q) != '0)
+          members[GATE_CMD] = 1'b1;
+          if ((members & ~cfg_on_q) != '0)
             report("cfg_enabled", $sformatf(
                    "(opcode %0d: %s low in a configuration beat)",
                    opcode_q,
-                   gate_list(units & ~cfg_on_q)
+                   gate_list(
+                       members & ~cfg_on_q
+                   )
                    ));
         end
       end

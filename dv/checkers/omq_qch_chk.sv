@@ -33,34 +33,34 @@ module omq_qch_chk #(
   input logic s_axil_rready
 );
 
-  int          fail_count;
-  int          caught        [string];
-  int          accepts;
+  int                fail_count;
+  int                caught        [string];
+  int                accepts;
 
-  logic        ar_hs;
-  logic        r_end;
-  logic        aw_hs;
-  logic        b_hs;
-  logic        lite_aw_hs;
-  logic        lite_w_hs;
-  logic        lite_ar_hs;
-  logic        lite_valid;
-  logic        bursts_idle;
-  logic        lite_idle;
-  logic        stopped;
-  logic        accept_now;
+  logic              ar_hs;
+  logic              r_end;
+  logic              aw_hs;
+  logic              b_hs;
+  logic              lite_aw_hs;
+  logic              lite_w_hs;
+  logic              lite_ar_hs;
+  logic              lite_valid;
+  logic              bursts_idle;
+  logic              lite_idle;
+  logic              stopped;
+  logic              accept_now;
 
-  int unsigned reads_open_q;
-  int unsigned writes_open_q;
-  logic        lite_aw_q;
-  logic        lite_w_q;
-  logic        lite_ar_q;
-  logic        qacceptn_q;
-  logic        run_seen_q;
-  logic        bursts_idle_q;
-  logic        lite_idle_q;
-  logic        lite_valid_q;
-  logic [2:0]  since_reset_q;
+  int unsigned       reads_open_q;
+  int unsigned       writes_open_q;
+  logic              lite_aw_q;
+  logic              lite_w_q;
+  logic              lite_ar_q;
+  logic              qacceptn_q;
+  logic              run_seen_q;
+  logic              bursts_idle_q;
+  logic              lite_idle_q;
+  logic              lite_valid_q;
+  logic        [2:0] since_reset_q;
 
   task automatic report(input string rule);
     fail_count++;
@@ -69,14 +69,14 @@ module omq_qch_chk #(
     else $error("%m: %s", rule);
   endtask
 
-  assign ar_hs       = m_axi_arvalid && m_axi_arready;
-  assign r_end       = m_axi_rvalid && m_axi_rready && m_axi_rlast;
-  assign aw_hs       = m_axi_awvalid && m_axi_awready;
-  assign b_hs        = m_axi_bvalid && m_axi_bready;
-  assign lite_aw_hs  = s_axil_awvalid && s_axil_awready;
-  assign lite_w_hs   = s_axil_wvalid && s_axil_wready;
-  assign lite_ar_hs  = s_axil_arvalid && s_axil_arready;
-  assign lite_valid  = s_axil_awvalid || s_axil_wvalid || s_axil_arvalid;
+  assign ar_hs = m_axi_arvalid && m_axi_arready;
+  assign r_end = m_axi_rvalid && m_axi_rready && m_axi_rlast;
+  assign aw_hs = m_axi_awvalid && m_axi_awready;
+  assign b_hs = m_axi_bvalid && m_axi_bready;
+  assign lite_aw_hs = s_axil_awvalid && s_axil_awready;
+  assign lite_w_hs = s_axil_wvalid && s_axil_wready;
+  assign lite_ar_hs = s_axil_arvalid && s_axil_arready;
+  assign lite_valid = s_axil_awvalid || s_axil_wvalid || s_axil_arvalid;
 
   // A burst is outstanding from its address handshake to its last R or its
   // B, and while any address or write data valid is up
@@ -89,8 +89,8 @@ module omq_qch_chk #(
 
   // The stopped state after reset is checked only in a gated build, where
   // the port readies are gated too
-  assign stopped     = !qacceptn && (run_seen_q || GATED);
-  assign accept_now  = run_seen_q && qacceptn_q && !qacceptn;
+  assign stopped = !qacceptn && (run_seen_q || GATED);
+  assign accept_now = run_seen_q && qacceptn_q && !qacceptn;
 
   // ==========================================================================
   // Port counts
@@ -165,16 +165,16 @@ module omq_qch_chk #(
   // In the stopped state only an AXI4-Lite valid raises QACTIVE, in the next
   // cycle
   a_stopped_active :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   stopped && qactive |-> lite_valid_q)
+  assert property (@(posedge clk) disable iff (!rst_n) stopped && qactive |-> lite_valid_q)
   else report("stopped_active");
 
   // qactive stays low for two cycles after reset, while the release
   // passes the reset synchronizer
   if (GATED) begin : g_wake
     a_stopped_wake :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     stopped && $past(stopped) && lite_valid_q && since_reset_q > 3 |-> qactive)
+    assert property (@(posedge clk) disable iff (!rst_n) stopped && $past(
+        stopped
+    ) && lite_valid_q && since_reset_q > 3 |-> qactive)
     else report("stopped_wake");
   end
 

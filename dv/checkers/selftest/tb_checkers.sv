@@ -406,33 +406,33 @@ module tb_checkers;
   endtask
 
   task automatic reset_all();
-    rst_n                                                                = 1'b0;
-    st_valid                                                             = 1'b0;
-    st_ready                                                             = 1'b0;
-    ff_in_valid                                                          = '0;
-    ff_out_ready                                                         = '0;
-    {fd_in_valid, fd_in_ready, fd_out_valid, fd_out_ready, fd_level}     = '0;
-    {sl_awvalid, sl_awready, sl_wvalid, sl_wready, sl_bvalid, sl_bready} = '0;
-    {sl_arvalid, sl_arready, sl_rvalid, sl_rready}                       = '0;
-    {mx_awvalid, mx_awready, mx_wvalid, mx_wready, mx_wlast, mx_bvalid}  = '0;
-    {mx_arvalid, mx_arready, mx_rvalid, mx_rlast}                        = '0;
-    mx_awsize                                                            = 3'd5;
-    mx_arsize                                                            = 3'd5;
-    mx_awburst                                                           = 2'b01;
-    mx_bready                                                            = 1'b1;
-    mx_rready                                                            = 1'b1;
-    {ag_cfg_valid, ag_start, ag_flush, ag_done}                          = '0;
-    {ag_key_valid, ag_key_ready}                                         = '0;
-    {ag_req_valid, ag_req_write, ag_req_pair, ag_req_ready}              = '0;
-    {cm_valid, cm_ready}                                                 = '0;
-    mx_bid                                                               = '0;
-    {qc_qacceptn, qc_qactive, qc_awvalid, qc_awready, qc_wvalid, qc_wready}  = '0;
-    {qc_bvalid, qc_bready, qc_arvalid, qc_arready, qc_rvalid, qc_rready}     = '0;
-    qc_rlast                                                             = 1'b0;
-    {ql_awvalid, ql_awready, ql_wvalid, ql_wready, ql_bvalid, ql_bready}     = '0;
-    {ql_arvalid, ql_arready, ql_rvalid, ql_rready}                       = '0;
-    {pw_en, pw_test_en, pw_glitch}                                       = '0;
-    {pw_qacceptn, pw_job, pw_cfg_valid}                                  = '0;
+    rst_n                                                                   = 1'b0;
+    st_valid                                                                = 1'b0;
+    st_ready                                                                = 1'b0;
+    ff_in_valid                                                             = '0;
+    ff_out_ready                                                            = '0;
+    {fd_in_valid, fd_in_ready, fd_out_valid, fd_out_ready, fd_level}        = '0;
+    {sl_awvalid, sl_awready, sl_wvalid, sl_wready, sl_bvalid, sl_bready}    = '0;
+    {sl_arvalid, sl_arready, sl_rvalid, sl_rready}                          = '0;
+    {mx_awvalid, mx_awready, mx_wvalid, mx_wready, mx_wlast, mx_bvalid}     = '0;
+    {mx_arvalid, mx_arready, mx_rvalid, mx_rlast}                           = '0;
+    mx_awsize                                                               = 3'd5;
+    mx_arsize                                                               = 3'd5;
+    mx_awburst                                                              = 2'b01;
+    mx_bready                                                               = 1'b1;
+    mx_rready                                                               = 1'b1;
+    {ag_cfg_valid, ag_start, ag_flush, ag_done}                             = '0;
+    {ag_key_valid, ag_key_ready}                                            = '0;
+    {ag_req_valid, ag_req_write, ag_req_pair, ag_req_ready}                 = '0;
+    {cm_valid, cm_ready}                                                    = '0;
+    mx_bid                                                                  = '0;
+    {qc_qacceptn, qc_qactive, qc_awvalid, qc_awready, qc_wvalid, qc_wready} = '0;
+    {qc_bvalid, qc_bready, qc_arvalid, qc_arready, qc_rvalid, qc_rready}    = '0;
+    qc_rlast                                                                = 1'b0;
+    {ql_awvalid, ql_awready, ql_wvalid, ql_wready, ql_bvalid, ql_bready}    = '0;
+    {ql_arvalid, ql_arready, ql_rvalid, ql_rready}                          = '0;
+    {pw_en, pw_test_en, pw_glitch}                                          = '0;
+    {pw_qacceptn, pw_job, pw_cfg_valid}                                     = '0;
     step(3);
     rst_n = 1'b1;
     step(3);
@@ -1279,7 +1279,7 @@ module tb_checkers;
     reset_all();
     u_qch_chk.caught.delete();
     u_qch_chk.fail_count = 0;
-    qc_qacceptn = 1'b1;
+    qc_qacceptn          = 1'b1;
     step(2);
   endtask
 
@@ -1289,17 +1289,17 @@ module tb_checkers;
     qc_arready = 1'b1;
     step();
     {qc_arvalid, qc_arready} = '0;
-    qc_rready = 1'b1;
-    qc_rvalid = 1'b1;
+    qc_rready                = 1'b1;
+    qc_rvalid                = 1'b1;
     step();
     qc_rlast = 1'b1;
     step();
-    {qc_rvalid, qc_rlast} = '0;
+    {qc_rvalid, qc_rlast}                          = '0;
     {qc_awvalid, qc_awready, qc_wvalid, qc_wready} = '1;
     step();
     {qc_awvalid, qc_awready, qc_wvalid, qc_wready} = '0;
-    qc_bready = 1'b1;
-    qc_bvalid = 1'b1;
+    qc_bready                                      = 1'b1;
+    qc_bvalid                                      = 1'b1;
     step();
     {qc_bvalid, qc_bready, qc_rready} = '0;
   endtask
@@ -1332,7 +1332,7 @@ module tb_checkers;
     {ql_arvalid, ql_arready} = '1;
     step();
     {ql_arvalid, ql_arready} = '0;
-    {ql_rvalid, ql_rready} = '1;
+    {ql_rvalid, ql_rready}   = '1;
     step();
     {ql_rvalid, ql_rready} = '0;
     step(2);
@@ -1345,7 +1345,7 @@ module tb_checkers;
     ql_arready  = 1'b1;
     step();
     {ql_arvalid, ql_arready, qc_qactive} = '0;
-    {ql_rvalid, ql_rready} = '1;
+    {ql_rvalid, ql_rready}               = '1;
     step();
     {ql_rvalid, ql_rready} = '0;
     step(2);
@@ -1452,7 +1452,7 @@ module tb_checkers;
     reset_all();
     u_pwr_chk.caught.delete();
     u_pwr_chk.fail_count = 0;
-    pw_qacceptn = '1;
+    pw_qacceptn          = '1;
     step(2);
   endtask
 
@@ -1464,13 +1464,14 @@ module tb_checkers;
       pw_cfg_index = 7'(index);
       pw_cfg_data  = '0;
       if (index == 0) pw_cfg_data[15:8] = 8'(nleaves);
-      if (index >= 9 && index < 9 + nleaves) pw_cfg_data[15:8] = index - 9 == like_leaf ? 8'd9 : 8'd2;
+      if (index >= 9 && index < 9 + nleaves)
+        pw_cfg_data[15:8] = index - 9 == like_leaf ? 8'd9 : 8'd2;
       step();
     end
-    pw_cfg_index       = 7'd64;
-    pw_cfg_data        = '0;
-    pw_cfg_data[7:0]   = opcode;
-    pw_cfg_data[15:8]  = flags;
+    pw_cfg_index         = 7'd64;
+    pw_cfg_data          = '0;
+    pw_cfg_data[7:0]     = opcode;
+    pw_cfg_data[15:8]    = flags;
     pw_cfg_data[159:128] = rows_a;
     step();
     pw_cfg_index = 7'd65;
@@ -1481,7 +1482,7 @@ module tb_checkers;
 
   // A job: fetch on cmd and rd, configuration and one phase on the units
   // given, the record on wr, and the enables back to zero
-  task automatic pwr_job(input logic [10:0] units, input logic [10:0] cfg_units,
+  task automatic pwr_job(input logic [10:0] members, input logic [10:0] cfg_units,
                          input logic [7:0] opcode, input logic [7:0] flags,
                          input logic [31:0] rows_a, input int nleaves, input int like_leaf,
                          input bit configure = 1'b1);
@@ -1495,7 +1496,7 @@ module tb_checkers;
       step();
       pwr_config(opcode, flags, rows_a, nleaves, like_leaf);
       step();
-      pw_en = (pw_en & ~cfg_units) | units;
+      pw_en = (pw_en & ~cfg_units) | members;
       step(5);
     end
     pw_en = 11'(1 << PW_CMD) | 11'(1 << PW_WR);
@@ -1510,9 +1511,9 @@ module tb_checkers;
     logic [10:0] filter;
     logic [10:0] join_part;
     logic [10:0] groupby;
-    filter    = 11'(1 << PW_RD) | 11'(1 << PW_FLT) | 11'(1 << PW_WR);
+    filter = 11'(1 << PW_RD) | 11'(1 << PW_FLT) | 11'(1 << PW_WR);
     join_part = filter | 11'(1 << PW_HSH) | 11'(1 << PW_JOIN) | 11'(1 << PW_TBL) | 11'(1 << PW_PART);
-    groupby   = filter | 11'(1 << PW_HSH) | 11'(1 << PW_AGG) | 11'(1 << PW_TBL) | 11'(1 << PW_PART);
+    groupby = filter | 11'(1 << PW_HSH) | 11'(1 << PW_AGG) | 11'(1 << PW_TBL) | 11'(1 << PW_PART);
 
     // Stopped after reset, a FILTER with a LIKE leaf, a partitioned JOIN, a
     // GROUPBY that finds omq_srt still enabled from an earlier job, a job
@@ -1556,7 +1557,7 @@ module tb_checkers;
     pw_en[PW_FLT] = 1'b1;
     step();
     pw_en[PW_FLT] = 1'b0;
-    pw_job = 1'b0;
+    pw_job        = 1'b0;
     step(2);
     expect_caught("job_units", u_pwr_chk.caught);
 
@@ -1571,7 +1572,7 @@ module tb_checkers;
     pw_en[PW_SRT] = 1'b1;
     step();
     pw_en[PW_SRT] = 1'b0;
-    pw_job = 1'b0;
+    pw_job        = 1'b0;
     step(2);
     expect_caught("job_units", u_pwr_chk.caught);
 
