@@ -37,7 +37,13 @@ module omq_host_bfm (
 
   // Knobs
   int unsigned     max_delay = 3;
-  int unsigned     timeout   = 100000;
+  int unsigned     timeout = 100000;
+
+  // Fixed extra cycles before AWVALID, before WVALID, and with RREADY held
+  // low once a read's address is taken
+  int unsigned     aw_lag = 0;
+  int unsigned     w_lag = 0;
+  int unsigned     r_hold = 0;
 
   // Ring shadows
   longint unsigned ring_base        [4];
@@ -111,6 +117,7 @@ module omq_host_bfm (
       fork
         begin
           delay();
+          repeat (aw_lag) @(posedge clk);
           s_axil_awaddr  <= req.addr;
           s_axil_awprot  <= 3'($urandom);
           s_axil_awvalid <= 1'b1;
@@ -122,6 +129,7 @@ module omq_host_bfm (
         end
         begin
           delay();
+          repeat (w_lag) @(posedge clk);
           s_axil_wdata  <= req.data;
           s_axil_wstrb  <= req.strb;
           s_axil_wvalid <= 1'b1;
@@ -168,6 +176,7 @@ module omq_host_bfm (
       if (!s_axil_arready) tb_error($sformatf("AXI-Lite AR to 0x%03h not accepted", req.addr));
       s_axil_arvalid <= 1'b0;
       delay();
+      repeat (r_hold) @(posedge clk);
       s_axil_rready <= 1'b1;
       waited = 0;
       do begin

@@ -22,6 +22,13 @@ package omq_tb_pkg;
   longint unsigned tb_wr_bytes;
   int unsigned     tb_errors;
 
+  // Answers to a Q-channel request
+  typedef enum int {
+    QCH_NONE,
+    QCH_ACCEPTED,
+    QCH_DENIED
+  } qch_resp_t;
+
   // Error reporting
   function automatic void tb_error(input string msg);
     tb_errors++;
