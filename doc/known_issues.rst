@@ -93,7 +93,17 @@ target, with its reason.
      - omq_pwr and the clock gates in front of the units are not built yet.
        Every Q-channel request is denied (CAPS bit 5 reads zero). Their
        design is written and reviewed (Microarchitecture, section 7, and
-       Design Review, section 7), and none of its tests exist yet.
+       Design Review, section 7), and its tests are the expected failures
+       of the next item.
+   * - Q-channel and clock gate tests
+     - top qch_quiet, qch_write_sweep, qch_read_flight, qch_job_start,
+       qch_tail_write, qch_reg_read, qch_abort, qch_ring_work,
+       qch_reset_low, qch_reset_high, qch_half_write, qch_lite_stall,
+       pwr_filter, pwr_join, pwr_groupby, pwr_sort and pwr_join_part are
+       listed as expected failures. They need a Q-channel that accepts and
+       the clock gates of omq_pwr, and the gate checker is compiled only
+       when the top-level file list defines OMQ_PWR_BUILT, so in this build
+       each of them stops at its first step with CAPS bit 5 clear.
    * - String stream rate of omq_rd
      - The unpacker sends the bytes of one row per transfer, so strings of 12
        bytes or less move at about one row a cycle, and it reads string bytes

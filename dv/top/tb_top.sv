@@ -13,7 +13,11 @@ module tb_top;
 `include "omq_stream.vh"
 
   // Build constants
+`ifdef OMQ_PWR_BUILT
+  localparam bit [31:0] CAPS = 32'h0000_006F;
+`else
   localparam bit [31:0] CAPS = 32'h0000_004F;
+`endif
   localparam longint unsigned WIN_BASE = 64'h0000_1000_0000;
   localparam longint unsigned WIN_BYTES = 64'h0000_4000_0000;
   localparam real BW_TARGET = 90.0;
@@ -564,6 +568,7 @@ module tb_top;
   `include "tb_top_tests.svh"
   `include "tb_top_sort_tests.svh"
   `include "tb_top_part_tests.svh"
+  `include "tb_top_pwr_tests.svh"
 
   // ==========================================================================
   // Test selection
@@ -636,6 +641,7 @@ module tb_top;
       "groupby_rate_8k":      test_groupby_rate("8k", 8000);
       default:
       if (part_test_known(test_name)) test_part_named(test_name);
+      else if (pwr_test_known(test_name)) test_pwr_named(test_name);
       else test_sort_named(test_name);
     endcase
 

@@ -49,6 +49,10 @@ dv/checkers/omq_srt_chk.sv
 dv/checkers/omq_srt_bind.sv
 dv/checkers/omq_part_chk.sv
 dv/checkers/omq_part_bind.sv
+dv/checkers/omq_qch_chk.sv
+dv/checkers/omq_qch_bind.sv
+dv/checkers/omq_pwr_chk.sv
+dv/checkers/omq_pwr_bind.sv
 
 // Bus-functional models and bench
 dv/top/omq_tb_pkg.sv
