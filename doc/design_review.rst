@@ -92,7 +92,12 @@ the finding in this repository, or states that the part is not built yet.
      - high
      - Fence the register slave and freeze the arbiter before deciding; count
        only enabled rings.
-     - Not built yet (omq_pwr). This release denies every request.
+     - top qch_tail_write and qch_job_start (a TAIL write at each offset
+       from 8 cycles before to 12 after the request, with RUN set, RUN
+       clear and the ring disabled), qch_ring_work (descriptors on an
+       enabled ring denied, on disabled, aborted and LOG2 0 rings
+       accepted), qch_abort, with omq_qch_chk bound. Expected failures
+       until omq_pwr is built, because this release denies every request.
    * - 9
      - Two probes a cycle need two validity reads from one-read-port bitmaps,
        about 1.5 probes a cycle.
@@ -480,8 +485,9 @@ and the RTL.
 
 The power-control plan (Microarchitecture, section 7, and Interface
 Specification, sections 2 and 9) was reviewed in the same way, and the plan
-was changed for each case below. No power-control RTL exists yet, so none of
-the tests named is built yet.
+was changed for each case below. No power-control RTL exists yet. The tests
+that the last column does not mark as not built are expected failures until
+omq_pwr is built.
 
 .. list-table:: Power control
    :header-rows: 1
@@ -502,9 +508,10 @@ the tests named is built yet.
        its own fence term, pwr_qch_run or the other half held on AWREADY
        and WREADY and pwr_qch_run on ARREADY (Microarchitecture, section
        7.2).
-     - top qch_half_write (AW in cycle r with W in r + 1 to r + 5, and W
-       first with AW later, each ending in B and then an accept or a
-       deny): not built yet.
+     - top qch_half_write (AW at each offset from 6 cycles before to 6
+       after the request with W 1 to 5 cycles later, and W first with AW
+       later, each ending in B and an accept). Expected failure until
+       omq_pwr is built.
    * - 45
      - The participation table was keyed on the mode alone, so omq_part was
        gated in the second-pass BUILD_A, PROBE and AGGREGATE. It then sends
@@ -516,8 +523,8 @@ the tests named is built yet.
        takes part in the second-pass phases, omq_flt is gated in them, CLEAR
        is deleted, and cmd_phase_spill is a port of omq_pwr
        (Microarchitecture, section 7.2).
-     - The join_spill_* and groupby_spill_* top tests with omq_pwr and the
-       job-units checker bound: not built yet.
+     - The join_spill_* and groupby_spill_* top tests with the job_units
+       rule of omq_pwr_chk bound, once omq_pwr is built.
    * - 46
      - A GROUPBY that restarts partitioned relied on a second configuration
        window that omq_cmd never sends. omq_part, gated through the only
@@ -610,7 +617,10 @@ the tests named is built yet.
      - The checker requires the enable of every unit in cmd_job_units in
        each configuration beat, and cmd_job_units no longer changes within
        a job, as row 46 gives (Microarchitecture, section 7.7).
-     - Handshake and job-units checkers: not built yet.
+     - The job_units and cfg_enabled rules of omq_pwr_chk, which take the
+       job's units from the descriptor and the job block, with the checker
+       self-test pwr_chk. They run once omq_pwr is built. The stream
+       handshake part is not built yet.
    * - 55
      - REQUEST waits without a bound while an AXI4-Lite transfer is in
        progress, so a host that holds s_axil_rready low keeps the
@@ -621,7 +631,7 @@ the tests named is built yet.
        (Interface Specification, section 9.2, and Microarchitecture,
        section 7.4).
      - top qch_lite_stall (s_axil_rready low for 5,000 cycles ends in a
-       deny): not built yet.
+       deny). Expected failure until omq_pwr is built.
    * - 56
      - Left to synthesis, the omq_cg model becomes a latch and an AND that
        clock-tree synthesis does not treat as a clock gate.

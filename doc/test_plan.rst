@@ -201,6 +201,108 @@ sort_rate_*      Records a cycle in run generation, in the final merge pass
                  200-cycle memory, failing below 0.99
 ================ ==========================================================
 
+The power-control tests are listed below. They need the accepting Q-channel
+and the clock gates of omq_pwr (Microarchitecture, section 7), and until
+omq_pwr is built they are expected failures. Each is checked against the
+model for its job results. Requests are answered within 1,000 cycles, and a
+stop is left with the exit handshake.
+
+=============== ==========================================================
+Test            Content
+=============== ==========================================================
+qch_quiet       A job, an accept on the idle engine, 10,000 stopped cycles
+                with an ID read and an INT_ENABLE write posted at cycles
+                3,000 and 5,000 (qactive high the cycle after, irq held,
+                neither taken), the exit, both transfers completed, then
+                a job
+qch_write_sweep One FILTER job run from reset with a request at each
+                cycle offset from 30 cycles before its fourth-last data AW
+                to 24 cycles after the B of its completion record, with
+                40-cycle write responses. A request before the record's
+                AW must be denied, one more than 16 cycles after its B
+                accepted, and an accept must follow that B
+qch_read_flight Requests with at least 16 reads outstanding against a
+                200-cycle memory (denied), one while an aborted job drains
+                its reads (denied), and a stop after each job
+qch_job_start   A TAIL write that starts a job at each offset from 8
+                cycles before to 12 cycles after the request. A request
+                8 cycles after the write must be denied and one 12 cycles
+                before it accepted, and an accepted request leaves the
+                write waiting until the exit
+qch_tail_write  The same offsets with CTRL.RUN clear, after which a second
+                request is denied, and with the ring disabled, where every
+                request is accepted
+qch_reg_read    An ID read and an INT_ENABLE write at each offset from 6
+                cycles before to 12 cycles after a request on the idle
+                engine, always accepted, with the data intact
+qch_abort       An ABORT write at each offset from 8 cycles before to 8
+                cycles after a request while the ring's job runs with a
+                second descriptor behind it. The request is denied, and
+                once the record is written the aborted ring holds only
+                disabled work and a request is accepted
+qch_ring_work   Descriptors on an enabled ring with RUN clear (denied), on
+                a disabled and on an aborted ring, a ring of LOG2 0 with
+                TAIL 5, and a ring whose TAIL differs from HEAD only above
+                LOG2 (accepted), then the enabled ring's job
+qch_reset_low,  Reset in the stopped state with QREQn held low, where the
+qch_reset_high  block stays stopped and takes no access, or raised inside
+                the reset, where it runs. An access is made in the first
+                cycle after release, registers read their reset values,
+                and a job follows
+qch_half_write  An INT_ENABLE write whose AW comes at each offset from 6
+                cycles before to 6 cycles after the request and whose W
+                follows 1 to 5 cycles later, and the same with W first.
+                Every request is accepted, and the value lands
+qch_lite_stall  A register read whose R the host holds off for 5,000
+                cycles. The request is denied, no earlier than 4,095
+                cycles after it was made, and the read then completes
+pwr_filter,     Three jobs of the type, one at a time from an idle engine,
+pwr_join,       with the gate checker bound, every enable low and qactive
+pwr_groupby,    low on the idle engine after each, and an accepted stop
+pwr_sort,
+pwr_join_part
+=============== ==========================================================
+
+Two bound checkers cover power control. omq_qch_chk is bound in every
+top-level test. omq_pwr_chk is bound to the gate instances u_cg_cmd,
+u_cg_rd and so on (Microarchitecture, section 7.1) only when the top-level
+file list defines OMQ_PWR_BUILT, which the build with omq_pwr sets. Their
+rules are listed below. The decision cycle is the last cycle with qacceptn
+high, and the stopped state is every cycle with qacceptn low out of reset.
+
+================ ============ ===============================================
+Rule             Checker      Property
+================ ============ ===============================================
+accept_bursts    omq_qch_chk  In the decision cycle no AR is without its last
+                              R, no AW without its B, and no ARVALID,
+                              AWVALID or WVALID is high
+accept_lite      omq_qch_chk  In the decision cycle no AXI4-Lite transfer is
+                              taken, owed a response or answered
+stopped_bursts,  omq_qch_chk  While stopped the same holds, no AXI4-Lite
+stopped_lite                  ready or response valid is high, and neither
+                              is RREADY or BREADY
+stopped_active,  omq_qch_chk  While stopped qactive is high exactly in the
+stopped_wake                  cycle after an AXI4-Lite valid
+stopped_closed,  omq_pwr_chk  While stopped and in reset every en_i is low
+stopped_edge                  and no gclk_o rises. test_en_i is always low
+job_units        omq_pwr_chk  From job start to S_END, a unit outside the
+                              job's units raises no enable. An enable high
+                              at the job start may stay high until it falls
+cfg_enabled      omq_pwr_chk  Every unit of the job has its enable high in
+                              each configuration beat
+================ ============ ===============================================
+
+The job's units are decoded by the checker from the descriptor and the job
+block on the configuration bus (OPCODE, FLAGS bit 2, ROWS_A above 16,384,
+and a LIKE or ILIKE leaf below NLEAVES), as the table of Microarchitecture,
+section 7.2 gives them, and never from cmd_job_units. A job without
+configuration may use only omq_rd and omq_wr. The handshake rules of the
+Q-channel (one of QREQn, QACCEPTn and QDENY changing at an edge, in the
+order of the AMBA states, and their values in reset and for two cycles
+after it) are assertions of the controller model. The idle-on-close,
+stream-handshake and mode-edge checks of Microarchitecture, section 7.7,
+are not written yet.
+
 The tests of partitioned jobs are listed below. They run with a 200-cycle
 memory, random stalls and out-of-order returns unless a rate is measured.
 Outputs are compared with the model as multisets, output regions are filled
@@ -291,9 +393,6 @@ when its unit lands.
 =========================================== ================================
 Case                                        Unit
 =========================================== ================================
-Q-channel request with an aborted ring      omq_pwr
-holding descriptors, and accept around
-register writes and job starts
 LIKE jobs at the top level: like_zero_rows, omq_like in omq_top,
 like_class3, like_rate_8,                   omq_rd string stream
 like_rate_8_null25, like_rate_100,
