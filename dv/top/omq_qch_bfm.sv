@@ -183,18 +183,55 @@ module omq_qch_bfm (
 
   // Request quiescence and expect a deny, then withdraw the request
   task automatic request_deny(output bit denied);
-    qch_resp_t resp;
+    int unsigned n = 0;
     denied = 1'b0;
-    request(resp);
-    if (resp == QCH_ACCEPTED)
-      tb_error("Q-channel accepted a request, this build has no power control");
-    else if (resp == QCH_DENIED) denied = 1'b1;
-    if (resp == QCH_NONE) begin
-      qreqn <= 1'b1;
+    if (!qacceptn || qdeny) begin
+      tb_error("Q-channel request made outside the run state");
       return;
     end
+    qreqn <= 1'b0;
+    do begin
+      @(posedge clk);
+      n++;
+    end while (qacceptn && !qdeny && n < timeout);
+    if (!qacceptn) tb_error("Q-channel accepted a request that must be denied");
+    else if (!qdeny) tb_error("Q-channel request got neither accept nor deny");
+    else denied = 1'b1;
     repeat ($urandom_range(20)) @(posedge clk);
-    exit();
+    qreqn <= 1'b1;
+    n = 0;
+    do begin
+      @(posedge clk);
+      n++;
+    end while (qdeny && n < timeout);
+    if (qdeny) tb_error("Q-channel QDENY stayed high after QREQn returned high");
+    if (!qacceptn) tb_error("Q-channel QACCEPTn low after a denied request");
+  endtask
+
+  // Request quiescence and take either answer. An accepted request is held
+  // stopped for hold cycles, then the exit handshake runs.
+  task automatic request_any(output bit accepted, input int unsigned hold = 0);
+    int unsigned n = 0;
+    accepted = 1'b0;
+    if (!qacceptn || qdeny) begin
+      tb_error("Q-channel request made outside the run state");
+      return;
+    end
+    qreqn <= 1'b0;
+    do begin
+      @(posedge clk);
+      n++;
+    end while (qacceptn && !qdeny && n < timeout);
+    if (qacceptn && !qdeny) tb_error("Q-channel request got neither accept nor deny");
+    accepted = !qacceptn;
+    repeat (accepted ? hold : $urandom_range(20)) @(posedge clk);
+    qreqn <= 1'b1;
+    n = 0;
+    do begin
+      @(posedge clk);
+      n++;
+    end while ((qdeny || !qacceptn) && n < timeout);
+    if (qdeny || !qacceptn) tb_error("Q-channel did not return to run after QREQn rose");
   endtask
 
 endmodule

@@ -13,11 +13,7 @@ module tb_top;
 `include "omq_stream.vh"
 
   // Build constants
-`ifdef OMQ_PWR_BUILT
-  localparam bit [31:0] CAPS = 32'h0000_006F;
-`else
   localparam bit [31:0] CAPS = 32'h0000_004F;
-`endif
   localparam longint unsigned WIN_BASE = 64'h0000_1000_0000;
   localparam longint unsigned WIN_BYTES = 64'h0000_4000_0000;
   localparam real BW_TARGET = 90.0;
