@@ -288,8 +288,9 @@ stopped_edge                  and no gclk_o rises. test_en_i is always low
 job_units        omq_pwr_chk  From job start to S_END, a unit outside the
                               job's units raises no enable. An enable high
                               at the job start may stay high until it falls
-cfg_enabled      omq_pwr_chk  Every unit of the job has its enable high in
-                              each configuration beat
+cfg_enabled      omq_pwr_chk  Every unit of the job except omq_tbl, which
+                              takes no configuration, has its enable high
+                              in each configuration beat
 ================ ============ ===============================================
 
 The job's units are decoded by the checker from the descriptor and the job

@@ -219,7 +219,10 @@ module omq_pwr_chk #(
                  ));
         if (cfg_seen_q) begin
           jobs_configured++;
+
+          // omq_tbl takes no configuration and is not in cmd_job_units
           members[GATE_CMD] = 1'b1;
+          members[GATE_TBL] = 1'b0;
           if ((members & ~cfg_on_q) != '0)
             report("cfg_enabled", $sformatf(
                    "(opcode %0d: %s low in a configuration beat)",

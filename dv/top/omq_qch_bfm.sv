@@ -112,12 +112,12 @@ module omq_qch_bfm (
     end
   end
 
-  // Counts
+  // Counts, from the first reset on, because the outputs are random before it
   logic qacceptn_q;
   logic qdeny_q;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+    if (!rst_n || !checking) begin
       qacceptn_q <= 1'b0;
       qdeny_q    <= 1'b0;
     end else begin

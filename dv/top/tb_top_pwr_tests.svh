@@ -268,10 +268,10 @@ task automatic test_qch_write_sweep();
       else denied++;
     end
     if (pass >= 0 && resp == QCH_ACCEPTED) begin
+      pwr_release(resp, 20, tag);
       rec_b = pwr_record_b(0);
       if (rec_b == 0 || rec_b >= pwr_accept_cycle)
         tb_error($sformatf("%s: accepted before the completion record's B", tag));
-      pwr_release(resp, 20, tag);
     end else if (pass >= 0) begin
       pwr_release(resp, $urandom_range(30), tag);
     end
