@@ -97,7 +97,11 @@ the finding in this repository, or states that the part is not built yet.
        first REQUEST cycle), common qch, top qchannel_sweep (a request at
        41 offsets from a job-starting TAIL write, failing if the block
        stops while the ring holds the job, and from a TAIL read after it,
-       which must deny).
+       which must deny), top qch_tail_write and qch_job_start (a TAIL write
+       at each offset from 8 cycles before to 12 after the request, with
+       RUN set, RUN clear and the ring disabled), qch_ring_work
+       (descriptors on an enabled ring denied, on disabled, aborted and
+       LOG2 0 rings accepted) and qch_abort, with omq_qch_chk bound.
    * - 9
      - Two probes a cycle need two validity reads from one-read-port bitmaps,
        about 1.5 probes a cycle.
@@ -486,9 +490,8 @@ and the RTL.
 The power-control plan (Microarchitecture, section 7, and Interface
 Specification, sections 2 and 9) was reviewed in the same way before any of
 its RTL was written, and the plan was changed for each case below. The last
-column names the tests of the design as built, and says which of the
-top-level Q-channel tests and enable checkers named by the review are not
-built yet.
+column names the tests of the design as built, and says which of the tests
+named by the review are not built yet.
 
 .. list-table:: Power control
    :header-rows: 1
@@ -510,8 +513,10 @@ built yet.
        and WREADY and pwr_qch_run on ARREADY (Microarchitecture, section
        7.2).
      - pwr cases (REQUEST waits while a transfer is in progress). The
-       held-half terms are kept in omq_cmd_regs. top qch_half_write (AW in
-       cycle r with W in r + 1 to r + 5, and W first with AW later): not built.
+       held-half terms are kept in omq_cmd_regs. top qch_half_write (AW at
+       each offset from 6 cycles before to 6 after the request with W 1 to
+       5 cycles later, and W first with AW later, each ending in B and an
+       accept).
    * - 45
      - The participation table was keyed on the mode alone, so omq_part was
        gated in the second-pass BUILD_A, PROBE and AGGREGATE. It then sends
@@ -525,9 +530,9 @@ built yet.
        (Microarchitecture, section 7.2).
      - pwr jobs (partitioned JOIN and restarted GROUPBY with their
        second-pass phases, every enable compared with the bench's model in
-       every cycle). The join_spill_* and groupby_spill_* top tests have not
-       passed with the gates yet (known issues). The job-units checker: not
-       built.
+       every cycle), top pwr_join_part and the join_spill_* and
+       groupby_spill_* top tests with the job_units rule of omq_pwr_chk
+       bound.
    * - 46
      - A GROUPBY that restarts partitioned relied on a second configuration
        window that omq_cmd never sends. omq_part, gated through the only
@@ -623,7 +628,9 @@ built yet.
      - The checker requires the enable of every unit in cmd_job_units in
        each configuration beat, and cmd_job_units no longer changes within
        a job, as row 46 gives (Microarchitecture, section 7.7).
-     - Handshake and job-units checkers: not built.
+     - The job_units and cfg_enabled rules of omq_pwr_chk, which take the
+       job's units from the descriptor and the job block, with the checker
+       self-test pwr_chk. The stream handshake part is not built.
    * - 55
      - REQUEST waits without a bound while an AXI4-Lite transfer is in
        progress, so a host that holds s_axil_rready low keeps the
@@ -634,7 +641,8 @@ built yet.
        (Interface Specification, section 9.2, and Microarchitecture,
        section 7.4).
      - common qch (deny at the edge that ends the 4,096th REQUEST cycle),
-       pwr cases (a read held past the count). top qch_lite_stall: not built.
+       pwr cases (a read held past the count), top qch_lite_stall
+       (s_axil_rready low for 5,000 cycles ends in a deny).
    * - 56
      - Left to synthesis, the omq_cg model becomes a latch and an AND that
        clock-tree synthesis does not treat as a clock gate.

@@ -564,6 +564,7 @@ module tb_top;
   `include "tb_top_tests.svh"
   `include "tb_top_sort_tests.svh"
   `include "tb_top_part_tests.svh"
+  `include "tb_top_pwr_tests.svh"
 
   // ==========================================================================
   // Test selection
@@ -636,6 +637,7 @@ module tb_top;
       "groupby_rate_8k":      test_groupby_rate("8k", 8000);
       default:
       if (part_test_known(test_name)) test_part_named(test_name);
+      else if (pwr_test_known(test_name)) test_pwr_named(test_name);
       else test_sort_named(test_name);
     endcase
 
