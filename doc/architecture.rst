@@ -1782,74 +1782,176 @@ agg_ev_last      1     Last transfer of the phase, with or without a group
 8.4.3 Update engine
 -------------------
 
-The update engine holds 16 contexts. An eviction is given a context only
-when no active context holds the same key and null bits, so at most one
-update of a group is in flight, updates of one group reach the table in
-eviction order, and a new group is never created twice. A blocked
-eviction waits at the head of the stream.
+The update engine holds 24 contexts (OMQ_AGG_CTX). An eviction is given a
+context only when no active context holds the same key and null bits, so at
+most one context works on a group, and a new group is never created twice.
+A blocked eviction waits at the head of the stream. Every read of the engine
+is a locking pair read, and a context holds at most one lock from a read
+and one slot from the allocator at a time.
 
-A context reads its home slot with a lock, and the outcome of that read
-decides the steps below.
+A context reads its home slot first. The key comparison of the read is
+registered in the first merge stage, one cycle after the read data, and the
+context decides there. The merge itself leaves two cycles later.
 
 ============== ===========================================================
 Home holds     Steps
 ============== ===========================================================
 The group      Merge and write the home with an unlock
 No group       Write the group there with an unlock
-Another group  When DIR0 or DIR1 can lead to the key, release the home at
-               once with an unlock request and walk the displaced groups.
-               Otherwise insert the group (below) under the home lock.
+Another group  When DIR0 or DIR1 can lead to the key, release the home with
+               an unlock request and walk the displaced groups. Otherwise
+               insert the group (below) under the home lock.
 ============== ===========================================================
 
-The walk reads take no lock. DIR0 and DIR1 are read when their fingerprint
-matches, and the NEXT chain is followed from the DIR1 group when MORE is
-set. A group found at slot t is read again with a lock, merged and written
-back with an unlock. When the walk ends without the group, the context
-reads the home again with a lock, because its directory may have changed
-during the walk, and inserts the group behind that second read. It takes a
-slot from the allocator and writes the group there. Once that write is
-granted, it writes the home with the new directory and an unlock. A new
-group fills DIR0, then DIR1, and after that it is inserted at the head,
-with its NEXT taking the old DIR1 and MORE set in the home.
+The walk reads each displaced group with a lock. DIR0 is read when its
+fingerprint matches, DIR1 when its fingerprint matches or MORE is set, and
+from the DIR1 group the NEXT chain is followed. A read that finds the key
+is merged and written back with an unlock, as at home, so the usual
+displaced group costs two reads. A read that misses is released with an
+unlock request before the next read. The context keeps the DIR1 slot and
+its go flag from the home read, because each walk read replaces the slot
+register.
 
-The walk needs no lock, because the fields it reads (KEY, NULL and NEXT)
-never change once written, and a new group is written before the home that
-links it, so every link leads to a written group. A walk can miss a group
-that another context inserts at the same home meanwhile, but that group has
-another key, because only one context handles a key. For the same reason,
-and because a key is created only under its home lock, no key is created
-twice. A context never waits for a lock while it holds one, so contexts
-cannot deadlock. A slot is created only while fewer than 8,192 groups
-exist, and otherwise the job ends with PART_OVERFLOW (Interface
-Specification, section 7).
+When the walk ends without the key, the context reads the home again with
+a lock, because its directory may have changed during the walk. That read
+always inserts. The context takes a slot from the allocator, writes the
+group there with an unlock, and once that write is granted writes the home
+with the new directory and an unlock. A new group fills DIR0, then DIR1,
+and after that it is inserted at the head, with its NEXT taking the old
+DIR1 and MORE set in the home. A slot is created only while fewer than
+8,192 groups exist, and otherwise the job ends with PART_OVERFLOW
+(Interface Specification, section 7).
 
-The merge adds SUM and COUNT as 96-bit values and takes MIN and MAX, in a
-pipeline of 32-bit steps. Seen bits are ORed. The ports of omq_tbl are used
-as follows, and because a lower port wins its bank, reads win over writes.
+The walk needs no home lock, because the fields it reads (KEY, NULL and
+NEXT) never change once written, and a new group is written before the home
+that links it, so every link leads to a written group. A walk can miss a
+group that another context inserts at the same home meanwhile, but that
+group has another key, because only one context handles a key. For the
+same reason, and because a key is created only under its home lock, no key
+is created twice. A context asks for a lock only while it holds none
+(its unlock request has left for the port register), except for the
+allocator slot of an insert, which is never a lock wait. Contexts therefore
+cannot deadlock on locks.
+
+The context states and their hold are listed below. Cycle A is the cycle
+in which the eviction is taken, and G the grant of a read.
+
+=========== ============================================ ==================
+State       Work                                         Leaves
+=========== ============================================ ==================
+SET         The target slot settles in the owner check   A+1, after 1 cycle
+REQ         Ask for a locking read of the target         When loaded
+PORT        Read in a port register                      At its grant G
+LOOK        Read data and key comparison                 G+4
+MERGE       Merge pipeline                               G+6
+WRITE       Ask for the final write                      When loaded, free
+RELEASE     Ask for the unlock request of the held slot  When loaded
+ALLOC       Wait for a slot from the allocator           At the take
+NEW         Write of the new group, until its grant      At the grant
+HOME        Ask for the home write with its directory    When loaded, free
+=========== ============================================ ==================
+
+A context is free once its final write is loaded into a port register, and
+the slot stays locked until that write is granted. Without waits a home
+update holds its context for 10 cycles (A+1 to A+10) and an update found at
+DIR0 for 17. The engine in which the walk held the home lock held a context
+for 19.9 cycles on average with 8,000 groups (agg rate, 40,000 rows,
+bench context monitor), with 33 percent of holds at 9 or 10 cycles and 39
+percent above 24, and all 16 contexts were busy in 25 percent of the cycles.
+24 contexts at the shorter walk keep the bound near twice the target of one
+row a cycle, which leaves room for the port waits.
+
+Each context keeps the slot it holds apart from the slot it asks for next,
+so a context that is releasing one slot already names the next. The owner
+check below keeps a locking read off the ports while omq_agg itself holds
+that slot, so the read ports never stall on a lock of their own unit. A
+context may ask in a cycle only when none of these holds the slot it asks
+for:
+
+* a registered flag of the context, loaded in the previous cycle when
+  another context held that slot (from its grant to its final load) or held
+  it as a new slot from the allocator;
+* any of the four port registers, by its entry (a read, a write with unlock
+  or an unlock request);
+* the slot taken from the allocator in the previous cycle.
+
+A target changes only in the cycle before SET or RELEASE, so the registered
+flag always belongs to the target asked for. Ports 0 and 1 take the lowest-
+and highest-numbered asking contexts, and port 1 drops its pick in a cycle
+in which both name one slot. The ports of omq_tbl are used as follows, and
+because a lower port wins its bank, reads win over writes.
 
 ==== ========================================================
 Port Requests
 ==== ========================================================
-0    Locking pair reads
-1    Walk reads, else a second locking read. GROUP_OUT reads
+0    Locking pair reads (home, walk or second home read)
+1    A second locking pair read. GROUP_OUT reads
 2    Pair writes of a group (merge or creation), with unlock
 3    Home directory writes and unlock requests, else a group
      write
 ==== ========================================================
 
-A context asks for a lock only while no other context holds that slot,
-and no request of it waits in port register 2 or 3, so a locking read never
-waits for a lock that omq_agg itself holds. This owner check is registered.
-A context asks for a lock from its second cycle in the request state, and
-the locks that the read ports and the allocator take in a cycle enter the
-check directly, so the registered check is never stale. A context is free
-once its final write is loaded into a port register, and the slot stays
-locked until that write is granted. An unlock request in port register 3
-holds the home in the same way while its context walks. A context holds at
-most one lock from a read and one slot from the allocator. With the two
-requests that may wait in the port registers, the unit can ask for 34
-places, and omq_tbl then holds a locking read until a place is released.
-The waiting requests need no place, so they always release one.
+Every read response goes through the merge pipeline of its port. A miss is
+decided in LOOK, and its merge output is dropped. The outcomes below hold
+for contexts that meet on one group or one slot.
+
+=============================== ===========================================
+Case                            Outcome
+=============================== ===========================================
+Two evictions of one group      The second waits at the head of the
+                                stream while a context holds the key. Once
+                                the first context is free, its final write
+                                may still wait in port register 2 or 3. The
+                                second context's read is then kept off the
+                                ports by the owner check, and omq_tbl
+                                grants it only after that write, so it
+                                reads the merged group. Updates of a group
+                                reach the table in eviction order.
+Two contexts on one home        Their home reads are granted one after the
+                                other. A context that walks holds the home
+                                from G to the grant of its unlock request
+                                (about G+6), so the next home read is
+                                granted about eight cycles after the first.
+                                Two walks of one home run at once.
+Insert while another context    The walker reads a stale directory and
+walks the same home             misses the new group, which has another
+                                key. A walker that misses reads the home
+                                again before it inserts.
+Walk slot held by its own home  A displaced group's slot can be the home of
+read                            other keys. The walk read waits in REQ
+                                while that context holds the slot.
+Read of a slot just taken from  The owner check holds the read for one
+the allocator                   cycle and then its context (NEW). If both
+                                meet in the take cycle, the take wins in
+                                omq_tbl, and the read, which holds port 0
+                                or 1, is granted after the group write and
+                                finds the new group.
+Flush or abort in mid-walk      Every context returns to idle and every
+                                port register is cleared, with the unlock
+                                requests in them. The locks left behind are
+                                cleared by the next AGGREGATE or BUILD_A
+                                start (8.3.1). Responses still due are
+                                dropped by the unit's run flag, and the
+                                owner flags reload from idle contexts in
+                                the next cycle. No state of a context
+                                outlives the stop or its next assignment.
+Port register full              A context waits in REQ, WRITE, RELEASE or
+                                HOME. A context in RELEASE still holds its
+                                slot, and others wait for it.
+Lock places                     The 24 contexts can ask for 48 places and
+                                the port registers hold two more locks, so
+                                omq_tbl may hold a locking read for room.
+                                Only an inserting context waits for a place
+                                while it holds one. At most 24 do so, fewer
+                                than the 32 places, so a place is always
+                                freed by a context that needs no new one,
+                                and the allocator offers again.
+Group cache forwarding          A group that leaves the cache and is hit
+                                again starts a new partial in the cache, and
+                                its next eviction waits for the context of
+                                the previous one (first case). The cache
+                                never forwards into a context.
+=============================== ===========================================
 
 GROUP_OUT ends by count. omq_agg counts the groups it creates in AGGREGATE
 and takes that many offers from the walk port.
