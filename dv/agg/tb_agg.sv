@@ -287,6 +287,147 @@ module tb_agg;
   else fail("err pulse outside AGGREGATE");
 
   // ==========================================================================
+  // Update context occupancy
+  // ==========================================================================
+
+  // Hold is counted from the cycle a context leaves idle to the cycle it is
+  // idle again. A stop cuts a hold, which is then dropped.
+  localparam int CTXS = OMQ_AGG_CTX;
+  localparam int HOLD_BINS = 8;
+  localparam int HOLD_EDGES[HOLD_BINS] = '{8, 10, 12, 16, 24, 32, 64, 1 << 30};
+
+  longint occ_start[CTXS];
+  bit occ_live[CTXS];
+  longint occ_holds;
+  longint occ_hold_sum;
+  int occ_hold_max;
+  longint occ_hold_bin[HOLD_BINS];
+  longint occ_busy_bin[CTXS+1];
+  longint occ_cycles;
+  longint occ_wait_lock;
+  longint occ_wait_walk;
+  longint occ_wait_alloc;
+  longint occ_wait_write;
+  longint occ_wait_home;
+  longint occ_ev_no_ctx;
+  longint occ_ev_key_busy;
+
+  wire [CTXS-1:0] occ_idle = u_agg.u_upd.ctx_idle;
+  wire [CTXS-1:0] occ_lock_req = u_agg.u_upd.ctx_lock_req;
+  wire [CTXS-1:0] occ_walk_req = u_agg.u_upd.ctx_walk_req;
+  wire [CTXS-1:0] occ_alloc_req = u_agg.u_upd.ctx_alloc_req;
+  wire [CTXS-1:0] occ_wr_req = u_agg.u_upd.ctx_wr_req;
+  wire [CTXS-1:0] occ_home_req = u_agg.u_upd.ctx_home_req;
+  wire occ_ev_wait = u_agg.u_upd.agg_ev_valid_i && u_agg.u_upd.agg_ev_group_i &&
+                     u_agg.u_upd.upd_go && !u_agg.u_upd.agg_ev_ready_o;
+
+  function automatic real occ_share(input longint part, input longint whole);
+    return whole == 0 ? 0.0 : 100.0 * real'(part) / real'(whole);
+  endfunction
+
+  task automatic occupancy_clear();
+    occ_holds       = 0;
+    occ_hold_sum    = 0;
+    occ_hold_max    = 0;
+    occ_cycles      = 0;
+    occ_wait_lock   = 0;
+    occ_wait_walk   = 0;
+    occ_wait_alloc  = 0;
+    occ_wait_write  = 0;
+    occ_wait_home   = 0;
+    occ_ev_no_ctx   = 0;
+    occ_ev_key_busy = 0;
+    foreach (occ_hold_bin[bin]) occ_hold_bin[bin] = 0;
+    foreach (occ_busy_bin[bin]) occ_busy_bin[bin] = 0;
+    foreach (occ_live[ctx]) occ_live[ctx] = 1'b0;
+  endtask
+
+  task automatic occupancy_report(input string what);
+    string  line;
+    longint busy_sum;
+    longint busy_cycles;
+    int     low;
+    busy_sum = 0;
+    foreach (occ_busy_bin[count]) busy_sum += longint'(count) * occ_busy_bin[count];
+    busy_cycles = busy_sum == 0 ? 1 : busy_sum;
+    $display("%s: contexts %0d holds, mean hold %0.2f cycles, max %0d, mean busy %0.2f of %0d",
+             what, occ_holds, occ_holds == 0 ? 0.0 : real'(occ_hold_sum) / real'(occ_holds),
+             occ_hold_max, occ_cycles == 0 ? 0.0 : real'(busy_sum) / real'(occ_cycles), CTXS);
+    line = "";
+    low  = 1;
+    foreach (occ_hold_bin[bin]) begin
+      if (bin == HOLD_BINS - 1)
+        line = {line, $sformatf(" >%0d:%0.1f%%", low - 1, occ_share(occ_hold_bin[bin], occ_holds))};
+      else
+        line = {
+          line,
+          $sformatf(
+              " %0d-%0d:%0.1f%%", low, HOLD_EDGES[bin], occ_share(occ_hold_bin[bin], occ_holds)
+          )
+        };
+      low = HOLD_EDGES[bin] + 1;
+    end
+    $display("%s: hold cycles%s", what, line);
+    line = "";
+    foreach (occ_busy_bin[count])
+      if (occ_busy_bin[count] != 0)
+        line = {line, $sformatf(" %0d:%0.1f%%", count, occ_share(occ_busy_bin[count], occ_cycles))};
+    $display("%s: busy contexts%s", what, line);
+    $display("%s: busy context cycles asking for a read %0.1f%%, a walk read %0.1f%%", what,
+             occ_share(occ_wait_lock, busy_cycles), occ_share(occ_wait_walk, busy_cycles));
+    $display(
+        "%s: busy context cycles asking for a slot %0.1f%%, a write %0.1f%%, a home port %0.1f%%",
+        what, occ_share(occ_wait_alloc, busy_cycles), occ_share(occ_wait_write, busy_cycles),
+        occ_share(occ_wait_home, busy_cycles));
+    $display("%s: eviction held %0d cycles with no idle context, %0d with its key busy", what,
+             occ_ev_no_ctx, occ_ev_key_busy);
+  endtask
+
+  initial occupancy_clear();
+
+  always @(posedge clk) begin
+    if (!rst_n || phase_flush) begin
+      foreach (occ_live[ctx]) occ_live[ctx] = 1'b0;
+    end else if (phase_live_q && phase_live_mode_q == OMQ_MODE_AGGREGATE) begin
+      int busy;
+      busy = 0;
+      for (int ctx = 0; ctx < CTXS; ctx++) begin
+        if (!occ_idle[ctx]) begin
+          busy++;
+          if (!occ_live[ctx]) begin
+            occ_live[ctx]  = 1'b1;
+            occ_start[ctx] = cycle;
+          end
+        end else if (occ_live[ctx]) begin
+          int hold;
+          occ_live[ctx] = 1'b0;
+          hold          = int'(cycle - occ_start[ctx]);
+          occ_holds++;
+          occ_hold_sum += hold;
+          if (hold > occ_hold_max) occ_hold_max = hold;
+          for (int bin = 0; bin < HOLD_BINS; bin++) begin
+            if (hold <= HOLD_EDGES[bin]) begin
+              occ_hold_bin[bin]++;
+              break;
+            end
+          end
+        end
+      end
+      occ_cycles++;
+      occ_busy_bin[busy]++;
+      occ_wait_lock += $countones(occ_lock_req);
+      occ_wait_walk += $countones(occ_walk_req);
+      occ_wait_alloc += $countones(occ_alloc_req);
+      occ_wait_write += $countones(occ_wr_req);
+      occ_wait_home += $countones(occ_home_req);
+      if (occ_ev_wait) begin
+        if (!u_agg.u_upd.idle_any) occ_ev_no_ctx++;
+        else occ_ev_key_busy++;
+      end
+    end
+  end
+
+  // ==========================================================================
   // Job, rows and reference group-by
   // ==========================================================================
 
@@ -862,9 +1003,11 @@ module tb_agg;
     chk_rows   = omq_agg_chk_pkg::rows;
     chk_closed = omq_agg_chk_pkg::groups_closed;
     send_config(rows.size());
+    occupancy_clear();
     run_phase({name, " aggregate"}, OMQ_MODE_AGGREGATE, ok, cut_phase == 1 ? cut : CUT_NONE,
               cut_after);
     if (!ok || cut_phase == 1) return;
+    occupancy_report({name, " aggregate"});
     if (omq_agg_chk_pkg::rows - chk_rows != longint'(rows.size()))
       fail($sformatf(
            "%s: update checker saw %0d rows of %0d",

@@ -314,6 +314,92 @@ task automatic test_one_home();
   end
 endtask
 
+// Groups of one home in turn, more of them than the cache holds, so that
+// every row is an eviction and evictions of one group follow closely
+task automatic test_home_turns();
+  int turns[3] = '{17, 24, 17};
+  for (int round = 0; round < 3; round++) begin
+    logic [GROUP_W-1:0] groups[$];
+    logic [       12:0] homes [2];
+    logic [        7:0] fp;
+    bit                 done;
+    new_job(2, 8, 3, OMQ_AGG_SUM, OMQ_AGG_COUNT_STAR, OMQ_AGG_MIN);
+    homes[0] = 13'($urandom);
+    homes[1] = homes[0] ^ 13'($urandom_range(1, 8191));
+    fp       = 8'($urandom);
+    for (int g = 0; g < turns[round]; g++) begin
+      groups.push_back(group_at(homes[0], round == 1 && g % 3 == 0 ? fp : 8'($urandom)));
+      if (round == 2) groups.push_back(group_at(homes[1], 8'($urandom)));
+    end
+    for (int i = 0; i < 4000; i++) rows.push_back(make_row(groups[i%groups.size()], 5));
+    if (round == 1) random_knobs();
+    else full_rate_knobs();
+    run_job($sformatf("home_turns %0d groups round %0d", groups.size(), round), done);
+  end
+endtask
+
+// Flushes while contexts walk two crowded homes, each followed by a job on
+// the same homes that must be exact
+task automatic test_flush_walk();
+  int cuts[6] = '{5, 17, 40, 90, 200, 600};
+  foreach (cuts[round]) begin
+    logic [GROUP_W-1:0] groups[$];
+    logic [       12:0] homes [2];
+    bit                 done;
+    homes[0] = 13'($urandom);
+    homes[1] = homes[0] ^ 13'($urandom_range(1, 8191));
+    new_job(2, 8, 3, OMQ_AGG_COUNT_STAR, OMQ_AGG_SUM, OMQ_AGG_MAX);
+    for (int g = 0; g < 48; g++) groups.push_back(group_at(homes[g%2], 8'($urandom)));
+    new_groups(groups, 100);
+    for (int i = 0; i < 3000; i++)
+    rows.push_back(make_row(
+                   groups[chance(70)?$urandom_range(47) : $urandom_range(groups.size()-1)], 10));
+    full_rate_knobs();
+    run_job($sformatf("flush_walk cut at %0d", cuts[round]), done, 1, CUT_FLUSH, cuts[round]);
+    groups.delete();
+    new_job(1, 8, 3, OMQ_AGG_MIN, OMQ_AGG_SUM, OMQ_AGG_COUNT);
+    for (int g = 0; g < 40; g++) groups.push_back(group_at(homes[g%2], 8'($urandom)));
+    new_groups(groups, 60);
+    add_random_rows(groups, 2000, 10);
+    if (round % 2 == 0) random_knobs();
+    else full_rate_knobs();
+    run_job($sformatf("after flush_walk cut at %0d", cuts[round]), done);
+    if (!done) fail("flush_walk: job after the flush did not finish");
+  end
+endtask
+
+// The table fills while contexts walk crowded homes, so PART_OVERFLOW ends
+// the job with walks and inserts in flight, and the next job on the same
+// homes must be exact
+task automatic test_overflow_walk();
+  logic [GROUP_W-1:0] groups[$];
+  logic [       12:0] homes [4];
+  bit                 done;
+  new_job(2, 8, 2, OMQ_AGG_COUNT_STAR, OMQ_AGG_SUM);
+  foreach (homes[h]) homes[h] = 13'($urandom);
+  for (int g = 0; g < 96; g++) groups.push_back(group_at(homes[g%4], 8'($urandom)));
+  new_groups(groups, OMQ_MAX_GROUPS + 1 - groups.size());
+  groups.shuffle();
+  foreach (groups[g]) begin
+    rows.push_back(make_row(groups[g], 5));
+    if (g % 8 == 0) rows.push_back(make_row(groups[$urandom_range(g)], 5));
+  end
+  full_rate_knobs();
+  expect_err = OMQ_ST_PART_OVERFLOW;
+  err_count  = 0;
+  run_job("overflow_walk", done);
+  if (err_count != 1) fail("overflow_walk: no PART_OVERFLOW");
+
+  groups.delete();
+  new_job(2, 8, 3, OMQ_AGG_SUM, OMQ_AGG_MIN, OMQ_AGG_COUNT_STAR);
+  for (int g = 0; g < 60; g++) groups.push_back(group_at(homes[g%4], 8'($urandom)));
+  new_groups(groups, 200);
+  add_random_rows(groups, 3000, 10);
+  random_knobs();
+  run_job("after overflow_walk", done);
+  if (!done) fail("overflow_walk: job after the overflow did not finish");
+endtask
+
 // Homes on one pair of banks
 task automatic test_bank_pair();
   logic [GROUP_W-1:0] groups[$];
@@ -572,24 +658,27 @@ endtask
 
 task automatic run_test(input string test);
   case (test)
-    "one_group":   test_one_group();
-    "distinct":    test_distinct();
-    "overflow":    test_overflow();
-    "bursts":      test_bursts();
-    "pairs":       test_pairs();
-    "chains":      test_chains();
-    "bank_pair":   test_bank_pair();
-    "one_home":    test_one_home();
-    "fp_twins":    test_fp_twins();
-    "nulls":       test_nulls();
-    "sum_ovf":     test_sum_ovf();
-    "flush_agg":   test_flush_agg();
-    "flush_out":   test_flush_out();
-    "reset_agg":   test_reset_agg();
-    "rate":        test_rate();
-    "other_modes": test_other_modes();
-    "random":      test_random();
-    "bench_self":  test_bench_self();
-    default:       fail($sformatf("unknown test %s", test));
+    "one_group":     test_one_group();
+    "distinct":      test_distinct();
+    "overflow":      test_overflow();
+    "bursts":        test_bursts();
+    "pairs":         test_pairs();
+    "chains":        test_chains();
+    "bank_pair":     test_bank_pair();
+    "one_home":      test_one_home();
+    "home_turns":    test_home_turns();
+    "flush_walk":    test_flush_walk();
+    "overflow_walk": test_overflow_walk();
+    "fp_twins":      test_fp_twins();
+    "nulls":         test_nulls();
+    "sum_ovf":       test_sum_ovf();
+    "flush_agg":     test_flush_agg();
+    "flush_out":     test_flush_out();
+    "reset_agg":     test_reset_agg();
+    "rate":          test_rate();
+    "other_modes":   test_other_modes();
+    "random":        test_random();
+    "bench_self":    test_bench_self();
+    default:         fail($sformatf("unknown test %s", test));
   endcase
 endtask
