@@ -1818,9 +1818,17 @@ always inserts. The context takes a slot from the allocator, writes the
 group there with an unlock, and once that write is granted writes the home
 with the new directory and an unlock. A new group fills DIR0, then DIR1,
 and after that it is inserted at the head, with its NEXT taking the old
-DIR1 and MORE set in the home. A slot is created only while fewer than
-8,192 groups exist, and otherwise the job ends with PART_OVERFLOW
-(Interface Specification, section 7).
+DIR1 and MORE set in the home.
+
+The engine counts the groups it creates: a creation at home when its merge
+leaves the pipeline, and a slot when it is taken from the allocator. A
+context that asks the allocator while the count stands at 8,192 ends the
+job with PART_OVERFLOW (Interface Specification, section 7). A context can
+reach ALLOC while the count is still below 8,192 and another context then
+takes the last free slot or creates a group in it at home. The allocator
+never offers a locked or occupied slot, so that context waits until the
+count reaches 8,192 and then ends the job, and it never waits for an offer
+that cannot come.
 
 The walk needs no home lock, because the fields it reads (KEY, NULL and
 NEXT) never change once written, and a new group is written before the home
@@ -1851,8 +1859,17 @@ NEW         Write of the new group, until its grant      At the grant
 HOME        Ask for the home write with its directory    When loaded, free
 =========== ============================================ ==================
 
+The merge adds SUM and COUNT as 96-bit values and takes MIN and MAX, in
+three 32-bit steps from the cycle after the read data, and the seen bits
+are ORed. A MIN or MAX that has not seen a value takes the partial's value.
+The key comparison rides in the first step, which gives LOOK at G+4 and the
+merge at G+6.
+
 A context is free once its final write is loaded into a port register, and
-the slot stays locked until that write is granted. Without waits a home
+the slot stays locked until that write is granted. AGGREGATE is done only
+when the eviction stream has ended, every context is idle and the four port
+registers are empty, so GROUP_OUT never reads a slot whose last write is
+still held. Without waits a home
 update holds its context for 10 cycles (A+1 to A+10) and an update found at
 DIR0 for 17. The engine in which the walk held the home lock held a context
 for 19.9 cycles on average with 8,000 groups (agg rate, 40,000 rows,
