@@ -1446,7 +1446,8 @@ tbl_req_valid   4
 tbl_req_ready   4      The request is granted this cycle
 tbl_req_write   4      Write (else read)
 tbl_req_pair    4      Group-by slot: entry e and e + 4, 512 bits
-tbl_req_lock    4      Read that takes the entry's in-flight lock
+tbl_req_lock    4      Read that takes the entry's in-flight lock. On a
+                       write, the entry is occupied (8.3.2)
 tbl_req_unlock  4      Write that releases the entry's lock
 tbl_req_entry   56     14-bit entry index
 tbl_req_wdata   2048   512 bits, the first entry in the low half
@@ -1486,8 +1487,9 @@ clients drive every request field to zero while they have no phase, and the
 top level ORs them.
 
 tbl_req_ready is combinational from the requests and from tbl_alloc_take,
-so a client must not derive its take from ready. A write can also be held
-while the bitmap update queue is short of room. Every BUILD_A or AGGREGATE
+so a client must not derive its take from ready. A write without
+tbl_req_lock can also be held while the bitmap update queue is short of
+room. Every BUILD_A or AGGREGATE
 start clears the lock table, the update queue and the allocator's buffer, so
 a job cut off by a flush leaves no lock behind. Such a start also starts a new
 epoch and marks every bitmap word unwritten (8.3.2), so each partition of a
@@ -1586,7 +1588,11 @@ encoder finds the bit within the word. Neither ever searches a RAM.
 
 Every write sets the occupancy bit of its entry (of both entries for a
 pair). A write that is not a pair sets the entry's parked bit to the PARKED
-bit of its data, and a pair write clears both. The allocator and the parked
+bit of its data, and a pair write clears both. A write with tbl_req_lock
+set is the exception. Its client knows that the entry is occupied, so the
+write leaves both bitmaps unchanged and needs no room in the update queue.
+The queue retires one update a cycle, and without the exception the
+group-by writes of one row a cycle would exceed it. The allocator and the parked
 walk are offered on the ports below.
 
 ================= ===== =================================================
@@ -1907,6 +1913,13 @@ Port Requests
 3    Home directory writes and unlock requests, else a group
      write
 ==== ========================================================
+
+Every write of the engine sets tbl_req_lock except the write of a group
+created at its home, so the bitmap update queue (8.3.2) sees only those
+creations and the takes. With 8,000 groups the writes and takes came to
+about 1.2 updates a row, and the queue alone held the rate at 0.83 rows a
+cycle (agg rate, with the write port cycles held for queue room counted by
+the bench monitor).
 
 Every read response goes through the merge pipeline of its port. A miss is
 decided in LOOK, and its merge output is dropped. The outcomes below hold
