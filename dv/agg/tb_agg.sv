@@ -310,11 +310,13 @@ module tb_agg;
   longint occ_wait_write;
   longint occ_wait_home;
   longint occ_ev_no_ctx;
+  longint occ_write_held;
+  longint occ_write_room;
   longint occ_ev_key_busy;
 
   wire [CTXS-1:0] occ_idle = u_agg.u_upd.ctx_idle;
   wire [CTXS-1:0] occ_lock_req = u_agg.u_upd.ctx_lock_req;
-  wire [CTXS-1:0] occ_walk_req = u_agg.u_upd.ctx_walk_req;
+  wire [CTXS-1:0] occ_rel_req = u_agg.u_upd.ctx_rel_req;
   wire [CTXS-1:0] occ_alloc_req = u_agg.u_upd.ctx_alloc_req;
   wire [CTXS-1:0] occ_wr_req = u_agg.u_upd.ctx_wr_req;
   wire [CTXS-1:0] occ_home_req = u_agg.u_upd.ctx_home_req;
@@ -336,6 +338,8 @@ module tb_agg;
     occ_wait_write  = 0;
     occ_wait_home   = 0;
     occ_ev_no_ctx   = 0;
+    occ_write_held  = 0;
+    occ_write_room  = 0;
     occ_ev_key_busy = 0;
     foreach (occ_hold_bin[bin]) occ_hold_bin[bin] = 0;
     foreach (occ_busy_bin[bin]) occ_busy_bin[bin] = 0;
@@ -373,7 +377,7 @@ module tb_agg;
       if (occ_busy_bin[count] != 0)
         line = {line, $sformatf(" %0d:%0.1f%%", count, occ_share(occ_busy_bin[count], occ_cycles))};
     $display("%s: busy contexts%s", what, line);
-    $display("%s: busy context cycles asking for a read %0.1f%%, a walk read %0.1f%%", what,
+    $display("%s: busy context cycles asking for a read %0.1f%%, an unlock %0.1f%%", what,
              occ_share(occ_wait_lock, busy_cycles), occ_share(occ_wait_walk, busy_cycles));
     $display(
         "%s: busy context cycles asking for a slot %0.1f%%, a write %0.1f%%, a home port %0.1f%%",
@@ -381,6 +385,8 @@ module tb_agg;
         occ_share(occ_wait_home, busy_cycles));
     $display("%s: eviction held %0d cycles with no idle context, %0d with its key busy", what,
              occ_ev_no_ctx, occ_ev_key_busy);
+    $display("%s: write port cycles held %0d, of them %0d for bitmap queue room", what,
+             occ_write_held, occ_write_room);
   endtask
 
   initial occupancy_clear();
@@ -416,10 +422,16 @@ module tb_agg;
       occ_cycles++;
       occ_busy_bin[busy]++;
       occ_wait_lock += $countones(occ_lock_req);
-      occ_wait_walk += $countones(occ_walk_req);
+      occ_wait_walk += $countones(occ_rel_req);
       occ_wait_alloc += $countones(occ_alloc_req);
       occ_wait_write += $countones(occ_wr_req);
       occ_wait_home += $countones(occ_home_req);
+      for (int port = 2; port < OMQ_TBL_PORTS; port++) begin
+        if (req_valid[port] && req_write[port] && !tbl_req_ready[port]) begin
+          occ_write_held++;
+          if (!u_tbl.tbl_bmp_room) occ_write_room++;
+        end
+      end
       if (occ_ev_wait) begin
         if (!u_agg.u_upd.idle_any) occ_ev_no_ctx++;
         else occ_ev_key_busy++;

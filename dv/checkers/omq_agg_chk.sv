@@ -376,6 +376,11 @@ module omq_agg_chk #(
           end
         end
 
+        // A write still in a port register at done would be missed by
+        // GROUP_OUT
+        if (agg_done_o && chk_aggregate && agg_req_valid_o != '0)
+          report("done_pending", $sformatf("AGGREGATE done with requests %04b", agg_req_valid_o));
+
         if (agg_done_o && chk_aggregate) begin
           close_groups();
           chk_aggregate = 1'b0;

@@ -196,10 +196,10 @@ module omq_tbl_chk #(
   // Shadow occupancy and locks
   // ==========================================================================
 
-  // Kept from the port traffic alone: a granted write or a take occupies
-  // its entry, a locking read or a take locks it until the unlocking write
-  // or unlock request. In AGGREGATE a take is a group slot: both entries
-  // are occupied and the lock is held on the first.
+  // Kept from the port traffic alone: a granted write without the lock bit
+  // or a take occupies its entry, a locking read or a take locks it until
+  // the unlocking write or unlock request. In AGGREGATE a take is a group
+  // slot: both entries are occupied and the lock is held on the first.
   bit shadow_occ [ENTRIES];
   bit shadow_lock[ENTRIES];
 
@@ -240,8 +240,8 @@ module omq_tbl_chk #(
       for (int port = 0; port < PORTS; port++) begin
         entry = norm(int'(tbl_req_entry_i[port*IDX_W+:IDX_W]), tbl_req_pair_i[port]);
         if (chk_grant[port] && tbl_req_write_i[port]) begin
-          shadow_occ[entry] <= 1'b1;
-          if (tbl_req_pair_i[port]) shadow_occ[entry+4] <= 1'b1;
+          if (!tbl_req_lock_i[port]) shadow_occ[entry] <= 1'b1;
+          if (!tbl_req_lock_i[port] && tbl_req_pair_i[port]) shadow_occ[entry+4] <= 1'b1;
           if (tbl_req_unlock_i[port]) shadow_lock[entry] <= 1'b0;
         end
         if (chk_grant[port] && chk_release[port]) shadow_lock[entry] <= 1'b0;

@@ -479,14 +479,20 @@ module tb_tbl;
       end else if (client[port].write) begin
         stat_writes++;
         model_mem[entry] = {client[port].wdata[ENT_W-1:4], 4'(model_epoch)};
-        model_occupy(entry);
         if (client[port].pair) begin
           model_mem[entry+4] = {client[port].wdata[PAIR_W-1:ENT_W+4], 4'(model_epoch)};
-          model_occupy(entry + 4);
-          model_parked[entry]   = 1'b0;
-          model_parked[entry+4] = 1'b0;
-        end else begin
-          model_parked[entry] = client[port].wdata[PARKED];
+        end
+
+        // A write with the lock bit leaves both bitmaps as they are
+        if (!client[port].lock) begin
+          model_occupy(entry);
+          if (client[port].pair) begin
+            model_occupy(entry + 4);
+            model_parked[entry]   = 1'b0;
+            model_parked[entry+4] = 1'b0;
+          end else begin
+            model_parked[entry] = client[port].wdata[PARKED];
+          end
         end
         if (client[port].unlock) release_list.push_back(entry);
         if (client[port].unlock && client_held[port] == entry) client_held[port] = -1;

@@ -18,6 +18,10 @@ module omq_agg_merge #(
   in_base_seen_i,
   in_delta_i,
   in_delta_seen_i,
+  look_valid_o,
+  look_ctx_o,
+  look_rec_o,
+  look_eq_o,
   out_valid_o,
   out_ctx_o,
   out_rec_o,
@@ -49,6 +53,10 @@ module omq_agg_merge #(
   input wire [AGGS-1:0] in_base_seen_i;
   input wire [AGGS*ACC_W-1:0] in_delta_i;
   input wire [AGGS-1:0] in_delta_seen_i;
+  output wire look_valid_o;
+  output wire [CTX_W-1:0] look_ctx_o;
+  output wire look_rec_o;
+  output wire look_eq_o;
   output wire out_valid_o;
   output wire [CTX_W-1:0] out_ctx_o;
   output wire out_rec_o;
@@ -100,10 +108,16 @@ module omq_agg_merge #(
     mrg_eq_s3  <= mrg_eq_s2;
   end
 
-  assign out_valid_o = mrg_valid_s3;
-  assign out_ctx_o   = mrg_ctx_s3;
-  assign out_rec_o   = mrg_rec_s3;
-  assign out_eq_o    = mrg_eq_s3;
+  // The key comparison is known after the first step
+  assign look_valid_o = mrg_valid_s1;
+  assign look_ctx_o   = mrg_ctx_s1;
+  assign look_rec_o   = mrg_rec_s1;
+  assign look_eq_o    = mrg_eq_s1;
+
+  assign out_valid_o  = mrg_valid_s3;
+  assign out_ctx_o    = mrg_ctx_s3;
+  assign out_rec_o    = mrg_rec_s3;
+  assign out_eq_o     = mrg_eq_s3;
 
   // ==========================================================================
   // Aggregates

@@ -58,14 +58,13 @@ module omq_agg_upd (
   localparam integer ACC_W = OMQ_AGG_ACC_W;
   localparam integer VAL_W = OMQ_AGG_W;
   localparam integer GRD_W = OMQ_AGG_GUARD_W;
-  localparam integer EXT_W = ACC_W - VAL_W;
   localparam integer CTXS = OMQ_AGG_CTX;
   localparam integer CTX_W = $clog2(CTXS);
   localparam integer COUNT_W = $clog2(OMQ_MAX_GROUPS + 1);
 
   // Ports by request kind
   localparam integer P_LOCK = 0;
-  localparam integer P_WALK = 1;
+  localparam integer P_SECOND = 1;
   localparam integer P_GRP = 2;
   localparam integer P_HOME = 3;
 
@@ -137,8 +136,8 @@ module omq_agg_upd (
   wire    [     CTXS*KEY_W-1:0] ctx_key;
   wire    [    CTXS*NULL_W-1:0] ctx_null;
   wire    [      CTXS*FP_W-1:0] ctx_fp;
-  wire    [    CTXS*SLOT_W-1:0] ctx_home;
   wire    [    CTXS*SLOT_W-1:0] ctx_target;
+  wire    [    CTXS*SLOT_W-1:0] ctx_held;
   wire    [    CTXS*SLOT_W-1:0] ctx_new;
   wire    [CTXS*AGGS*ACC_W-1:0] ctx_value;
   wire    [      CTXS*AGGS-1:0] ctx_seen;
@@ -147,32 +146,32 @@ module omq_agg_upd (
   wire    [           CTXS-1:0] ctx_lock_held;
   wire    [           CTXS-1:0] ctx_new_held;
   wire    [           CTXS-1:0] ctx_blocked;
-  wire    [         SLOT_W-1:0] grp_held_slot;
-  wire    [         SLOT_W-1:0] home_held_slot;
   wire    [           CTXS-1:0] ctx_key_hit;
   wire    [           CTXS-1:0] ctx_create_home;
-  wire    [           CTXS-1:0] ctx_walk_req;
-  wire    [    CTXS*SLOT_W-1:0] ctx_walk_slot;
+  wire    [           CTXS-1:0] ctx_rel_req;
   wire    [           CTXS-1:0] ctx_alloc_req;
   wire    [           CTXS-1:0] ctx_wr_req;
   wire    [           CTXS-1:0] ctx_wr_create;
+  wire    [           CTXS-1:0] ctx_wr_keep;
   wire    [           CTXS-1:0] ctx_home_req;
-  wire    [           CTXS-1:0] ctx_home_found;
+
+  // Owner check
+  reg     [           CTXS-1:0] own_q;
+  reg                           own_take_q;
+  reg     [         SLOT_W-1:0] own_take_slot_q;
+  wire    [           CTXS-1:0] own_d;
 
   // Pickers
   wire    [          CTX_W-1:0] idle_pick;
   wire                          idle_any;
   wire    [          CTX_W-1:0] lock_pick;
   wire                          lock_any;
-  wire    [          CTX_W-1:0] walk_pick;
-  wire                          walk_any;
   wire    [           CTXS-1:0] lock_open;
   wire    [           CTXS-1:0] lock_flip;
   wire    [          CTX_W-1:0] lock2_flip;
   wire                          lock2_seen;
   wire    [          CTX_W-1:0] lock2_pick;
   wire                          lock2_any;
-  wire                          lock2_load;
   wire    [          CTX_W-1:0] grp_pick;
   wire                          grp_any;
   wire    [          CTX_W-1:0] grp_clear_pick;
@@ -181,6 +180,7 @@ module omq_agg_upd (
   wire    [           CTXS-1:0] grp_clear;
   wire    [                1:0] read0_pair;
   wire    [                1:0] read1_pair;
+  wire    [           CTXS-1:0] home_cand;
   wire    [          CTX_W-1:0] home_pick;
   wire                          home_any;
   wire    [           CTXS-1:0] spare_cand;
@@ -200,15 +200,17 @@ module omq_agg_upd (
   wire                          alloc_take;
   wire    [         SLOT_W-1:0] alloc_slot;
 
-  // Request registers, one per port
+  // Request registers, one per port. Nothing waits for the grant of port 3,
+  // so it keeps no context.
   reg     [          PORTS-1:0] rq_valid_q;
   reg     [          PORTS-1:0] rq_write_q;
   reg     [    PORTS*IDX_W-1:0] rq_entry_q;
-  reg     [    PORTS*CTX_W-1:0] rq_ctx_q;
+  reg     [   P_HOME*CTX_W-1:0] rq_ctx_q;
   reg     [         PAIR_W-1:0] rq_grp_data_q;
   reg     [         PAIR_W-1:0] rq_home_data_q;
-  reg                           rq_lock1_q;
   reg                           rq_grp_new_q;
+  reg                           rq_grp_keep_q;
+  reg                           rq_home_keep_q;
   wire    [          PORTS-1:0] rq_grant;
   wire    [          PORTS-1:0] rq_free;
   wire    [          PORTS-1:0] rq_load;
@@ -226,22 +228,24 @@ module omq_agg_upd (
   wire    [         PAIR_W-1:0] home_slot;
   wire    [         SLOT_W-1:0] home_new;
   wire    [           FP_W-1:0] home_fp;
-  wire                          home_found;
+  wire                          home_release;
 
   // Read responses
   wire    [                1:0] rsp_raw_valid;
   wire    [        2*CTX_W-1:0] rsp_raw_ctx;
+  wire    [                1:0] rsp_look_valid;
+  wire    [        2*CTX_W-1:0] rsp_look_ctx;
+  wire    [                1:0] rsp_look_rec;
+  wire    [                1:0] rsp_look_eq;
   wire    [                1:0] rsp_mrg_valid;
   wire    [        2*CTX_W-1:0] rsp_mrg_ctx;
   wire    [                1:0] rsp_mrg_rec;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The key comparison is taken from the look stage
   wire    [                1:0] rsp_mrg_eq;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire    [   2*AGGS*ACC_W-1:0] rsp_mrg_value;
   wire    [         2*AGGS-1:0] rsp_mrg_seen;
-  wire                          wk_valid;
-  wire    [          CTX_W-1:0] wk_ctx;
-  wire                          wk_hit;
-  wire                          wk_next_valid;
-  wire    [         SLOT_W-1:0] wk_next;
 
   integer                       ctx_idx;
 
@@ -257,7 +261,6 @@ module omq_agg_upd (
     end
   endfunction
 
-
   // ==========================================================================
   // Phase control
   // ==========================================================================
@@ -269,7 +272,7 @@ module omq_agg_upd (
   assign upd_room = upd_count_q < COUNT_MAX;
   assign upd_full = !upd_room;
 
-  // Both locking read ports can find an empty home in one cycle
+  // Both read ports can find an empty home in one cycle
   always @(*) begin
     upd_created = upd_count_q;
     for (ctx_idx = 0; ctx_idx < CTXS; ctx_idx = ctx_idx + 1) begin
@@ -359,54 +362,82 @@ module omq_agg_upd (
   );
 
   // ==========================================================================
-  // Lock order
+  // Owner check
   // ==========================================================================
 
   // A locking read waits off the port while another context holds that
-  // slot, or holds it from the allocator, or a final write of it waits in a
-  // port register, so the read ports never stall on a lock
-  assign grp_held_slot  = {rq_entry_q[P_GRP*IDX_W+3+:SLOT_W-2], rq_entry_q[P_GRP*IDX_W+:2]};
-  assign home_held_slot = {rq_entry_q[P_HOME*IDX_W+3+:SLOT_W-2], rq_entry_q[P_HOME*IDX_W+:2]};
-
+  // slot, or holds it from the allocator, or a request of it waits in a
+  // port register, so the read ports never stall on a lock of this unit.
+  // The context matrix is registered. A target is asked for only from the
+  // cycle after it was named, and the ports and the take of the previous
+  // cycle enter directly, so the registered flag is never stale.
   genvar row;
   genvar col;
   generate
-    for (row = 0; row < CTXS; row = row + 1) begin : g_block
-      wire [CTXS+1:0] owner;
+    for (row = 0; row < CTXS; row = row + 1) begin : g_own
+      wire [  CTXS-1:0] held_hit;
+      wire [  CTXS-1:0] new_hit;
+      wire [SLOT_W-1:0] target;
+      wire [ IDX_W-1:0] entry;
+      wire [ PORTS-1:0] port_hit;
+      wire              take_hit;
 
-      assign owner[CTXS] = rq_valid_q[P_GRP] && grp_held_slot == ctx_target[row*SLOT_W+:SLOT_W];
-      assign owner[CTXS+1] = rq_valid_q[P_HOME] && rq_write_q[P_HOME] &&
-                             home_held_slot == ctx_target[row*SLOT_W+:SLOT_W];
+      assign target = ctx_target[row*SLOT_W+:SLOT_W];
+      assign entry  = slot_entry(target);
 
       for (col = 0; col < CTXS; col = col + 1) begin : g_col
-        assign owner[col] = (ctx_lock_held[col] &&
-                             ctx_target[col*SLOT_W+:SLOT_W] == ctx_target[row*SLOT_W+:SLOT_W]) ||
-                            (ctx_new_held[col] &&
-                             ctx_new[col*SLOT_W+:SLOT_W] == ctx_target[row*SLOT_W+:SLOT_W]);
+        if (col == row) begin : g_self
+          assign held_hit[col] = 1'b0;
+          assign new_hit[col]  = 1'b0;
+        end else begin : g_other
+          assign held_hit[col] = ctx_lock_held[col] && ctx_held[col*SLOT_W+:SLOT_W] == target;
+          assign new_hit[col]  = ctx_new_held[col] && ctx_new[col*SLOT_W+:SLOT_W] == target;
+        end
       end
 
-      assign ctx_blocked[row] = |owner;
+      for (col = 0; col < PORTS; col = col + 1) begin : g_port
+        assign port_hit[col] = rq_valid_q[col] && rq_entry_q[col*IDX_W+:IDX_W] == entry;
+      end
+
+      assign take_hit         = own_take_q && own_take_slot_q == target;
+      assign own_d[row]       = (|held_hit) || (|new_hit);
+      assign ctx_blocked[row] = own_q[row] || (|port_hit) || take_hit;
     end
   endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      own_q           <= {CTXS{1'b0}};
+      own_take_q      <= 1'b0;
+      own_take_slot_q <= {SLOT_W{1'b0}};
+    end else if (upd_stop) begin
+      own_q           <= {CTXS{1'b0}};
+      own_take_q      <= 1'b0;
+      own_take_slot_q <= {SLOT_W{1'b0}};
+    end else begin
+      own_q           <= own_d;
+      own_take_q      <= alloc_take;
+      own_take_slot_q <= alloc_slot;
+    end
+  end
 
   // ==========================================================================
   // Pickers
   // ==========================================================================
 
+  assign lock_open = ctx_lock_req & ~ctx_blocked;
+
   omq_prio_enc #(
     .N    (CTXS),
     .IDX_W(CTX_W)
   ) u_lock_pick (
-    .req_i  (ctx_lock_req & ~ctx_blocked),
+    .req_i  (lock_open),
     .idx_o  (lock_pick),
     .valid_o(lock_any)
   );
 
-  // Port 1 takes a second locking read when no walk read waits. It is the
-  // highest candidate, so that it needs no result of the port 0 pick, and
-  // it is dropped when it reads the same slot.
-  assign lock_open = ctx_lock_req & ~ctx_blocked;
-
+  // Port 1 takes the highest candidate, so that it needs no result of the
+  // port 0 pick, and it is dropped when it reads the same slot
   generate
     for (ctx = 0; ctx < CTXS; ctx = ctx + 1) begin : g_flip
       assign lock_flip[ctx]  = lock_open[CTXS-1-ctx];
@@ -429,30 +460,19 @@ module omq_agg_upd (
                       !(lock_any && ctx_target[lock2_pick*SLOT_W+:SLOT_W] ==
                                     ctx_target[lock_pick*SLOT_W+:SLOT_W]);
 
-  omq_prio_enc #(
-    .N    (CTXS),
-    .IDX_W(CTX_W)
-  ) u_walk_pick (
-    .req_i  (ctx_walk_req),
-    .idx_o  (walk_pick),
-    .valid_o(walk_any)
-  );
-
   // A group write goes to banks b and b + 4, which the reads on ports 0
   // and 1 win. The write picked is one whose bank pair the next reads are
   // not likely to use, taken from the read about to load or the one held.
   assign read0_pair = lock_any ? ctx_target[lock_pick*SLOT_W+:2] : rq_entry_q[P_LOCK*IDX_W+:2];
-  assign read1_pair = walk_any  ? ctx_walk_slot[walk_pick*SLOT_W+:2] :
-                      lock2_seen ? ctx_target[lock2_pick*SLOT_W+:2] :
-                                  rq_entry_q[P_WALK*IDX_W+:2];
+  assign read1_pair = lock2_seen ? ctx_target[lock2_pick*SLOT_W+:2] : rq_entry_q[P_SECOND*IDX_W+:2];
 
   generate
     for (ctx = 0; ctx < CTXS; ctx = ctx + 1) begin : g_clear
       wire [1:0] pair;
 
-      assign pair = ctx_wr_create[ctx] ? ctx_new[ctx*SLOT_W+:2] : ctx_target[ctx*SLOT_W+:2];
+      assign pair = ctx_wr_create[ctx] ? ctx_new[ctx*SLOT_W+:2] : ctx_held[ctx*SLOT_W+:2];
       assign ctx_wr_pair_clear[ctx] = !((lock_any || rq_valid_q[P_LOCK]) && pair == read0_pair) &&
-                                      !((walk_any || lock2_seen || rq_valid_q[P_WALK]) &&
+                                      !((lock2_seen || rq_valid_q[P_SECOND]) &&
                                         pair == read1_pair);
       assign grp_clear[ctx] = ctx_wr_req[ctx] && ctx_wr_pair_clear[ctx];
 
@@ -504,11 +524,14 @@ module omq_agg_upd (
   assign spare_pick = CTX_LAST - (spare_clear_any ? spare_clear_flip : spare_any_flip);
   assign spare_any  = spare_seen && !(grp_any && spare_pick == grp_pick);
 
+  // Home writes and unlock requests share port 3
+  assign home_cand  = ctx_home_req | ctx_rel_req;
+
   omq_prio_enc #(
     .N    (CTXS),
     .IDX_W(CTX_W)
   ) u_home_pick (
-    .req_i  (ctx_home_req),
+    .req_i  (home_cand),
     .idx_o  (home_pick),
     .valid_o(home_any)
   );
@@ -533,8 +556,7 @@ module omq_agg_upd (
   assign rq_free = ~rq_valid_q | tbl_req_ready_i;
 
   assign rq_load[P_LOCK] = upd_go && rq_free[P_LOCK] && lock_any;
-  assign rq_load[P_WALK] = upd_go && rq_free[P_WALK] && (walk_any || lock2_any);
-  assign lock2_load = rq_load[P_WALK] && !walk_any;
+  assign rq_load[P_SECOND] = upd_go && rq_free[P_SECOND] && lock2_any;
   assign rq_load[P_GRP] = upd_go && rq_free[P_GRP] && grp_any;
   assign rq_load[P_HOME] = upd_go && rq_free[P_HOME] && (home_any || spare_any);
   assign spare_load = rq_load[P_HOME] && !home_any;
@@ -551,29 +573,29 @@ module omq_agg_upd (
   assign grp_create = ctx_wr_create[grp_pick];
 
   assign grp_entry_d = slot_entry(
-      grp_create ? ctx_new[grp_pick*SLOT_W+:SLOT_W] : ctx_target[grp_pick*SLOT_W+:SLOT_W]
+      grp_create ? ctx_new[grp_pick*SLOT_W+:SLOT_W] : ctx_held[grp_pick*SLOT_W+:SLOT_W]
   );
 
   assign home_slot = ctx_slot[home_pick*PAIR_W+:PAIR_W];
   assign home_new = ctx_new[home_pick*SLOT_W+:SLOT_W];
   assign home_fp = ctx_fp[home_pick*FP_W+:FP_W];
-  assign home_found = ctx_home_found[home_pick];
+  assign home_release = ctx_rel_req[home_pick];
 
   omq_agg_upd_wr u_wr (
-    .cfg_func_i  (cfg_func_i),
-    .cfg_used_i  (cfg_used_i),
-    .grp_create_i(grp_create),
-    .grp_key_i   (grp_key),
-    .grp_null_i  (grp_null),
-    .grp_value_i (grp_value),
-    .grp_seen_i  (grp_seen),
-    .grp_slot_i  (grp_slot),
-    .home_found_i(home_found),
-    .home_slot_i (home_slot),
-    .home_new_i  (home_new),
-    .home_fp_i   (home_fp),
-    .grp_data_o  (grp_data_d),
-    .home_data_o (home_data_d)
+    .cfg_func_i    (cfg_func_i),
+    .cfg_used_i    (cfg_used_i),
+    .grp_create_i  (grp_create),
+    .grp_key_i     (grp_key),
+    .grp_null_i    (grp_null),
+    .grp_value_i   (grp_value),
+    .grp_seen_i    (grp_seen),
+    .grp_slot_i    (grp_slot),
+    .home_release_i(home_release),
+    .home_slot_i   (home_slot),
+    .home_new_i    (home_new),
+    .home_fp_i     (home_fp),
+    .grp_data_o    (grp_data_d),
+    .home_data_o   (home_data_d)
   );
 
   // ==========================================================================
@@ -586,20 +608,22 @@ module omq_agg_upd (
       rq_valid_q     <= {PORTS{1'b0}};
       rq_write_q     <= {PORTS{1'b0}};
       rq_entry_q     <= {(PORTS * IDX_W) {1'b0}};
-      rq_ctx_q       <= {(PORTS * CTX_W) {1'b0}};
+      rq_ctx_q       <= {(P_HOME * CTX_W) {1'b0}};
       rq_grp_data_q  <= {PAIR_W{1'b0}};
       rq_home_data_q <= {PAIR_W{1'b0}};
-      rq_lock1_q     <= 1'b0;
       rq_grp_new_q   <= 1'b0;
+      rq_grp_keep_q  <= 1'b0;
+      rq_home_keep_q <= 1'b0;
     end else if (upd_stop) begin
       rq_valid_q     <= {PORTS{1'b0}};
       rq_write_q     <= {PORTS{1'b0}};
       rq_entry_q     <= {(PORTS * IDX_W) {1'b0}};
-      rq_ctx_q       <= {(PORTS * CTX_W) {1'b0}};
+      rq_ctx_q       <= {(P_HOME * CTX_W) {1'b0}};
       rq_grp_data_q  <= {PAIR_W{1'b0}};
       rq_home_data_q <= {PAIR_W{1'b0}};
-      rq_lock1_q     <= 1'b0;
       rq_grp_new_q   <= 1'b0;
+      rq_grp_keep_q  <= 1'b0;
+      rq_home_keep_q <= 1'b0;
     end else begin
       if (rq_load[P_LOCK]) begin
         rq_valid_q[P_LOCK]              <= 1'b1;
@@ -611,21 +635,14 @@ module omq_agg_upd (
         rq_ctx_q[P_LOCK*CTX_W+:CTX_W]   <= {CTX_W{1'b0}};
       end
 
-      if (lock2_load) begin
-        rq_valid_q[P_WALK]              <= 1'b1;
-        rq_entry_q[P_WALK*IDX_W+:IDX_W] <= slot_entry(ctx_target[lock2_pick*SLOT_W+:SLOT_W]);
-        rq_ctx_q[P_WALK*CTX_W+:CTX_W]   <= lock2_pick;
-        rq_lock1_q                      <= 1'b1;
-      end else if (rq_load[P_WALK]) begin
-        rq_valid_q[P_WALK]              <= 1'b1;
-        rq_entry_q[P_WALK*IDX_W+:IDX_W] <= slot_entry(ctx_walk_slot[walk_pick*SLOT_W+:SLOT_W]);
-        rq_ctx_q[P_WALK*CTX_W+:CTX_W]   <= walk_pick;
-        rq_lock1_q                      <= 1'b0;
-      end else if (rq_grant[P_WALK]) begin
-        rq_lock1_q                      <= 1'b0;
-        rq_valid_q[P_WALK]              <= 1'b0;
-        rq_entry_q[P_WALK*IDX_W+:IDX_W] <= {IDX_W{1'b0}};
-        rq_ctx_q[P_WALK*CTX_W+:CTX_W]   <= {CTX_W{1'b0}};
+      if (rq_load[P_SECOND]) begin
+        rq_valid_q[P_SECOND]              <= 1'b1;
+        rq_entry_q[P_SECOND*IDX_W+:IDX_W] <= slot_entry(ctx_target[lock2_pick*SLOT_W+:SLOT_W]);
+        rq_ctx_q[P_SECOND*CTX_W+:CTX_W]   <= lock2_pick;
+      end else if (rq_grant[P_SECOND]) begin
+        rq_valid_q[P_SECOND]              <= 1'b0;
+        rq_entry_q[P_SECOND*IDX_W+:IDX_W] <= {IDX_W{1'b0}};
+        rq_ctx_q[P_SECOND*CTX_W+:CTX_W]   <= {CTX_W{1'b0}};
       end
 
       if (rq_load[P_GRP]) begin
@@ -635,8 +652,10 @@ module omq_agg_upd (
         rq_ctx_q[P_GRP*CTX_W+:CTX_W]   <= grp_pick;
         rq_grp_data_q                  <= grp_data_d;
         rq_grp_new_q                   <= grp_create;
+        rq_grp_keep_q                  <= ctx_wr_keep[grp_pick];
       end else if (rq_grant[P_GRP]) begin
         rq_grp_new_q                   <= 1'b0;
+        rq_grp_keep_q                  <= 1'b0;
         rq_valid_q[P_GRP]              <= 1'b0;
         rq_write_q[P_GRP]              <= 1'b0;
         rq_entry_q[P_GRP*IDX_W+:IDX_W] <= {IDX_W{1'b0}};
@@ -647,40 +666,39 @@ module omq_agg_upd (
       if (spare_load) begin
         rq_valid_q[P_HOME]              <= 1'b1;
         rq_write_q[P_HOME]              <= 1'b1;
-        rq_entry_q[P_HOME*IDX_W+:IDX_W] <= slot_entry(ctx_target[spare_pick*SLOT_W+:SLOT_W]);
-        rq_ctx_q[P_HOME*CTX_W+:CTX_W]   <= spare_pick;
+        rq_entry_q[P_HOME*IDX_W+:IDX_W] <= slot_entry(ctx_held[spare_pick*SLOT_W+:SLOT_W]);
         rq_home_data_q                  <= ctx_slot[spare_pick*PAIR_W+:PAIR_W];
+        rq_home_keep_q                  <= ctx_wr_keep[spare_pick];
       end else if (rq_load[P_HOME]) begin
         rq_valid_q[P_HOME]              <= 1'b1;
-        rq_write_q[P_HOME]              <= !home_found;
-        rq_entry_q[P_HOME*IDX_W+:IDX_W] <= slot_entry(ctx_home[home_pick*SLOT_W+:SLOT_W]);
-        rq_ctx_q[P_HOME*CTX_W+:CTX_W]   <= home_pick;
+        rq_write_q[P_HOME]              <= !home_release;
+        rq_home_keep_q                  <= !home_release;
+        rq_entry_q[P_HOME*IDX_W+:IDX_W] <= slot_entry(ctx_held[home_pick*SLOT_W+:SLOT_W]);
         rq_home_data_q                  <= home_data_d;
       end else if (rq_grant[P_HOME]) begin
         rq_valid_q[P_HOME]              <= 1'b0;
         rq_write_q[P_HOME]              <= 1'b0;
+        rq_home_keep_q                  <= 1'b0;
         rq_entry_q[P_HOME*IDX_W+:IDX_W] <= {IDX_W{1'b0}};
-        rq_ctx_q[P_HOME*CTX_W+:CTX_W]   <= {CTX_W{1'b0}};
         rq_home_data_q                  <= {PAIR_W{1'b0}};
       end
     end
   end
 
-  // Every request is a pair. Writes and the unlock request release a lock.
+  // Every request is a pair, both reads lock, and the writes and the unlock
+  // request release a lock. The lock bit of a write keeps the bitmaps.
   assign upd_req_valid_o = rq_valid_q;
   assign upd_req_write_o = rq_write_q;
   assign upd_req_pair_o = rq_valid_q;
-  assign upd_req_lock_o = {{(PORTS - 2) {1'b0}}, rq_lock1_q, rq_valid_q[P_LOCK]};
+  assign upd_req_lock_o = {rq_home_keep_q, rq_grp_keep_q, rq_valid_q[P_SECOND], rq_valid_q[P_LOCK]};
   assign upd_req_unlock_o = {rq_valid_q[P_HOME], rq_valid_q[P_GRP], {(PORTS - 2) {1'b0}}};
   assign upd_req_entry_o = rq_entry_q;
   assign upd_req_wdata_o = {rq_home_data_q, rq_grp_data_q, {(2 * PAIR_W) {1'b0}}};
   assign upd_req_tag_o = {
     {(2 * TAG_W) {1'b0}},
-    {(TAG_W - CTX_W - 1) {1'b0}},
-    rq_lock1_q,
-    rq_ctx_q[P_WALK*CTX_W+:CTX_W],
-    {(TAG_W - CTX_W - 1) {1'b0}},
-    rq_valid_q[P_LOCK],
+    {(TAG_W - CTX_W) {1'b0}},
+    rq_ctx_q[P_SECOND*CTX_W+:CTX_W],
+    {(TAG_W - CTX_W) {1'b0}},
     rq_ctx_q[P_LOCK*CTX_W+:CTX_W]
   };
 
@@ -704,17 +722,16 @@ module omq_agg_upd (
     .ctx_seen_i     (ctx_seen),
     .raw_valid_o    (rsp_raw_valid),
     .raw_ctx_o      (rsp_raw_ctx),
+    .look_valid_o   (rsp_look_valid),
+    .look_ctx_o     (rsp_look_ctx),
+    .look_rec_o     (rsp_look_rec),
+    .look_eq_o      (rsp_look_eq),
     .mrg_valid_o    (rsp_mrg_valid),
     .mrg_ctx_o      (rsp_mrg_ctx),
     .mrg_rec_o      (rsp_mrg_rec),
     .mrg_eq_o       (rsp_mrg_eq),
     .mrg_value_o    (rsp_mrg_value),
-    .mrg_seen_o     (rsp_mrg_seen),
-    .wk_valid_o     (wk_valid),
-    .wk_ctx_o       (wk_ctx),
-    .wk_hit_o       (wk_hit),
-    .wk_next_valid_o(wk_next_valid),
-    .wk_next_o      (wk_next)
+    .mrg_seen_o     (rsp_mrg_seen)
   );
 
   // ==========================================================================
@@ -726,14 +743,14 @@ module omq_agg_upd (
       localparam [CTX_W-1:0] ID = ctx;
 
       wire raw_sel;
+      wire look_sel;
       wire mrg_sel;
 
-      // Only a new group write and an unlock request have a context waiting
-      // for their grant. Any other write was the last step of its context.
-
-      // The two locking read ports never answer one context together
-      assign raw_sel = rsp_raw_valid[1] && rsp_raw_ctx[CTX_W+:CTX_W] == ID;
-      assign mrg_sel = rsp_mrg_valid[1] && rsp_mrg_ctx[CTX_W+:CTX_W] == ID;
+      // A context has one read in flight, so the two read ports never
+      // answer it together
+      assign raw_sel  = rsp_raw_valid[1] && rsp_raw_ctx[CTX_W+:CTX_W] == ID;
+      assign look_sel = rsp_look_valid[1] && rsp_look_ctx[CTX_W+:CTX_W] == ID;
+      assign mrg_sel  = rsp_mrg_valid[1] && rsp_mrg_ctx[CTX_W+:CTX_W] == ID;
 
       omq_agg_upd_ctx u_ctx (
         .clk(clk),
@@ -750,8 +767,8 @@ module omq_agg_upd (
         .key_o(ctx_key[ctx*KEY_W+:KEY_W]),
         .null_o(ctx_null[ctx*NULL_W+:NULL_W]),
         .fp_o(ctx_fp[ctx*FP_W+:FP_W]),
-        .home_o(ctx_home[ctx*SLOT_W+:SLOT_W]),
         .target_o(ctx_target[ctx*SLOT_W+:SLOT_W]),
+        .held_o(ctx_held[ctx*SLOT_W+:SLOT_W]),
         .new_o(ctx_new[ctx*SLOT_W+:SLOT_W]),
         .value_o(ctx_value[ctx*AGGS*ACC_W+:AGGS*ACC_W]),
         .seen_o(ctx_seen[ctx*AGGS+:AGGS]),
@@ -759,38 +776,32 @@ module omq_agg_upd (
         .lock_req_o(ctx_lock_req[ctx]),
         .lock_held_o(ctx_lock_held[ctx]),
         .new_held_o(ctx_new_held[ctx]),
-        .lock_load_i((rq_load[P_LOCK] && lock_pick == ID) || (lock2_load && lock2_pick == ID)),
-        .lock_grant_i     ((rq_grant[P_LOCK] && rq_ctx_q[P_LOCK*CTX_W+:CTX_W] == ID) ||
-                           (rq_grant[P_WALK] && rq_lock1_q &&
-                            rq_ctx_q[P_WALK*CTX_W+:CTX_W] == ID)),
+        .lock_load_i((rq_load[P_LOCK] && lock_pick == ID) ||
+                     (rq_load[P_SECOND] && lock2_pick == ID)),
+        .lock_grant_i((rq_grant[P_LOCK] && rq_ctx_q[P_LOCK*CTX_W+:CTX_W] == ID) ||
+                      (rq_grant[P_SECOND] && rq_ctx_q[P_SECOND*CTX_W+:CTX_W] == ID)),
         .raw_valid_i(raw_sel || (rsp_raw_valid[0] && rsp_raw_ctx[0+:CTX_W] == ID)),
-        .raw_data_i(tbl_rsp_data_i[(raw_sel?P_WALK : P_LOCK)*PAIR_W+:PAIR_W]),
+        .raw_data_i(tbl_rsp_data_i[(raw_sel?P_SECOND : P_LOCK)*PAIR_W+:PAIR_W]),
+        .look_valid_i(look_sel || (rsp_look_valid[0] && rsp_look_ctx[0+:CTX_W] == ID)),
+        .look_rec_i(rsp_look_rec[look_sel]),
+        .look_eq_i(rsp_look_eq[look_sel]),
         .mrg_valid_i(mrg_sel || (rsp_mrg_valid[0] && rsp_mrg_ctx[0+:CTX_W] == ID)),
         .mrg_rec_i(rsp_mrg_rec[mrg_sel]),
-        .mrg_eq_i(rsp_mrg_eq[mrg_sel]),
         .mrg_value_i(rsp_mrg_value[mrg_sel*AGGS*ACC_W+:AGGS*ACC_W]),
         .mrg_seen_i(rsp_mrg_seen[mrg_sel*AGGS+:AGGS]),
         .create_home_o(ctx_create_home[ctx]),
-        .walk_req_o(ctx_walk_req[ctx]),
-        .walk_slot_o(ctx_walk_slot[ctx*SLOT_W+:SLOT_W]),
-        .walk_load_i(rq_load[P_WALK] && walk_any && walk_pick == ID),
-        .walk_grant_i(rq_grant[P_WALK] && !rq_lock1_q && rq_ctx_q[P_WALK*CTX_W+:CTX_W] == ID),
-        .walk_valid_i(wk_valid && wk_ctx == ID),
-        .walk_hit_i(wk_hit),
-        .walk_next_valid_i(wk_next_valid),
-        .walk_next_i(wk_next),
+        .rel_req_o(ctx_rel_req[ctx]),
+        .rel_load_i(rq_load[P_HOME] && home_any && home_pick == ID && home_release),
         .alloc_req_o(ctx_alloc_req[ctx]),
         .alloc_grant_i(alloc_take && alloc_pick == ID),
         .alloc_slot_i(alloc_slot),
         .wr_req_o(ctx_wr_req[ctx]),
         .wr_create_o(ctx_wr_create[ctx]),
+        .wr_keep_o(ctx_wr_keep[ctx]),
         .wr_load_i((rq_load[P_GRP] && grp_pick == ID) || (spare_load && spare_pick == ID)),
         .wr_grant_i(rq_grant[P_GRP] && rq_grp_new_q && rq_ctx_q[P_GRP*CTX_W+:CTX_W] == ID),
         .home_req_o(ctx_home_req[ctx]),
-        .home_found_o(ctx_home_found[ctx]),
-        .home_load_i(rq_load[P_HOME] && home_any && home_pick == ID),
-        .home_grant_i     (rq_grant[P_HOME] && !rq_write_q[P_HOME] &&
-                           rq_ctx_q[P_HOME*CTX_W+:CTX_W] == ID)
+        .home_load_i(rq_load[P_HOME] && home_any && home_pick == ID && !home_release)
       );
     end
   endgenerate

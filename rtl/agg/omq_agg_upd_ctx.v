@@ -17,8 +17,8 @@ module omq_agg_upd_ctx (
   key_o,
   null_o,
   fp_o,
-  home_o,
   target_o,
+  held_o,
   new_o,
   value_o,
   seen_o,
@@ -30,31 +30,26 @@ module omq_agg_upd_ctx (
   lock_grant_i,
   raw_valid_i,
   raw_data_i,
+  look_valid_i,
+  look_rec_i,
+  look_eq_i,
   mrg_valid_i,
   mrg_rec_i,
-  mrg_eq_i,
   mrg_value_i,
   mrg_seen_i,
   create_home_o,
-  walk_req_o,
-  walk_slot_o,
-  walk_load_i,
-  walk_grant_i,
-  walk_valid_i,
-  walk_hit_i,
-  walk_next_valid_i,
-  walk_next_i,
+  rel_req_o,
+  rel_load_i,
   alloc_req_o,
   alloc_grant_i,
   alloc_slot_i,
   wr_req_o,
   wr_create_o,
+  wr_keep_o,
   wr_load_i,
   wr_grant_i,
   home_req_o,
-  home_found_o,
-  home_load_i,
-  home_grant_i
+  home_load_i
 );
 
   `include "omq_cfg.vh"
@@ -73,18 +68,22 @@ module omq_agg_upd_ctx (
   // States
   localparam integer ST_W = 4;
   localparam [ST_W-1:0] ST_IDLE = 4'd0;
-  localparam [ST_W-1:0] ST_LK_REQ = 4'd1;
-  localparam [ST_W-1:0] ST_LK_PORT = 4'd2;
-  localparam [ST_W-1:0] ST_LK_RSP = 4'd3;
-  localparam [ST_W-1:0] ST_WK_REQ = 4'd4;
-  localparam [ST_W-1:0] ST_WK_PORT = 4'd5;
-  localparam [ST_W-1:0] ST_WK_RSP = 4'd6;
-  localparam [ST_W-1:0] ST_ALLOC = 4'd7;
-  localparam [ST_W-1:0] ST_NEW_REQ = 4'd8;
-  localparam [ST_W-1:0] ST_NEW_PORT = 4'd9;
-  localparam [ST_W-1:0] ST_HM_REQ = 4'd10;
-  localparam [ST_W-1:0] ST_HM_PORT = 4'd11;
-  localparam [ST_W-1:0] ST_WR_REQ = 4'd12;
+  localparam [ST_W-1:0] ST_LK_SET = 4'd1;
+  localparam [ST_W-1:0] ST_LK_REQ = 4'd2;
+  localparam [ST_W-1:0] ST_LK_PORT = 4'd3;
+  localparam [ST_W-1:0] ST_LK_RSP = 4'd4;
+  localparam [ST_W-1:0] ST_MERGE = 4'd5;
+  localparam [ST_W-1:0] ST_WR_REQ = 4'd6;
+  localparam [ST_W-1:0] ST_RELEASE = 4'd7;
+  localparam [ST_W-1:0] ST_ALLOC = 4'd8;
+  localparam [ST_W-1:0] ST_NEW_REQ = 4'd9;
+  localparam [ST_W-1:0] ST_NEW_PORT = 4'd10;
+  localparam [ST_W-1:0] ST_HM_REQ = 4'd11;
+
+  // Kinds of read
+  localparam [1:0] READ_HOME = 2'd0;
+  localparam [1:0] READ_WALK = 2'd1;
+  localparam [1:0] READ_INSERT = 2'd2;
 
   // Walk steps
   localparam [1:0] STEP_DIR0 = 2'd0;
@@ -105,8 +104,8 @@ module omq_agg_upd_ctx (
   output wire [KEY_W-1:0] key_o;
   output wire [NULL_W-1:0] null_o;
   output wire [FP_W-1:0] fp_o;
-  output wire [SLOT_W-1:0] home_o;
   output wire [SLOT_W-1:0] target_o;
+  output wire [SLOT_W-1:0] held_o;
   output wire [SLOT_W-1:0] new_o;
   output wire [AGGS*ACC_W-1:0] value_o;
   output wire [AGGS-1:0] seen_o;
@@ -118,76 +117,90 @@ module omq_agg_upd_ctx (
   input wire lock_grant_i;
   input wire raw_valid_i;
   input wire [PAIR_W-1:0] raw_data_i;
+  input wire look_valid_i;
+  input wire look_rec_i;
+  input wire look_eq_i;
   input wire mrg_valid_i;
   input wire mrg_rec_i;
-  input wire mrg_eq_i;
   input wire [AGGS*ACC_W-1:0] mrg_value_i;
   input wire [AGGS-1:0] mrg_seen_i;
   output wire create_home_o;
-  output wire walk_req_o;
-  output wire [SLOT_W-1:0] walk_slot_o;
-  input wire walk_load_i;
-  input wire walk_grant_i;
-  input wire walk_valid_i;
-  input wire walk_hit_i;
-  input wire walk_next_valid_i;
-  input wire [SLOT_W-1:0] walk_next_i;
+  output wire rel_req_o;
+  input wire rel_load_i;
   output wire alloc_req_o;
   input wire alloc_grant_i;
   input wire [SLOT_W-1:0] alloc_slot_i;
   output wire wr_req_o;
   output wire wr_create_o;
+  output wire wr_keep_o;
   input wire wr_load_i;
   input wire wr_grant_i;
   output wire home_req_o;
-  output wire home_found_o;
   input wire home_load_i;
-  input wire home_grant_i;
 
   reg  [      ST_W-1:0] ctx_state_q;
+  reg  [           1:0] ctx_read_q;
   reg  [           1:0] ctx_step_q;
-  reg                   ctx_first_q;
-  reg                   ctx_found_q;
+  reg                   ctx_dir1_go_q;
+  reg                   ctx_keep_q;
   reg  [     KEY_W-1:0] ctx_key_q;
   reg  [    NULL_W-1:0] ctx_null_q;
   reg  [      FP_W-1:0] ctx_fp_q;
   reg  [    SLOT_W-1:0] ctx_home_q;
   reg  [    SLOT_W-1:0] ctx_target_q;
-  reg  [    SLOT_W-1:0] ctx_link_q;
+  reg  [    SLOT_W-1:0] ctx_held_q;
+  reg  [    SLOT_W-1:0] ctx_dir1_q;
   reg  [    SLOT_W-1:0] ctx_new_q;
   reg  [AGGS*ACC_W-1:0] ctx_value_q;
   reg  [      AGGS-1:0] ctx_seen_q;
   reg  [    PAIR_W-1:0] ctx_slot_q;
 
-  // Home directory
+  // Slot as read
   wire                  dir0_hit;
   wire                  dir1_go;
   wire [    SLOT_W-1:0] dir0_slot;
   wire [    SLOT_W-1:0] dir1_slot;
+  wire                  next_valid;
+  wire [    SLOT_W-1:0] next_slot;
 
-  // Merge outcome
+  // Decision in the look cycle
+  wire                  look_take;
+  wire                  look_merge;
+  wire                  look_walk;
+  wire                  walk_dir1;
+  wire                  walk_next;
   wire                  mrg_take;
-  wire                  mrg_write;
 
   // ==========================================================================
-  // Home directory
+  // Slot as read
   // ==========================================================================
 
   // DIR1 is read without a fingerprint match when MORE says its group
   // carries the rest of the chain
   assign dir0_slot = ctx_slot_q[OMQ_GRP_DIR0_LO+:SLOT_W];
   assign dir1_slot = ctx_slot_q[OMQ_GRP_DIR1_LO+:SLOT_W];
-  assign dir0_hit  = ctx_slot_q[OMQ_GRP_DIR0_VALID] &&
-                     (ctx_slot_q[OMQ_GRP_DIR0_FP_LO+:FP_W] == ctx_fp_q);
-  assign dir1_go   = ctx_slot_q[OMQ_GRP_DIR1_VALID] &&
-                     ((ctx_slot_q[OMQ_GRP_DIR1_FP_LO+:FP_W] == ctx_fp_q) ||
-                      ctx_slot_q[OMQ_GRP_MORE]);
+  assign dir0_hit   = ctx_slot_q[OMQ_GRP_DIR0_VALID] &&
+                      (ctx_slot_q[OMQ_GRP_DIR0_FP_LO+:FP_W] == ctx_fp_q);
+  assign dir1_go    = ctx_slot_q[OMQ_GRP_DIR1_VALID] &&
+                      ((ctx_slot_q[OMQ_GRP_DIR1_FP_LO+:FP_W] == ctx_fp_q) ||
+                       ctx_slot_q[OMQ_GRP_MORE]);
+  assign next_valid = ctx_slot_q[OMQ_GRP_NEXT_VALID];
+  assign next_slot = ctx_slot_q[OMQ_GRP_NEXT_LO+:SLOT_W];
 
-  // A first read without a group creates it at home, and every other
-  // locked read that finds the key merges into it
-  assign mrg_take = (ctx_state_q == ST_LK_RSP) && mrg_valid_i;
-  assign mrg_write = !ctx_first_q || !mrg_rec_i || mrg_eq_i;
-  assign create_home_o = mrg_take && ctx_first_q && !mrg_rec_i && !stop_i;
+  // ==========================================================================
+  // Look decision
+  // ==========================================================================
+
+  // A home read without a group creates it there. A walk read that misses
+  // names the next slot, or the home again for the insert.
+  assign look_take = (ctx_state_q == ST_LK_RSP) && look_valid_i;
+  assign look_merge = (look_rec_i && look_eq_i) || (!look_rec_i && ctx_read_q != READ_WALK);
+  assign look_walk = ctx_read_q == READ_HOME && (dir0_hit || dir1_go);
+  assign walk_dir1 = ctx_step_q == STEP_DIR0 && ctx_dir1_go_q;
+  assign walk_next = ctx_step_q != STEP_DIR0 && next_valid;
+
+  assign mrg_take = (ctx_state_q == ST_MERGE) && mrg_valid_i;
+  assign create_home_o = mrg_take && !mrg_rec_i && !stop_i;
 
   // ==========================================================================
   // Control
@@ -195,86 +208,59 @@ module omq_agg_upd_ctx (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ctx_state_q <= ST_IDLE;
-      ctx_step_q  <= STEP_DIR0;
-      ctx_first_q <= 1'b0;
-      ctx_found_q <= 1'b0;
+      ctx_state_q   <= ST_IDLE;
+      ctx_read_q    <= READ_HOME;
+      ctx_step_q    <= STEP_DIR0;
+      ctx_dir1_go_q <= 1'b0;
     end else if (stop_i) begin
       ctx_state_q <= ST_IDLE;
     end else begin
       case (ctx_state_q)
         ST_IDLE: begin
           if (assign_i) begin
-            ctx_state_q <= ST_LK_REQ;
-            ctx_first_q <= 1'b1;
+            ctx_state_q   <= ST_LK_SET;
+            ctx_read_q    <= READ_HOME;
+            ctx_step_q    <= STEP_DIR0;
+            ctx_dir1_go_q <= 1'b0;
           end
         end
 
+        ST_LK_SET:  ctx_state_q <= ST_LK_REQ;
         ST_LK_REQ:  if (lock_load_i) ctx_state_q <= ST_LK_PORT;
         ST_LK_PORT: if (lock_grant_i) ctx_state_q <= ST_LK_RSP;
 
         ST_LK_RSP: begin
-          if (mrg_valid_i) begin
-            if (mrg_write) begin
-              ctx_state_q <= ST_WR_REQ;
-            end else if (dir0_hit) begin
-              ctx_state_q <= ST_WK_REQ;
-              ctx_step_q  <= STEP_DIR0;
-            end else if (dir1_go) begin
-              ctx_state_q <= ST_WK_REQ;
-              ctx_step_q  <= STEP_DIR1;
+          if (look_valid_i) begin
+            if (look_merge) begin
+              ctx_state_q <= ST_MERGE;
+            end else if (look_walk) begin
+              ctx_state_q   <= ST_RELEASE;
+              ctx_read_q    <= READ_WALK;
+              ctx_step_q    <= dir0_hit ? STEP_DIR0 : STEP_DIR1;
+              ctx_dir1_go_q <= dir0_hit && dir1_go;
+            end else if (ctx_read_q == READ_WALK) begin
+              ctx_state_q <= ST_RELEASE;
+              if (walk_dir1) begin
+                ctx_step_q <= STEP_DIR1;
+              end else if (walk_next) begin
+                ctx_step_q <= STEP_CHAIN;
+              end else begin
+                ctx_read_q <= READ_INSERT;
+              end
             end else begin
               ctx_state_q <= ST_ALLOC;
             end
           end
         end
 
-        ST_WK_REQ:  if (walk_load_i) ctx_state_q <= ST_WK_PORT;
-        ST_WK_PORT: if (walk_grant_i) ctx_state_q <= ST_WK_RSP;
+        ST_MERGE:   if (mrg_valid_i) ctx_state_q <= ST_WR_REQ;
+        ST_WR_REQ:  if (wr_load_i) ctx_state_q <= ST_IDLE;
+        ST_RELEASE: if (rel_load_i) ctx_state_q <= ST_LK_REQ;
 
-        ST_WK_RSP: begin
-          if (walk_valid_i) begin
-            if (walk_hit_i) begin
-              ctx_state_q <= ST_HM_REQ;
-              ctx_found_q <= 1'b1;
-            end else if (ctx_step_q == STEP_DIR0 && dir1_go) begin
-              ctx_state_q <= ST_WK_REQ;
-              ctx_step_q  <= STEP_DIR1;
-            end else if (ctx_step_q != STEP_DIR0 && walk_next_valid_i) begin
-              ctx_state_q <= ST_WK_REQ;
-              ctx_step_q  <= STEP_CHAIN;
-            end else begin
-              ctx_state_q <= ST_ALLOC;
-            end
-          end
-        end
-
-        ST_ALLOC: begin
-          if (alloc_grant_i) begin
-            ctx_state_q <= ST_NEW_REQ;
-            ctx_found_q <= 1'b0;
-          end
-        end
-
+        ST_ALLOC:    if (alloc_grant_i) ctx_state_q <= ST_NEW_REQ;
         ST_NEW_REQ:  if (wr_load_i) ctx_state_q <= ST_NEW_PORT;
         ST_NEW_PORT: if (wr_grant_i) ctx_state_q <= ST_HM_REQ;
-        // A final write frees the context once it sits in the port register,
-        // which keeps the slot from other locking reads until its grant
-        ST_HM_REQ: begin
-          if (home_load_i) begin
-            ctx_state_q <= ctx_found_q ? ST_HM_PORT : ST_IDLE;
-          end
-        end
-
-        // The found group is locked only once the home lock is gone
-        ST_HM_PORT: begin
-          if (home_grant_i) begin
-            ctx_state_q <= ST_LK_REQ;
-            ctx_first_q <= 1'b0;
-          end
-        end
-
-        ST_WR_REQ: if (wr_load_i) ctx_state_q <= ST_IDLE;
+        ST_HM_REQ:   if (home_load_i) ctx_state_q <= ST_IDLE;
 
         default: ctx_state_q <= ST_IDLE;
       endcase
@@ -296,26 +282,29 @@ module omq_agg_upd_ctx (
       ctx_seen_q   <= ev_seen_i;
     end
 
-    // Walk pointer
-    if (mrg_take) begin
-      ctx_link_q <= dir0_hit ? dir0_slot : dir1_slot;
+    if (ctx_state_q == ST_LK_REQ && lock_load_i) begin
+      ctx_held_q <= ctx_target_q;
     end
-    if (ctx_state_q == ST_WK_RSP && walk_valid_i && !walk_hit_i) begin
-      ctx_link_q <= (ctx_step_q == STEP_DIR0) ? dir1_slot : walk_next_i;
+
+    // Next target, named while the held slot is released
+    if (look_take && !look_merge && look_walk) begin
+      ctx_target_q <= dir0_hit ? dir0_slot : dir1_slot;
+      ctx_dir1_q   <= dir1_slot;
+    end
+    if (look_take && !look_merge && ctx_read_q == READ_WALK) begin
+      ctx_target_q <= walk_dir1 ? ctx_dir1_q : walk_next ? next_slot : ctx_home_q;
     end
 
     if (ctx_state_q == ST_ALLOC && alloc_grant_i) begin
       ctx_new_q <= alloc_slot_i;
-    end
-    if (ctx_state_q == ST_HM_PORT && home_grant_i) begin
-      ctx_target_q <= ctx_link_q;
     end
 
     // The slot as read, then the merged group over it
     if (ctx_state_q == ST_LK_RSP && raw_valid_i) begin
       ctx_slot_q <= raw_data_i;
     end
-    if (mrg_take && mrg_write) begin
+    if (mrg_take) begin
+      ctx_keep_q                           <= mrg_rec_i;
       ctx_slot_q[OMQ_GRP_REC]              <= 1'b1;
       ctx_slot_q[OMQ_GRP_KEY_LO+:KEY_W]    <= ctx_key_q;
       ctx_slot_q[OMQ_GRP_NULL_LO+:NULL_W]  <= ctx_null_q;
@@ -333,29 +322,32 @@ module omq_agg_upd_ctx (
   // Outputs
   // ==========================================================================
 
-  assign idle_o       = ctx_state_q == ST_IDLE;
-  assign key_o        = ctx_key_q;
-  assign null_o       = ctx_null_q;
-  assign fp_o         = ctx_fp_q;
-  assign home_o       = ctx_home_q;
-  assign target_o     = ctx_target_q;
-  assign new_o        = ctx_new_q;
-  assign value_o      = ctx_value_q;
-  assign seen_o       = ctx_seen_q;
-  assign slot_o       = ctx_slot_q;
+  assign idle_o = ctx_state_q == ST_IDLE;
+  assign key_o = ctx_key_q;
+  assign null_o = ctx_null_q;
+  assign fp_o = ctx_fp_q;
+  assign target_o = ctx_target_q;
+  assign held_o = ctx_held_q;
+  assign new_o = ctx_new_q;
+  assign value_o = ctx_value_q;
+  assign seen_o = ctx_seen_q;
+  assign slot_o = ctx_slot_q;
 
-  // The target lock counts as held from the port register on, so that no
-  // second context queues a read of it behind this one
-  assign lock_req_o   = ctx_state_q == ST_LK_REQ;
-  assign lock_held_o  = !(ctx_state_q == ST_IDLE || ctx_state_q == ST_LK_REQ);
-  assign new_held_o   = ctx_state_q == ST_NEW_REQ || ctx_state_q == ST_NEW_PORT;
+  // The held slot counts from the port register on, so that no second
+  // context queues a read of it behind this one
+  assign lock_req_o = ctx_state_q == ST_LK_REQ;
+  assign lock_held_o = !(ctx_state_q == ST_IDLE || ctx_state_q == ST_LK_SET ||
+                         ctx_state_q == ST_LK_REQ);
+  assign new_held_o = ctx_state_q == ST_NEW_REQ || ctx_state_q == ST_NEW_PORT;
 
-  assign walk_req_o   = ctx_state_q == ST_WK_REQ;
-  assign walk_slot_o  = ctx_link_q;
-  assign alloc_req_o  = ctx_state_q == ST_ALLOC;
-  assign wr_req_o     = ctx_state_q == ST_WR_REQ || ctx_state_q == ST_NEW_REQ;
-  assign wr_create_o  = ctx_state_q == ST_NEW_REQ;
-  assign home_req_o   = ctx_state_q == ST_HM_REQ;
-  assign home_found_o = ctx_found_q;
+  assign rel_req_o = ctx_state_q == ST_RELEASE;
+  assign alloc_req_o = ctx_state_q == ST_ALLOC;
+  assign wr_req_o = ctx_state_q == ST_WR_REQ || ctx_state_q == ST_NEW_REQ;
+  assign wr_create_o = ctx_state_q == ST_NEW_REQ;
+
+  // Only a group created at home is new to the occupancy bitmap. A new
+  // slot was occupied by its take.
+  assign wr_keep_o = ctx_keep_q || ctx_state_q == ST_NEW_REQ;
+  assign home_req_o = ctx_state_q == ST_HM_REQ;
 
 endmodule

@@ -18,17 +18,16 @@ module omq_agg_upd_rsp (
   ctx_seen_i,
   raw_valid_o,
   raw_ctx_o,
+  look_valid_o,
+  look_ctx_o,
+  look_rec_o,
+  look_eq_o,
   mrg_valid_o,
   mrg_ctx_o,
   mrg_rec_o,
   mrg_eq_o,
   mrg_value_o,
-  mrg_seen_o,
-  wk_valid_o,
-  wk_ctx_o,
-  wk_hit_o,
-  wk_next_valid_o,
-  wk_next_o
+  mrg_seen_o
 );
 
   `include "omq_cfg.vh"
@@ -40,7 +39,6 @@ module omq_agg_upd_rsp (
   localparam integer PAIR_W = OMQ_TBL_PAIR_W;
   localparam integer KEY_W = OMQ_KEY_W;
   localparam integer NULL_W = OMQ_KEY_NULL_W;
-  localparam integer SLOT_W = OMQ_GRP_SLOT_W;
   localparam integer AGGS = OMQ_MAX_AGGS;
   localparam integer FUNC_W = 3;
   localparam integer ACC_W = OMQ_AGG_ACC_W;
@@ -49,8 +47,6 @@ module omq_agg_upd_rsp (
   localparam integer POS_W = OMQ_GRP_POS_W;
   localparam integer CTXS = OMQ_AGG_CTX;
   localparam integer CTX_W = $clog2(CTXS);
-  localparam integer TAG_LOCK = CTX_W;
-  localparam integer P_WALK = 1;
 
   input wire clk;
   input wire rst_n;
@@ -59,7 +55,7 @@ module omq_agg_upd_rsp (
   input wire [AGGS*FUNC_W-1:0] cfg_func_i;
   input wire [AGGS-1:0] cfg_used_i;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Reads use ports 0 and 1, and a tag holds a context and the lock flag
+  // Reads use ports 0 and 1, and a tag holds a context
   input wire [PORTS-1:0] tbl_rsp_valid_i;
   input wire [PORTS*TAG_W-1:0] tbl_rsp_tag_i;
   input wire [PORTS*PAIR_W-1:0] tbl_rsp_data_i;
@@ -70,27 +66,22 @@ module omq_agg_upd_rsp (
   input wire [CTXS*AGGS-1:0] ctx_seen_i;
   output wire [RD_PORTS-1:0] raw_valid_o;
   output wire [RD_PORTS*CTX_W-1:0] raw_ctx_o;
+  output wire [RD_PORTS-1:0] look_valid_o;
+  output wire [RD_PORTS*CTX_W-1:0] look_ctx_o;
+  output wire [RD_PORTS-1:0] look_rec_o;
+  output wire [RD_PORTS-1:0] look_eq_o;
   output wire [RD_PORTS-1:0] mrg_valid_o;
   output wire [RD_PORTS*CTX_W-1:0] mrg_ctx_o;
   output wire [RD_PORTS-1:0] mrg_rec_o;
   output wire [RD_PORTS-1:0] mrg_eq_o;
   output wire [RD_PORTS*AGGS*ACC_W-1:0] mrg_value_o;
   output wire [RD_PORTS*AGGS-1:0] mrg_seen_o;
-  output reg wk_valid_o;
-  output reg [CTX_W-1:0] wk_ctx_o;
-  output reg wk_hit_o;
-  output reg wk_next_valid_o;
-  output reg [SLOT_W-1:0] wk_next_o;
-
-  wire              wk_valid;
-  wire [ CTX_W-1:0] wk_ctx;
-  wire [PAIR_W-1:0] wk_data;
 
   // ==========================================================================
   // Locking reads
   // ==========================================================================
 
-  // Port 0 carries locking reads only. Port 1 marks them in the tag.
+  // Every read of the engine locks, so both ports feed a merge pipeline
   genvar port;
   genvar agg;
   generate
@@ -103,8 +94,7 @@ module omq_agg_upd_rsp (
 
       assign data = tbl_rsp_data_i[port*PAIR_W+:PAIR_W];
       assign ctx = tbl_rsp_tag_i[port*TAG_W+:CTX_W];
-      assign valid = tbl_rsp_valid_i[port] && own_i &&
-                     (port == 0 || tbl_rsp_tag_i[port*TAG_W+TAG_LOCK]);
+      assign valid = tbl_rsp_valid_i[port] && own_i;
       assign eq    = data[OMQ_GRP_KEY_LO+:KEY_W] == ctx_key_i[ctx*KEY_W+:KEY_W] &&
                      data[OMQ_GRP_NULL_LO+:NULL_W] == ctx_null_i[ctx*NULL_W+:NULL_W];
 
@@ -134,6 +124,10 @@ module omq_agg_upd_rsp (
         .in_base_seen_i (data[OMQ_GRP_SEEN_LO+:AGGS]),
         .in_delta_i     (ctx_value_i[ctx*AGGS*ACC_W+:AGGS*ACC_W]),
         .in_delta_seen_i(ctx_seen_i[ctx*AGGS+:AGGS]),
+        .look_valid_o   (look_valid_o[port]),
+        .look_ctx_o     (look_ctx_o[port*CTX_W+:CTX_W]),
+        .look_rec_o     (look_rec_o[port]),
+        .look_eq_o      (look_eq_o[port]),
         .out_valid_o    (mrg_valid_o[port]),
         .out_ctx_o      (mrg_ctx_o[port*CTX_W+:CTX_W]),
         .out_rec_o      (mrg_rec_o[port]),
@@ -143,30 +137,5 @@ module omq_agg_upd_rsp (
       );
     end
   endgenerate
-
-  // ==========================================================================
-  // Walk reads
-  // ==========================================================================
-
-  assign wk_valid = tbl_rsp_valid_i[P_WALK] && own_i && !tbl_rsp_tag_i[P_WALK*TAG_W+TAG_LOCK];
-  assign wk_ctx   = tbl_rsp_tag_i[P_WALK*TAG_W+:CTX_W];
-  assign wk_data  = tbl_rsp_data_i[P_WALK*PAIR_W+:PAIR_W];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wk_valid_o <= 1'b0;
-    end else begin
-      wk_valid_o <= wk_valid && !stop_i;
-    end
-  end
-
-  always @(posedge clk) begin
-    wk_ctx_o <= wk_ctx;
-    wk_hit_o        <= wk_data[OMQ_GRP_REC] &&
-                       wk_data[OMQ_GRP_KEY_LO+:KEY_W] == ctx_key_i[wk_ctx*KEY_W+:KEY_W] &&
-                       wk_data[OMQ_GRP_NULL_LO+:NULL_W] == ctx_null_i[wk_ctx*NULL_W+:NULL_W];
-    wk_next_valid_o <= wk_data[OMQ_GRP_NEXT_VALID];
-    wk_next_o <= wk_data[OMQ_GRP_NEXT_LO+:SLOT_W];
-  end
 
 endmodule

@@ -11,7 +11,7 @@ module omq_agg_upd_wr (
   grp_value_i,
   grp_seen_i,
   grp_slot_i,
-  home_found_i,
+  home_release_i,
   home_slot_i,
   home_new_i,
   home_fp_i,
@@ -44,7 +44,7 @@ module omq_agg_upd_wr (
   input wire [AGGS*ACC_W-1:0] grp_value_i;
   input wire [AGGS-1:0] grp_seen_i;
   input wire [PAIR_W-1:0] grp_slot_i;
-  input wire home_found_i;
+  input wire home_release_i;
   input wire [PAIR_W-1:0] home_slot_i;
   input wire [SLOT_W-1:0] home_new_i;
   input wire [FP_W-1:0] home_fp_i;
@@ -101,7 +101,7 @@ module omq_agg_upd_wr (
   // unlock request carries no data.
   always @(*) begin
     home_data_o = home_slot_i;
-    if (home_found_i) begin
+    if (home_release_i) begin
       home_data_o = {PAIR_W{1'b0}};
     end else if (!home_slot_i[OMQ_GRP_DIR0_VALID]) begin
       home_data_o[OMQ_GRP_DIR0_VALID]       = 1'b1;

@@ -139,7 +139,7 @@ localparam integer OMQ_GRP_SLOT_W    = 13;
 localparam integer OMQ_AGG_ACC_W     = 96;
 localparam integer OMQ_AGG_GUARD_W   = 32;
 localparam integer OMQ_AGG_CACHE     = 16;
-localparam integer OMQ_AGG_CTX       = 16;
+localparam integer OMQ_AGG_CTX       = 24;
 
 // Sort records
 localparam integer OMQ_SRT_REC_W     = 256;

@@ -93,6 +93,7 @@ module omq_tbl (
   wire    [ PORTS*IDX_W-1:0] tbl_entry;
   wire    [       LANES-1:0] tbl_take;
   wire    [       PORTS-1:0] tbl_lock_read;
+  wire    [       PORTS-1:0] tbl_keep;
   wire    [       PORTS-1:0] tbl_release;
   wire    [       PORTS-1:0] tbl_bank_req;
   wire    [       PORTS-1:0] tbl_lock_hit;
@@ -121,6 +122,7 @@ module omq_tbl (
   reg     [       PORTS-1:0] tbl_write_s1;
   reg     [       PORTS-1:0] tbl_pair_s1;
   reg     [       PORTS-1:0] tbl_lock_s1;
+  reg     [       PORTS-1:0] tbl_keep_s1;
   reg     [ PORTS*IDX_W-1:0] tbl_entry_s1;
   reg     [ PORTS*TAG_W-1:0] tbl_tag_s1;
   reg     [PORTS*PAIR_W-1:0] tbl_wdata_s1;
@@ -236,6 +238,10 @@ module omq_tbl (
   assign tbl_bank_req  = ~tbl_release;
   assign tbl_lock_read = tbl_req_lock_i & ~tbl_req_write_i & ~tbl_req_unlock_i;
 
+  // A write with the lock bit names an occupied entry, so it leaves the
+  // bitmaps alone and needs no queue room
+  assign tbl_keep      = tbl_req_lock_i & tbl_req_write_i;
+
   // A take wins over a locking read of the same entry
   always @(*) begin
     for (hit_port = 0; hit_port < PORTS; hit_port = hit_port + 1) begin
@@ -262,7 +268,8 @@ module omq_tbl (
         tbl_need[need_port*BANKS+:BANKS] = {BANKS{1'b0}};
       end
       tbl_alone[need_port] = tbl_req_valid_i[need_port] && !tbl_sweep_q && !tbl_job_start &&
-                             (!tbl_req_write_i[need_port] || tbl_bmp_room) &&
+                             (!tbl_req_write_i[need_port] || tbl_keep[need_port] ||
+                              tbl_bmp_room) &&
                              (!tbl_lock_read[need_port] ||
                               (!tbl_lock_hit[need_port] && !tbl_take_hit[need_port]));
     end
@@ -336,6 +343,7 @@ module omq_tbl (
         tbl_write_s1[stage_port]                <= tbl_req_write_i[stage_port];
         tbl_pair_s1[stage_port]                 <= tbl_req_pair_i[stage_port];
         tbl_lock_s1[stage_port]                 <= tbl_lock_read[stage_port];
+        tbl_keep_s1[stage_port]                 <= tbl_keep[stage_port];
         tbl_entry_s1[stage_port*IDX_W+:IDX_W]   <= tbl_entry[stage_port*IDX_W+:IDX_W];
         tbl_tag_s1[stage_port*TAG_W+:TAG_W]     <= tbl_req_tag_i[stage_port*TAG_W+:TAG_W];
         tbl_wdata_s1[stage_port*PAIR_W+:PAIR_W] <= tbl_req_wdata_i[stage_port*PAIR_W+:PAIR_W];
@@ -469,14 +477,14 @@ module omq_tbl (
     .clk              (clk),
     .rst_n            (rst_n),
     .clear_i          (tbl_job_start),
-    .upd_write_i      (tbl_valid_s1 & tbl_write_s1),
+    .upd_write_i      (tbl_valid_s1 & tbl_write_s1 & ~tbl_keep_s1),
     .upd_pair_i       (tbl_pair_s1),
     .upd_parked_i     (tbl_parked_s1),
     .upd_entry_i      (tbl_entry_s1),
     .upd_take_i       (tbl_take_s1),
     .upd_take_entry_i (tbl_take_entry_s1),
     .upd_take_pair_i  (tbl_take_pair),
-    .grant_write_i    (tbl_grant & tbl_bank_req & tbl_req_write_i),
+    .grant_write_i    (tbl_grant & tbl_bank_req & tbl_req_write_i & ~tbl_keep),
     .grant_take_i     (tbl_take),
     .bmp_room_o       (tbl_bmp_room),
     .bmp_idle_o       (tbl_bmp_idle),
