@@ -54,11 +54,14 @@ target, with its reason.
        costs a table read and write. Both tests are listed as expected
        failures.
    * - Group-by with many groups on one home
-     - A context holds the home's lock while it walks the home's displaced
-       groups, so the groups of one home are updated one at a time. In top
-       groupby_collide 46 groups on one home slot take about 60 cycles a
-       row (3,908 rows in about 238,000 cycles, close to the test's limit
-       of 250,320), and agg one_home about 91.
+     - The groups of one home are now updated in parallel, but a context
+       follows the home's NEXT chain one locking read at a time, about
+       seven cycles a step, so a group deep in a long chain holds its
+       context for hundreds of cycles and the 24 contexts limit the rate.
+       agg one_home (46 groups on one home slot, 3,908 rows) takes about
+       59,000 cycles a round, 15 cycles a row. In top groupby_collide the
+       round with the 3,908-row one-home job and a 3,608-row bank-pair job
+       ends in 48,621 cycles against its limit of 250,320 (make test).
    * - Lost join records in one omq_join unit-bench run
      - One run of a random test of the join unit bench reported 212 records
        missing. It was seen while RTL files were being rewritten during the

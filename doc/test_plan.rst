@@ -61,7 +61,12 @@ agg       omq_tbl and omq_agg driven directly with hash values chosen
           shared fingerprints, one bank pair, nulls, three SUMs of
           -2^63, flush in each phase, reset in mid-aggregation, other
           modes, random jobs across the epoch wrap, and the rate, with the
-          update-order checker bound
+          update-order checker bound. Groups of one or two homes taken in
+          turn (every row an eviction), flushes at six points while
+          contexts walk two crowded homes, and PART_OVERFLOW with walks in
+          flight on four crowded homes, each followed by an exact job. A
+          monitor reports the update context hold, the busy contexts and
+          the waits of every AGGREGATE
 srt_bnet  omq_srt_cfg, omq_srt_rec and omq_srt_bnet: record encoding of
           every type and order against the bench's own encoder, doubles,
           null bits, zero rows, mixed light and heavy batches, blocks of

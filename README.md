@@ -112,7 +112,9 @@ selectivity, against the requirement of 90 percent of the read port.
 | Group-by, 65,536 rows of one group, INT64 key and SUM | 1 row a cycle | 1.000 | top groupby_rate_one |
 | The same with 1,000 groups | 1 row a cycle | 0.980 (known issue) | top groupby_rate_1k |
 | The same with 8,000 groups | 1 row a cycle | 0.710 (known issue) | top groupby_rate_8k |
-| omq_tbl and omq_agg alone, one, 1,000 and 8,000 groups, two rows offered a cycle | 1 row a cycle | 1.000, 0.993, 0.745 | agg rate |
+| omq_tbl and omq_agg alone, one, 1,000 and 8,000 groups, two rows offered a cycle | 1 row a cycle | 1.000, 1.000, 0.987 | agg rate |
+| Update context hold on the same 8,000-group run, from assignment to release (24 contexts) | none stated | 17.4 cycles on average, 17.1 contexts busy | agg rate |
+| Group-by, 46 groups on one home slot, 3,908 rows | none stated | about 15 cycles a row | agg one_home |
 | Sort run generation, 32,768 rows of one INT64 key | 1 record a cycle | 0.985 (known issue) | top sort_rate_runs |
 | Sort final merge pass of 16 runs, random keys | 1 record a cycle | 0.919 (known issue) | top sort_rate_merge |
 | The same with all-equal keys | 1 record a cycle | 0.986 (known issue) | top sort_rate_equal |
