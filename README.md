@@ -110,8 +110,8 @@ selectivity, against the requirement of 90 percent of the read port.
 | The same build with half of the probe keys absent | 1.6 rows a cycle | 2.000 rows a cycle, 1.108 reads a row | top join_probe_half |
 | omq_tbl and omq_join alone, all probe keys present, two rows offered a cycle | 1.6 rows a cycle, 1.25 reads | 1.999 rows a cycle, 1.217 reads | join probe_rate |
 | Group-by, 65,536 rows of one group, INT64 key and SUM | 1 row a cycle | 1.000 | top groupby_rate_one |
-| The same with 1,000 groups | 1 row a cycle | 0.980 (known issue) | top groupby_rate_1k |
-| The same with 8,000 groups | 1 row a cycle | 0.710 (known issue) | top groupby_rate_8k |
+| The same with 1,000 groups | 1 row a cycle | 0.984 (known issue) | top groupby_rate_1k |
+| The same with 8,000 groups | 1 row a cycle | 0.958 (known issue) | top groupby_rate_8k |
 | omq_tbl and omq_agg alone, one, 1,000 and 8,000 groups, two rows offered a cycle | 1 row a cycle | 1.000, 1.000, 0.987 | agg rate |
 | Update context hold on the same 8,000-group run, from assignment to release (24 contexts) | none stated | 17.4 cycles on average, 17.1 contexts busy | agg rate |
 | Group-by, 46 groups on one home slot, 3,908 rows | none stated | about 15 cycles a row | agg one_home |
