@@ -63,6 +63,13 @@ target, with its reason.
        59,000 cycles a round, 15 cycles a row. In top groupby_collide the
        round with the 3,908-row one-home job and a 3,608-row bank-pair job
        ends in 48,621 cycles against its limit of 250,320 (make test).
+   * - top groupby_restart_abort with the 24-context update engine
+     - The test, which sweeps aborts across the group-by overflow, had not
+       finished after 25 minutes of CPU time in one run on a loaded
+       machine and was stopped, while top groupby_abort, groupby_overflow,
+       groupby_spill_overflow and groupby_spill_uniform and every agg flush
+       and overflow test pass. A hang at an abort near the overflow is not
+       ruled out and has not been traced.
    * - Lost join records in one omq_join unit-bench run
      - One run of a random test of the join unit bench reported 212 records
        missing. It was seen while RTL files were being rewritten during the
