@@ -48,17 +48,28 @@ target, with its reason.
        sort_reset, on the row ids of sort_small or on the rate tests.
    * - Group-by rate with many groups
      - The target is one row a cycle while the groups are resident. top
-       groupby_rate_1k measures 0.980 rows a cycle with 1,000 groups and top
-       groupby_rate_8k 0.710 with 8,000 groups (make test), against a pass
-       bound of 0.99. Nearly every row then misses the group cache and
-       costs a table read and write. Both tests are listed as expected
-       failures.
+       groupby_rate_1k measures 0.984 rows a cycle with 1,000 groups and top
+       groupby_rate_8k 0.958 with 8,000 groups, against a pass bound of
+       0.99. omq_tbl and omq_agg alone reach 1.000 and 0.987 on the same
+       group counts (agg rate), so most of the top-level loss lies ahead of
+       omq_agg, and its cause has not been traced. Both tests are listed as
+       expected failures.
    * - Group-by with many groups on one home
-     - A context holds the home's lock while it walks the home's displaced
-       groups, so the groups of one home are updated one at a time. In top
-       groupby_collide 46 groups on one home slot take about 60 cycles a
-       row (3,908 rows in about 238,000 cycles, close to the test's limit
-       of 250,320), and agg one_home about 91.
+     - The groups of one home are now updated in parallel, but a context
+       follows the home's NEXT chain one locking read at a time, about
+       seven cycles a step, so a group deep in a long chain holds its
+       context for hundreds of cycles and the 24 contexts limit the rate.
+       agg one_home (46 groups on one home slot, 3,908 rows) takes about
+       59,000 cycles a round, 15 cycles a row. In top groupby_collide the
+       round with the 3,908-row one-home job and a 3,608-row bank-pair job
+       ends in 48,621 cycles against its limit of 250,320 (make test).
+   * - top groupby_restart_abort with the 24-context update engine
+     - The test, which sweeps aborts across the group-by overflow, had not
+       finished after 25 minutes of CPU time in one run on a loaded
+       machine and was stopped, while top groupby_abort, groupby_overflow,
+       groupby_spill_overflow and groupby_spill_uniform and every agg flush
+       and overflow test pass. A hang at an abort near the overflow is not
+       ruled out and has not been traced.
    * - Lost join records in one omq_join unit-bench run
      - One run of a random test of the join unit bench reported 212 records
        missing. It was seen while RTL files were being rewritten during the
