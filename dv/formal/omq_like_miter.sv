@@ -6,7 +6,7 @@
 // reset included. The verdicts are compared while lk_valid_o is asserted,
 // because the FIFO and pipeline data have no reset and start at different
 // values in the two copies. The string stream, the verdict ready, the phase
-// mode and the flush are left free.
+// mode, the spill flag and the flush are left free.
 
 module omq_like_miter (
   input logic         clk,
@@ -16,6 +16,7 @@ module omq_like_miter (
   input logic [255:0] cmd_cfg_data_i,
   input logic         cmd_phase_start_i,
   input logic [  3:0] cmd_phase_mode_i,
+  input logic         cmd_phase_spill_i,
   input logic         cmd_phase_flush_i,
   input logic         phase_end_i,
   input logic         rd_str_valid_i,
@@ -51,6 +52,7 @@ module omq_like_miter (
     .cmd_cfg_data_i   (cmd_cfg_data_i),
     .cmd_phase_start_i(cmd_phase_start_i),
     .cmd_phase_mode_i (cmd_phase_mode_i),
+    .cmd_phase_spill_i(cmd_phase_spill_i),
     .cmd_phase_flush_i(cmd_phase_flush_i),
     .lk_done_o        (gold_out[0]),
     .lk_ack_o         (gold_out[1]),
@@ -74,6 +76,7 @@ module omq_like_miter (
     .cmd_cfg_data_i   (cmd_cfg_data_i),
     .cmd_phase_start_i(cmd_phase_start_i),
     .cmd_phase_mode_i (cmd_phase_mode_i),
+    .cmd_phase_spill_i(cmd_phase_spill_i),
     .cmd_phase_flush_i(cmd_phase_flush_i),
     .lk_done_o        (gate_out[0]),
     .lk_ack_o         (gate_out[1]),

@@ -67,6 +67,7 @@ module tb_like;
     .cmd_cfg_data_i   (cfg_data),
     .cmd_phase_start_i(phase_start),
     .cmd_phase_mode_i (phase_mode),
+    .cmd_phase_spill_i(1'b0),
     .cmd_phase_flush_i(phase_flush),
     .lk_done_o        (lk_done),
     .lk_ack_o         (lk_ack),

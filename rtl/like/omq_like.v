@@ -10,6 +10,7 @@ module omq_like (
   cmd_cfg_data_i,
   cmd_phase_start_i,
   cmd_phase_mode_i,
+  cmd_phase_spill_i,
   cmd_phase_flush_i,
   lk_done_o,
   lk_ack_o,
@@ -59,6 +60,7 @@ module omq_like (
   input wire [SECTION_W-1:0] cmd_cfg_data_i;
   input wire cmd_phase_start_i;
   input wire [OMQ_MODE_W-1:0] cmd_phase_mode_i;
+  input wire cmd_phase_spill_i;
   input wire cmd_phase_flush_i;
   output wire lk_done_o;
   output wire lk_ack_o;
@@ -148,9 +150,14 @@ module omq_like (
   // Phase
   // ==========================================================================
 
+  // A GROUPBY that restarts partitioned filters its rows again in HISTOGRAM
+  // and SCATTER. A JOIN has no leaves, so the side never matters, and a
+  // second-pass AGGREGATE reads partition records without strings.
   assign lk_mode_ok = (cmd_phase_mode_i == OMQ_MODE_SCAN) ||
-                      (cmd_phase_mode_i == OMQ_MODE_AGGREGATE) ||
-                      (cmd_phase_mode_i == OMQ_MODE_RUN_GEN);
+                      ((cmd_phase_mode_i == OMQ_MODE_AGGREGATE) && !cmd_phase_spill_i) ||
+                      (cmd_phase_mode_i == OMQ_MODE_RUN_GEN) ||
+                      (cmd_phase_mode_i == OMQ_MODE_HISTOGRAM) ||
+                      (cmd_phase_mode_i == OMQ_MODE_SCATTER);
   assign lk_part = lk_mode_ok && lk_job_q && (lk_rows_q != {OMQ_ROW_W{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
