@@ -35,7 +35,7 @@ module omq_flt_chk (
 );
 
   localparam int PAY_W = 621;
-  localparam int DEPTH = 64;
+  localparam int DEPTH = 256;
 
   logic [PAY_W-1:0] chk_in_pay;
   logic [PAY_W-1:0] chk_out_pay;

@@ -48,8 +48,8 @@ module omq_flt_buf #(
   output wire [PAY_W-1:0] buf_out_data_o;
   output wire [OMQ_LANES-1:0] buf_out_mask_o;
 
-  localparam integer DEPTH = 32;
-  localparam integer ADDR_W = 5;
+  localparam integer DEPTH = 128;
+  localparam integer ADDR_W = 7;
   localparam integer COUNT_W = ADDR_W + 1;
   localparam integer MASK_W = OMQ_FLT_MASK_W;
   localparam integer OUT_W = PAY_W + OMQ_LANES;
@@ -62,12 +62,19 @@ module omq_flt_buf #(
   reg     [    DEPTH-1:0] buf_last_q;
   wire    [    PAY_W-1:0] buf_rd_data;
 
-  // Masks of finished batches
+  // Masks of finished batches, behind the head register
   reg     [   MASK_W-1:0] buf_mask_mem_q   [0:DEPTH-1];
   reg     [   ADDR_W-1:0] buf_mask_wr_q;
   reg     [   ADDR_W-1:0] buf_mask_rd_q;
   reg     [  COUNT_W-1:0] buf_mask_count_q;
-  wire    [   MASK_W-1:0] buf_mask_head;
+  reg                     buf_head_valid_q;
+  reg     [   MASK_W-1:0] buf_head_q;
+  wire                    buf_mask_held;
+  wire                    buf_mask_pop;
+  wire                    buf_head_load;
+  wire                    buf_head_refill;
+  wire                    buf_mask_stored;
+  wire                    buf_mask_bypass;
 
   // LIKE result of the next batch
   reg                     buf_lk_valid_q;
@@ -151,32 +158,53 @@ module omq_flt_buf #(
   // Mask queue
   // ==========================================================================
 
+  // The head register is reloaded at the end of every pop cycle, from the
+  // store or straight from the tree, so the next batch can start at once.
+  // The store read mux is addressed by a register only.
+  assign buf_mask_held   = (buf_mask_count_q != {COUNT_W{1'b0}});
+  assign buf_mask_pop    = buf_issue && buf_start;
+  assign buf_head_load   = !buf_head_valid_q || buf_mask_pop;
+  assign buf_head_refill = buf_head_load && buf_mask_held;
+  assign buf_mask_bypass = buf_head_load && buf_mask_valid_i && !buf_mask_held;
+  assign buf_mask_stored = buf_mask_valid_i && !buf_mask_bypass;
+
   always @(posedge clk) begin
-    if (buf_mask_valid_i) begin
+    if (buf_mask_stored) begin
       buf_mask_mem_q[buf_mask_wr_q] <= buf_mask_i;
     end
   end
-
-  assign buf_mask_head = buf_mask_mem_q[buf_mask_rd_q];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       buf_mask_wr_q    <= {ADDR_W{1'b0}};
       buf_mask_rd_q    <= {ADDR_W{1'b0}};
       buf_mask_count_q <= {COUNT_W{1'b0}};
+      buf_head_valid_q <= 1'b0;
     end else if (buf_flush_i) begin
       buf_mask_wr_q    <= {ADDR_W{1'b0}};
       buf_mask_rd_q    <= {ADDR_W{1'b0}};
       buf_mask_count_q <= {COUNT_W{1'b0}};
+      buf_head_valid_q <= 1'b0;
     end else begin
-      if (buf_mask_valid_i) begin
+      if (buf_mask_stored) begin
         buf_mask_wr_q <= buf_mask_wr_q + 1'b1;
       end
-      if (buf_issue && buf_start) begin
+      if (buf_head_refill) begin
         buf_mask_rd_q <= buf_mask_rd_q + 1'b1;
       end
-      buf_mask_count_q <= buf_mask_count_q + {{(COUNT_W - 1) {1'b0}}, buf_mask_valid_i} -
-                          {{(COUNT_W - 1) {1'b0}}, buf_issue && buf_start};
+      buf_mask_count_q <= buf_mask_count_q + {{(COUNT_W - 1) {1'b0}}, buf_mask_stored} -
+                          {{(COUNT_W - 1) {1'b0}}, buf_head_refill};
+      if (buf_head_load) begin
+        buf_head_valid_q <= buf_mask_held || buf_mask_valid_i;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (buf_head_refill) begin
+      buf_head_q <= buf_mask_mem_q[buf_mask_rd_q];
+    end else if (buf_mask_bypass) begin
+      buf_head_q <= buf_mask_i;
     end
   end
 
@@ -185,7 +213,7 @@ module omq_flt_buf #(
   // ==========================================================================
 
   assign lk_ready_o  = buf_run_i && buf_like_job_i && !buf_flush_i &&
-                       (!buf_lk_valid_q || (buf_issue && buf_start));
+                       (!buf_lk_valid_q || buf_mask_pop);
   assign buf_lk_push = lk_valid_i && lk_ready_o;
 
   always @(posedge clk or negedge rst_n) begin
@@ -195,7 +223,7 @@ module omq_flt_buf #(
       buf_lk_valid_q <= 1'b0;
     end else if (buf_lk_push) begin
       buf_lk_valid_q <= 1'b1;
-    end else if (buf_issue && buf_start) begin
+    end else if (buf_mask_pop) begin
       buf_lk_valid_q <= 1'b0;
     end
   end
@@ -214,8 +242,7 @@ module omq_flt_buf #(
   // A batch may start once its mask is queued and, for a LIKE job, its LIKE
   // result is held.
   assign buf_start = !buf_in_batch_q;
-  assign buf_batch_ready = (buf_mask_count_q != {COUNT_W{1'b0}}) &&
-                           (!buf_like_job_i || buf_lk_valid_q);
+  assign buf_batch_ready = buf_head_valid_q && (!buf_like_job_i || buf_lk_valid_q);
   assign buf_pop = buf_main_valid_q && buf_out_ready_i;
   assign buf_held        = {1'b0, buf_main_valid_q} + {1'b0, buf_skid_valid_q} +
                            {1'b0, buf_rd_valid_q} - {1'b0, buf_pop};
@@ -227,11 +254,11 @@ module omq_flt_buf #(
   always @(*) begin
     for (lane = 0; lane < OMQ_LANES; lane = lane + 1) begin
       if (!buf_like_job_i || (!buf_lk_null_q[lane] && buf_lk_true_q[lane])) begin
-        buf_start_mask[lane] = buf_mask_head[lane];
+        buf_start_mask[lane] = buf_head_q[lane];
       end else if (!buf_lk_null_q[lane]) begin
-        buf_start_mask[lane] = buf_mask_head[OMQ_LANES+lane];
+        buf_start_mask[lane] = buf_head_q[OMQ_LANES+lane];
       end else begin
-        buf_start_mask[lane] = buf_mask_head[2*OMQ_LANES+lane];
+        buf_start_mask[lane] = buf_head_q[2*OMQ_LANES+lane];
       end
     end
   end
