@@ -51,6 +51,14 @@ rtl/flt/omq_flt_leaf.v
 rtl/flt/omq_flt_ord.v
 rtl/flt/omq_flt_tree.v
 
+// LIKE matcher
+rtl/like/omq_like.v
+rtl/like/omq_like_grp.v
+rtl/like/omq_like_loop.v
+rtl/like/omq_like_out.v
+rtl/like/omq_like_pat.v
+rtl/like/omq_like_pipe.v
+
 // Write unit
 rtl/wr/omq_wr.v
 rtl/wr/omq_wr_axi.v

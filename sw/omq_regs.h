@@ -59,7 +59,7 @@
 #define OMQ_CAPS_QCHANNEL          (1u << 5)
 #define OMQ_CAPS_PARTITION         (1u << 6)
 #define OMQ_CAPS_VALUE             (OMQ_CAPS_FILTER | OMQ_CAPS_JOIN | OMQ_CAPS_GROUPBY | \
-                                    OMQ_CAPS_SORT | OMQ_CAPS_PARTITION)
+                                    OMQ_CAPS_SORT | OMQ_CAPS_LIKE | OMQ_CAPS_PARTITION)
 
 #define OMQ_SIZE_LOG2_MASK         0xFu
 

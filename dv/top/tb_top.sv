@@ -13,7 +13,7 @@ module tb_top;
 `include "omq_stream.vh"
 
   // Build constants
-  localparam bit [31:0] CAPS = 32'h0000_004F;
+  localparam bit [31:0] CAPS = 32'h0000_005F;
   localparam longint unsigned WIN_BASE = 64'h0000_1000_0000;
   localparam longint unsigned WIN_BYTES = 64'h0000_4000_0000;
   localparam real BW_TARGET = 90.0;

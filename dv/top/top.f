@@ -33,6 +33,8 @@ dv/checkers/omq_rd_unpack_chk.sv
 dv/checkers/omq_rd_unpack_bind.sv
 dv/checkers/omq_flt_chk.sv
 dv/checkers/omq_flt_bind.sv
+dv/checkers/omq_like_chk.sv
+dv/checkers/omq_like_bind.sv
 dv/checkers/omq_wr_chk.sv
 dv/checkers/omq_wr_bind.sv
 dv/checkers/omq_wr_cmp_chk.sv

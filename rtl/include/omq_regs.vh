@@ -75,4 +75,4 @@ localparam integer OMQ_RERR_CODE_HI    = 23;
 localparam integer OMQ_RERR_VALID      = 31;
 
 // CAPS of this build
-localparam [31:0] OMQ_CAPS_VALUE       = 32'h0000_004F;
+localparam [31:0] OMQ_CAPS_VALUE       = 32'h0000_005F;

@@ -163,17 +163,17 @@ module omq_top (
   wire                                            rd_bat_last_beat;
   wire                                            rd_bat_last_batch;
 
-  // String stream and LIKE results have no consumer or producer until the LIKE
-  // unit is present
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire                                            flt_lk_ready;
+  // String stream and LIKE results
   wire                                            rd_str_valid;
   wire                                            rd_str_ready;
   wire [                     OMQ_STR_BYTES*8-1:0] rd_str_data;
   wire [                       OMQ_STR_BYTES-1:0] rd_str_byte;
   wire [                       OMQ_STR_BYTES-1:0] rd_str_end;
   wire [                       OMQ_STR_BYTES-1:0] rd_str_null;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire                                            lk_valid;
+  wire                                            lk_ready;
+  wire [                           OMQ_LANES-1:0] lk_true;
+  wire [                           OMQ_LANES-1:0] lk_null;
 
   // Selected batch stream
   wire                                            flt_sel_valid;
@@ -319,6 +319,8 @@ module omq_top (
   wire [                                     7:0] rd_err_code;
   wire                                            flt_done;
   wire                                            flt_ack;
+  wire                                            lk_done;
+  wire                                            lk_ack;
   wire                                            wr_done;
   wire                                            wr_ack;
   wire                                            wr_err;
@@ -341,17 +343,14 @@ module omq_top (
   wire                                            prt_err;
   wire [                                     7:0] prt_err_code;
 
-  // The LIKE unit of a later release acknowledges at once
   assign unit_done = {
-    prt_done, srt_done, agg_done, join_done, hsh_done, 1'b1, wr_done, flt_done, rd_done
+    prt_done, srt_done, agg_done, join_done, hsh_done, lk_done, wr_done, flt_done, rd_done
   };
-  assign unit_ack = {prt_ack, srt_ack, agg_ack, join_ack, hsh_ack, 1'b1, wr_ack, flt_ack, rd_ack};
+  assign unit_ack = {prt_ack, srt_ack, agg_ack, join_ack, hsh_ack, lk_ack, wr_ack, flt_ack, rd_ack};
   assign unit_err = {prt_err, srt_err, agg_err, 3'b000, wr_err, 1'b0, rd_err};
   assign unit_err_code = {
     prt_err_code, srt_err_code, agg_err_code, 24'd0, wr_err_code, 8'd0, rd_err_code
   };
-
-  assign rd_str_ready = 1'b1;
 
   // Only the receiver that takes part in a phase raises its ready
   assign flt_sel_ready = wr_sel_ready || hsh_sel_ready || srt_sel_ready;
@@ -537,6 +536,34 @@ module omq_top (
   );
 
   // ==========================================================================
+  // LIKE matcher
+  // ==========================================================================
+
+  omq_like u_like (
+    .clk              (clk),
+    .rst_n            (top_rst_n),
+    .cmd_cfg_valid_i  (cmd_cfg_valid),
+    .cmd_cfg_index_i  (cmd_cfg_index),
+    .cmd_cfg_data_i   (cmd_cfg_data),
+    .cmd_phase_start_i(cmd_phase_start),
+    .cmd_phase_mode_i (cmd_phase_mode),
+    .cmd_phase_spill_i(cmd_phase_spill),
+    .cmd_phase_flush_i(cmd_phase_flush),
+    .lk_done_o        (lk_done),
+    .lk_ack_o         (lk_ack),
+    .rd_str_valid_i   (rd_str_valid),
+    .rd_str_ready_o   (rd_str_ready),
+    .rd_str_data_i    (rd_str_data),
+    .rd_str_byte_i    (rd_str_byte),
+    .rd_str_end_i     (rd_str_end),
+    .rd_str_null_i    (rd_str_null),
+    .lk_valid_o       (lk_valid),
+    .lk_ready_i       (lk_ready),
+    .lk_true_o        (lk_true),
+    .lk_null_o        (lk_null)
+  );
+
+  // ==========================================================================
   // Filter
   // ==========================================================================
 
@@ -562,10 +589,10 @@ module omq_top (
     .rd_bat_beat_i       (rd_bat_beat),
     .rd_bat_last_beat_i  (rd_bat_last_beat),
     .rd_bat_last_batch_i (rd_bat_last_batch),
-    .lk_valid_i          (1'b0),
-    .lk_ready_o          (flt_lk_ready),
-    .lk_true_i           (8'd0),
-    .lk_null_i           (8'd0),
+    .lk_valid_i          (lk_valid),
+    .lk_ready_o          (lk_ready),
+    .lk_true_i           (lk_true),
+    .lk_null_i           (lk_null),
     .flt_sel_valid_o     (flt_sel_valid),
     .flt_sel_ready_i     (flt_sel_ready),
     .flt_sel_data_o      (flt_sel_data),
