@@ -31,5 +31,6 @@ bind omq_flt omq_flt_chk u_omq_flt_chk (
     .flt_sel_row_o       (flt_sel_row_o),
     .flt_sel_beat_o      (flt_sel_beat_o),
     .flt_sel_last_beat_o (flt_sel_last_beat_o),
-    .flt_sel_last_batch_o(flt_sel_last_batch_o)
+    .flt_sel_last_batch_o(flt_sel_last_batch_o),
+    .flt_like_job        (flt_like_job)
 );

@@ -31,7 +31,8 @@ module omq_flt_chk (
     input logic [ 31:0] flt_sel_row_o,
     input logic [  2:0] flt_sel_beat_o,
     input logic         flt_sel_last_beat_o,
-    input logic         flt_sel_last_batch_o
+    input logic         flt_sel_last_batch_o,
+    input logic         flt_like_job
 );
 
   localparam int PAY_W = 621;
@@ -200,5 +201,41 @@ module omq_flt_chk (
       end
     end
   end
+
+  // ==========================================================================
+  // LIKE verdicts
+  // ==========================================================================
+
+  // In a LIKE job every batch leaves after its own verdict was taken, and
+  // the phase ends with every verdict used
+  int unsigned chk_lk_taken_q;
+  int unsigned chk_batches_out_q;
+  logic        chk_out_first;
+
+  assign chk_out_first = chk_out_fire && !chk_in_batch_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_lk_taken_q    <= 0;
+      chk_batches_out_q <= 0;
+    end else if (cmd_phase_flush_i || cmd_phase_start_i) begin
+      chk_lk_taken_q    <= 0;
+      chk_batches_out_q <= 0;
+    end else begin
+      if (lk_valid_i && lk_ready_o) chk_lk_taken_q <= chk_lk_taken_q + 1;
+      if (chk_out_first) chk_batches_out_q <= chk_batches_out_q + 1;
+    end
+  end
+
+  a_lk_before_batch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (chk_out_first && flt_like_job) |-> (chk_batches_out_q < chk_lk_taken_q));
+
+  a_lk_all_used :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (flt_done_o && flt_like_job) |-> (chk_batches_out_q == chk_lk_taken_q));
+
+  a_lk_only_like :
+  assert property (@(posedge clk) disable iff (!rst_n) lk_ready_o |-> flt_like_job);
 
 endmodule

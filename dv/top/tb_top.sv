@@ -564,6 +564,7 @@ module tb_top;
   `include "tb_top_tests.svh"
   `include "tb_top_sort_tests.svh"
   `include "tb_top_part_tests.svh"
+  `include "tb_top_like_tests.svh"
 
   // ==========================================================================
   // Test selection
@@ -634,6 +635,10 @@ module tb_top;
       "groupby_rate_one":     test_groupby_rate("one", 1);
       "groupby_rate_1k":      test_groupby_rate("1k", 1000);
       "groupby_rate_8k":      test_groupby_rate("8k", 8000);
+      "like_smoke":           test_like_smoke();
+      "like_lag":             test_like_lag();
+      "like_random":          test_like_random();
+      "like_groupby_restart": test_like_groupby_restart();
       default:
       if (part_test_known(test_name)) test_part_named(test_name);
       else test_sort_named(test_name);
