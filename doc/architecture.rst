@@ -30,9 +30,8 @@ the sink consumes the marked rows.
 2. Units
 ========
 
-The units of this release are listed below. Units of later releases
-(omq_like, omq_pwr) attach to the same configuration and phase
-interfaces.
+The units of this release are listed below. omq_pwr, a unit of a later
+release, attaches to the same configuration and phase interfaces.
 
 ========= ================================================================
 Unit      Function
@@ -42,8 +41,10 @@ omq_cmd   Register slave, four rings, arbiter, descriptor and job-block
           completion records, interrupt
 omq_rd    64-tag AXI4 read engine, 25 read contexts, 8 KiB reorder buffer,
           unpacking into batches, validity bitmaps, string stream
-omq_flt   16 leaf comparators on eight lanes, three-valued tree, batch
-          buffer
+omq_flt   16 leaf comparators on eight lanes, three-valued tree in three
+          copies, batch buffer, mask queue
+omq_like  LIKE and ILIKE matcher over the string stream, one verdict per
+          row
 omq_wr    Output packing, write combining, AW/W issue, B tracking,
           capacity, completion record write
 omq_hsh   Key normalization and two hash pipelines, key stream
@@ -155,7 +156,11 @@ SCATTER     omq_rd, omq_flt, omq_hsh, omq_part,   ROWS_A, ROWS_B on side 1
             omq_wr
 =========== ===================================== =========================
 
-In a second-pass phase (cmd_phase_spill set) omq_flt has no work, and
+In a job with a LIKE or ILIKE leaf, omq_like also takes part in SCAN,
+AGGREGATE, RUN_GEN, HISTOGRAM and SCATTER (5.3.5).
+
+In a second-pass phase (cmd_phase_spill set) omq_flt and omq_like have no
+work, and
 omq_rd, omq_hsh and omq_part take part in BUILD_A, PROBE and AGGREGATE,
 which read the records of one partition (8.6.4). BUILD_B and GROUP_OUT
 have the same units as in a job without partitioning.
@@ -624,26 +629,39 @@ row follows. Unused lanes of the last batch are zero. A null row gives
 lk_null set and lk_true clear.
 
 Batches leave on the leaf stream in batch order, one a transfer. omq_like
-takes part in the SCAN, AGGREGATE and RUN_GEN phases of a job with a LIKE
-leaf and ROWS_A above zero, and pulses done in the cycle after its last batch
-is accepted. In every other phase, and when ROWS_A is zero, it pulses done in
-the cycle after the start. On cmd_phase_flush it clears its pipeline, held
-rows, FIFO and row counter, loads D with Start and stops a walk in progress,
-and it acknowledges in the next cycle.
+takes part in the SCAN, AGGREGATE, RUN_GEN, HISTOGRAM and SCATTER phases of
+a job with a LIKE leaf and ROWS_A above zero, outside the second pass
+(cmd_phase_spill clear), and pulses done in the cycle after its last batch
+is accepted. HISTOGRAM and SCATTER filter the rows of a GROUPBY that
+restarts partitioned, which omq_rd streams as in AGGREGATE. A JOIN has no
+leaves, so the side of those phases never matters. In every other phase, and
+when ROWS_A is zero, omq_like pulses done in the cycle after the start. On
+cmd_phase_flush it clears its pipeline, held rows, FIFO and row counter,
+loads D with Start and stops a walk in progress, and it acknowledges in the
+next cycle. The pattern tables are kept, so a GROUPBY that restarts after
+the flush of its overflow matches with the same tables.
 
 omq_flt evaluates the numeric leaves of a batch as its beats arrive, with
 three copies of the tree (LIKE true, false and unknown), and queues the
 three masks. The beats wait in the batch buffer and the batch is issued only
-when its LIKE result is held, which then selects the mask. Later batches
-keep flowing into the buffer and the tree meanwhile. The batch buffer is
-deepened from 32 to 128 beats, which uses the same ten register-file macros.
-The mask queue grows to 128 x 24 bits (3,072), which is below the 4,096-bit
-limit of the RAM wrapper, so it stays in flops (about 2,300 more) with a
-128:1 read mux. omq_flt must read it through a head register that is refilled
-in the cycle after each pop, so that one-beat batches issue back to back.
+when its LIKE result is held, which then selects the mask lane by lane.
+Later batches keep flowing into the buffer and the tree meanwhile. The LIKE
+leaf may sit in any leaf position and under any node or NOT.
+
+The batch buffer holds 128 beats in ten 128 x 64 register-file macros, the
+same macros that a 32-beat buffer takes. The mask queue holds 128 x 24 bits
+(3,072), below the 4,096-bit limit of the RAM wrapper, so it stays in flops
+with a 128:1 read mux addressed by a register. The mask of the next batch
+waits in a head register, which is loaded at the end of every pop cycle from
+the queue, or straight from the tree when the queue is empty, so one-beat
+batches issue back to back. The LIKE verdict of the next batch is held in
+one register beside it. A mask is queued only for a batch whose beats are
+all in the buffer and not yet issued, so the queue cannot overflow.
+
 128 beats cover a LIKE result that lags its batch by 128 cycles at one row a
 cycle, or by 512 cycles at two rows a cycle with one-beat batches. The
-expected lag is about 30 cycles.
+expected lag is about 30 cycles. A longer lag fills the buffer, which then
+holds rd_bat_ready low until verdicts arrive.
 
 5.3.6 String stream at full rate
 --------------------------------

@@ -401,7 +401,8 @@ not built yet.
      - medium
      - The queue is counted as flops with a head register refilled after
        each pop (Microarchitecture, sections 5.3.5 and 5.3.7).
-     - flt like_lag_one_beat: not built yet.
+     - top like_lag (one-beat batches behind late verdicts, buffer full).
+       like_lag_one_beat: not built yet.
    * - 39
      - Figures and gaps: T has 969 entries, not 1,105; the area table omits
        the omq_rd and omq_flt changes and the length of the raw store; the
@@ -414,6 +415,18 @@ not built yet.
        stated (Microarchitecture, sections 5.3.1 to 5.3.7).
      - like bubbles (random stalls in every test), like flush_mid_row, like
        flush_mid_walk. omq_rd parts: not built yet.
+   * - 57
+     - A GROUPBY with a LIKE leaf that restarts partitioned hangs. omq_rd
+       sends the string stream in HISTOGRAM and SCATTER, which filter the
+       rows again, but omq_like took part only in SCAN, AGGREGATE and
+       RUN_GEN, so neither the stream nor the verdicts that omq_flt waits
+       for moved. In a second-pass AGGREGATE omq_like would have waited for
+       strings that are never sent.
+     - high
+     - omq_like also takes part in HISTOGRAM and SCATTER, and not in a
+       second-pass phase (cmd_phase_spill set), which it now receives
+       (Microarchitecture, sections 3.2 and 5.3.5).
+     - top like_groupby_restart.
 
 6. Table timing
 ===============

@@ -67,18 +67,6 @@ target, with its reason.
        rand_anti on 100 new seeds each (400 runs of three jobs, with random
        key-stream gaps and record-port stalls), and all 400 passed. The
        loss is kept here until its cause is found or ruled out.
-   * - LIKE and ILIKE leaves
-     - omq_like is built and passes its unit testbench (like), but it is
-       not yet part of omq_top, and omq_rd and omq_flt do not yet have the
-       changes of Microarchitecture, sections 5.3.5 and 5.3.6. A FILTER job
-       with such a leaf therefore still ends with UNSUPPORTED and CAPS bit
-       4 reads zero. make lint and make elab do not cover omq_like, which
-       was linted alone with Verilator -Wall and slang.
-   * - Synthesis of omq_like alone
-     - make synth reads its sources from the file list of omq_top, which
-       does not hold omq_like yet, so make synth SYNTH_TOP=omq_like needs
-       SYNTH_RTL pointed at a copy of rtl whose list names the files of
-       rtl/like.
    * - Surviving mutant m54 (omq_like row count reset value)
      - The fault changes the reset value of lk_rows_q, which the descriptor
        half 64 of every job loads and which is read only with a phase
@@ -143,6 +131,13 @@ target, with its reason.
      - The hold rule of omq_wr's partition write port cannot catch a valid
        dropped without a transfer, because omq_wr does not see the phase
        flush that allows it. The scratch record port has the same limit.
+   * - Decreasing string offsets
+     - The Interface Specification, section 5.3, gives an empty string for
+       a row whose offset[r + 1] is below offset[r] but not where row r + 1
+       then starts. omq_rd starts it at the larger of the two offsets
+       (Microarchitecture, section 4.5), while the reference model reads
+       row r + 1 from offset[r + 1]. No top-level test has decreasing
+       offsets, so the two have not been compared.
    * - Header check of CAPS
      - dv/header/check_header.py compares the numeric defines of
        sw/omq_regs.h with the include files, but not OMQ_CAPS_VALUE, which

@@ -199,6 +199,24 @@ sort_abort       Abort in run generation and in a merge pass, and in
 sort_rate_*      Records a cycle in run generation, in the final merge pass
                  and in the final pass with all-equal keys, against a
                  200-cycle memory, failing below 0.99
+like_smoke       Eight LIKE and ILIKE jobs over 14 strings with two null
+                 rows, one over bytes that would match, and a 33-byte row
+                 across transfers. The LIKE leaf sits alone, in leaf
+                 position 1 under OR and AND, and under NOT. Patterns cover
+                 %, _, the empty pattern, class 3 and PATTERN_LONG. The
+                 selected rows were worked out by hand and checked with
+                 Python's re module, not with the model
+like_lag         2,000 rows of 40 to 129-byte strings with an INT32 column,
+                 so one-beat batches wait in the filter buffer for verdicts
+                 that take several transfers a row. How full the buffer
+                 gets is not measured. The expected rows follow from the
+                 construction of the strings
+like_groupby_    A GROUPBY over 12,000 distinct keys with a LIKE leaf that
+restart          selects about 8,860 rows, so it restarts partitioned and
+                 filters again in HISTOGRAM and SCATTER, against the model
+like_random      Random FILTER jobs with LIKE and ILIKE leaves on the four
+                 rings with stalls and out-of-order returns, compared with
+                 the model byte for byte
 ================ ==========================================================
 
 The tests of partitioned jobs are listed below. They run with a 200-cycle
@@ -294,12 +312,12 @@ Case                                        Unit
 Q-channel request with an aborted ring      omq_pwr
 holding descriptors, and accept around
 register writes and job starts
-LIKE jobs at the top level: like_zero_rows, omq_like in omq_top,
-like_class3, like_rate_8,                   omq_rd string stream
+LIKE jobs at the top level: like_zero_rows, omq_rd string stream
+like_class3, like_rate_8,
 like_rate_8_null25, like_rate_100,
 bw_like_three_int64
 Offsets 0, 3, 1, 5 packed into one          omq_rd string stream
 transfer (str_pack_empty_null)
-A LIKE result one beat behind its batch     omq_flt mask queue
-(like_lag_one_beat)
+A LIKE result one beat behind its batch     omq_rd string stream at full
+(like_lag_one_beat)                         rate
 =========================================== ================================

@@ -28,6 +28,9 @@ module-based SystemVerilog.
  omq_rd --run records------> (bitonic network, runs of 2,048 records
                               in 128 KiB, 16-way merge tree)
 
+ omq_rd --string stream--> omq_like --verdicts, 8 rows a transfer--> omq_flt
+                           (pattern of up to 64 bytes, 16 bytes a cycle)
+
  omq_hsh --keys--> omq_part --partition record beats (64 streams)--> omq_wr
  omq_rd --partition records--> omq_hsh   (histogram, regions in scratch,
                                           scatter, second-pass contexts)
@@ -42,7 +45,7 @@ The table below lists what this release contains.
 |---|---|
 | Register slave, four rings with priorities and round-robin, abort, completion records, interrupt | built |
 | FILTER: up to 8 columns, 16 leaves, 15-node AND/OR tree with NOT on every edge, three-valued logic | built |
-| Types INT8 to INT64, DATE, DECIMAL64, DOUBLE (ordered encoding), STRING (IS NULL only) | built |
+| Types INT8 to INT64, DATE, DECIMAL64, DOUBLE (ordered encoding), STRING (IS NULL, IS NOT NULL, LIKE, ILIKE) | built |
 | Selection vector and projected columns with validity bitmaps | built |
 | Read DMA: 64 tags, two reserved tags per context plus a shared pool, 1R1W reorder buffer, packed narrow columns | built |
 | Write DMA: packing registers, 128-byte write combining, 32 bursts outstanding | built |
@@ -53,7 +56,7 @@ The table below lists what this release contains.
 | Radix partitioning in omq_part: 64 partitions by hash bits 63 to 58, histogram and region table of both sides, scatter into the scratch area over 64 write streams, second pass per partition through omq_rd and omq_hsh | built |
 | Partitioned JOIN (more than 16,384 build rows, or forced by FLAGS bit 2): every join type, up to 16,384 non-null build rows per partition, scratch of 32 x (ROWS_A + ROWS_B) + 16,384 bytes | built |
 | GROUPBY with more than 8,192 groups: restart after the table overflows, up to 8,192 groups per partition, scratch of 64 x ROWS_A + 8,192 bytes | built |
-| LIKE and ILIKE | not built (UNSUPPORTED status) |
+| LIKE and ILIKE: one leaf per job in any position of the tree, patterns of up to 64 bytes with % and _, ASCII case folding for ILIKE, 16 string bytes a cycle in omq_like, a 128-beat filter buffer that holds each batch until its verdicts arrive | built (the string stream of omq_rd is below the target rate, known issue) |
 | Q-channel power control | not built (every request is denied) |
 
 The open items are listed in the known-issues document
@@ -81,7 +84,7 @@ make lint test elab mutants
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator -Wall and slang on the shipped build (rtl/omq_top.f) |
-| `make test` | Header check, checker self-tests, leaf-module, reference-model, omq_rd, omq_hsh, omq_tbl, omq_join, omq_agg, omq_srt and omq_part unit tests and top-level tests with assertions on |
+| `make test` | Header check, checker self-tests, leaf-module, reference-model, omq_rd, omq_hsh, omq_tbl, omq_join, omq_agg, omq_srt, omq_like and omq_part unit tests and top-level tests with assertions on |
 | `make elab` | Yosys reads the whole design and fails on a latch, multiple drivers, an undriven net or a combinational loop |
 | `make mutants` | Deliberate test bugs: one-line RTL faults from dv/mutants/mutants.tsv, each applied to a copy and run against its test |
 | `make synth` | Outside CI: synthesis in the OpenROAD flow scripts for ASAP7 and OpenSTA at the slow corner before placement (syn/) |
@@ -140,19 +143,18 @@ take 500 ps, except the table's feed-through ports between omq_tbl and its
 clients (tbl_alloc_valid must leave omq_tbl by 350 ps, the clients' takes by
 450 ps, tbl_req_ready by 1,900 ps) and the phase start into omq_tbl
 (syn/constraints.sdc). The table below gives the figures of one run of the
-whole block, except the rows of omq_cmd, omq_rd, omq_hsh, omq_tbl, omq_join,
-omq_agg, omq_wr and omq_part, which come from `make synth SYNTH_TOP=<unit>`
-after the last change of the unit. The omq_flt row predates its
-partitioning inputs. Since the feed-through budgets were added, omq_tbl,
+whole block, except the rows of omq_cmd, omq_rd, omq_flt, omq_hsh, omq_tbl,
+omq_join, omq_agg, omq_wr and omq_part, which come from
+`make synth SYNTH_TOP=<unit>` after the last change of the unit. Since the feed-through budgets were added, omq_tbl,
 omq_join and omq_agg miss 2.5 ns on them (known issue), and no layout exists
-yet. omq_like is synthesized alone (49,952 cells, 6,751 flops, +1,298 ps)
-and is not yet part of omq_top.
+yet. The omq_like row comes from a run of omq_like alone before it joined
+omq_top.
 
 | Unit | Cells | Flops | Macros | Worst slack at 2.5 ns |
 |---|---|---|---|---|
 | omq_cmd | 16,083 | 2,844 | 1 | +1,361 ps |
 | omq_rd | 231,647 | 33,963 | 8 | +881 ps |
-| omq_flt | 169,515 | 12,045 | 10 | +1,121 ps |
+| omq_flt | 184,910 | 14,483 | 10 | +1,173 ps |
 | omq_hsh | 212,219 | 24,255 | 0 | +1,108 ps |
 | omq_tbl | 96,190 | 9,000 | 68 | -56 ps (tbl_alloc_valid budget; +428 ps inside) |
 | omq_join | 229,860 | 29,262 | 0 | -427 ps (the take into omq_tbl) |
@@ -160,4 +162,5 @@ and is not yet part of omq_top.
 | omq_srt | 554,901 | 80,401 | 24 | +498 ps |
 | omq_wr | 191,425 | 25,354 | 12 | +503 ps |
 | omq_part | 40,030 | 7,266 | 2 | +1,407 ps |
+| omq_like | 49,952 | 6,751 | 0 | +1,298 ps |
 | Top-level glue | 2,524 | 7 | 0 | +1,890 ps |
