@@ -758,6 +758,12 @@ meets 2.5 ns before placement with 1,298 ps of setup slack. The worst path
 runs from cmd_phase_flush to rd_str_ready, and the transfer pipeline has
 1,575 ps of slack.
 
+make synth SYNTH_TOP=omq_flt gives 184,910 cells and 14,483 flops for
+omq_flt with the 128-beat buffer and the 128-entry mask queue, against
+171,063 cells and 12,046 flops with the 32-beat buffer it replaces, so the
+change costs 13,847 cells and 2,437 flops. Both keep the ten macros and
+meet 2.5 ns before placement (+1,173 ps and +1,139 ps).
+
 6. Write engine
 ===============
 
