@@ -222,11 +222,28 @@ sort_abort       Abort in run generation and in a merge pass, and in
 sort_rate_*      Records a cycle in run generation, in the final merge pass
                  and in the final pass with all-equal keys, against a
                  200-cycle memory, failing below 0.99
+like_smoke       Eight LIKE and ILIKE jobs over 14 strings with two null
+                 rows, one over bytes that would match, and a 33-byte row
+                 across transfers. The LIKE leaf sits alone, in leaf
+                 position 1 under OR and AND, and under NOT. Patterns cover
+                 %, _, the empty pattern, class 3 and PATTERN_LONG. The
+                 selected rows were worked out by hand and checked with
+                 Python's re module, not with the model
+like_lag         2,000 rows of 40 to 129-byte strings with an INT32 column,
+                 so one-beat batches wait in the filter buffer for verdicts
+                 that take several transfers a row. How full the buffer
+                 gets is not measured. The expected rows follow from the
+                 construction of the strings
+like_groupby_    A GROUPBY over 12,000 distinct keys with a LIKE leaf that
+restart          selects about 8,860 rows, so it restarts partitioned and
+                 filters again in HISTOGRAM and SCATTER, against the model
+like_random      Random FILTER jobs with LIKE and ILIKE leaves on the four
+                 rings with stalls and out-of-order returns, compared with
+                 the model byte for byte
 ================ ==========================================================
 
 The power-control tests are listed below. They need the accepting Q-channel
-and the clock gates of omq_pwr (Microarchitecture, section 7), and until
-omq_pwr is built they are expected failures. Each is checked against the
+and the clock gates of omq_pwr (Microarchitecture, section 7). Each is checked against the
 model for its job results. Requests are answered within 1,000 cycles, and a
 stop is left with the exit handshake.
 

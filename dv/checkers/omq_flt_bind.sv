@@ -35,5 +35,6 @@ bind omq_flt omq_flt_chk u_omq_flt_chk (
     .flt_data_s1         (flt_data_s1),
     .flt_data_s2         (flt_data_s2),
     .flt_valid_s1        (flt_valid_s1),
-    .flt_lanes_s1        (flt_lanes_s1)
+    .flt_lanes_s1        (flt_lanes_s1),
+    .flt_like_job        (flt_like_job)
 );

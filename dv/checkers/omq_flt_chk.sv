@@ -35,7 +35,8 @@ module omq_flt_chk (
     input logic [511:0] flt_data_s1,
     input logic [511:0] flt_data_s2,
     input logic         flt_valid_s1,
-    input logic [  7:0] flt_lanes_s1
+    input logic [  7:0] flt_lanes_s1,
+    input logic         flt_like_job
 );
 
   // The unit is not clocked during reset, so the first edge after it has no
@@ -48,7 +49,7 @@ module omq_flt_chk (
   end
 
   localparam int PAY_W = 621;
-  localparam int DEPTH = 64;
+  localparam int DEPTH = 256;
 
   logic [PAY_W-1:0] chk_in_pay;
   logic [PAY_W-1:0] chk_out_pay;
@@ -227,5 +228,41 @@ module omq_flt_chk (
                      !(flt_valid_s1 && flt_lanes_s1[lane]) |=> $stable(flt_data_s2[lane*64+:64]))
     else $error("omq_flt_chk: compare operand of lane %0d changed without a row", lane);
   end
+
+  // ==========================================================================
+  // LIKE verdicts
+  // ==========================================================================
+
+  // In a LIKE job every batch leaves after its own verdict was taken, and
+  // the phase ends with every verdict used
+  int unsigned chk_lk_taken_q;
+  int unsigned chk_batches_out_q;
+  logic        chk_out_first;
+
+  assign chk_out_first = chk_out_fire && !chk_in_batch_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_lk_taken_q    <= 0;
+      chk_batches_out_q <= 0;
+    end else if (cmd_phase_flush_i || cmd_phase_start_i) begin
+      chk_lk_taken_q    <= 0;
+      chk_batches_out_q <= 0;
+    end else begin
+      if (lk_valid_i && lk_ready_o) chk_lk_taken_q <= chk_lk_taken_q + 1;
+      if (chk_out_first) chk_batches_out_q <= chk_batches_out_q + 1;
+    end
+  end
+
+  a_lk_before_batch :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
+    (chk_out_first && flt_like_job) |-> (chk_batches_out_q < chk_lk_taken_q));
+
+  a_lk_all_used :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
+    (flt_done_o && flt_like_job) |-> (chk_batches_out_q == chk_lk_taken_q));
+
+  a_lk_only_like :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) lk_ready_o |-> flt_like_job);
 
 endmodule

@@ -13,7 +13,7 @@ module tb_top;
 `include "omq_stream.vh"
 
   // Build constants
-  localparam bit [31:0] CAPS = 32'h0000_006F;
+  localparam bit [31:0] CAPS = 32'h0000_007F;
   localparam longint unsigned WIN_BASE = 64'h0000_1000_0000;
   localparam longint unsigned WIN_BYTES = 64'h0000_4000_0000;
   localparam real BW_TARGET = 90.0;
@@ -565,6 +565,7 @@ module tb_top;
   `include "tb_top_sort_tests.svh"
   `include "tb_top_part_tests.svh"
   `include "tb_top_pwr_tests.svh"
+  `include "tb_top_like_tests.svh"
 
   // ==========================================================================
   // Test selection
@@ -635,6 +636,10 @@ module tb_top;
       "groupby_rate_one":     test_groupby_rate("one", 1);
       "groupby_rate_1k":      test_groupby_rate("1k", 1000);
       "groupby_rate_8k":      test_groupby_rate("8k", 8000);
+      "like_smoke":           test_like_smoke();
+      "like_lag":             test_like_lag();
+      "like_random":          test_like_random();
+      "like_groupby_restart": test_like_groupby_restart();
       default:
       if (part_test_known(test_name)) test_part_named(test_name);
       else if (pwr_test_known(test_name)) test_pwr_named(test_name);

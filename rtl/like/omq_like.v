@@ -10,9 +10,11 @@ module omq_like (
   cmd_cfg_data_i,
   cmd_phase_start_i,
   cmd_phase_mode_i,
+  cmd_phase_spill_i,
   cmd_phase_flush_i,
   lk_done_o,
   lk_ack_o,
+  lk_busy_o,
   rd_str_valid_i,
   rd_str_ready_o,
   rd_str_data_i,
@@ -59,9 +61,11 @@ module omq_like (
   input wire [SECTION_W-1:0] cmd_cfg_data_i;
   input wire cmd_phase_start_i;
   input wire [OMQ_MODE_W-1:0] cmd_phase_mode_i;
+  input wire cmd_phase_spill_i;
   input wire cmd_phase_flush_i;
   output wire lk_done_o;
   output wire lk_ack_o;
+  output wire lk_busy_o;
   input wire rd_str_valid_i;
   output wire rd_str_ready_o;
   input wire [SLOTS*8-1:0] rd_str_data_i;
@@ -148,9 +152,14 @@ module omq_like (
   // Phase
   // ==========================================================================
 
+  // A GROUPBY that restarts partitioned filters its rows again in HISTOGRAM
+  // and SCATTER. A JOIN has no leaves, so the side never matters, and a
+  // second-pass AGGREGATE reads partition records without strings.
   assign lk_mode_ok = (cmd_phase_mode_i == OMQ_MODE_SCAN) ||
-                      (cmd_phase_mode_i == OMQ_MODE_AGGREGATE) ||
-                      (cmd_phase_mode_i == OMQ_MODE_RUN_GEN);
+                      ((cmd_phase_mode_i == OMQ_MODE_AGGREGATE) && !cmd_phase_spill_i) ||
+                      (cmd_phase_mode_i == OMQ_MODE_RUN_GEN) ||
+                      (cmd_phase_mode_i == OMQ_MODE_HISTOGRAM) ||
+                      (cmd_phase_mode_i == OMQ_MODE_SCATTER);
   assign lk_part = lk_mode_ok && lk_job_q && (lk_rows_q != {OMQ_ROW_W{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
@@ -177,6 +186,10 @@ module omq_like (
   assign lk_take = rd_str_valid_i && rd_str_ready_o;
   assign lk_done_o = lk_done_q;
   assign lk_ack_o = lk_ack_q;
+
+  // The pattern walk outlives the configuration window, so it keeps the
+  // clock enable of omq_like
+  assign lk_busy_o = pat_busy;
 
   // ==========================================================================
   // Units
