@@ -732,38 +732,41 @@ package omq_ref_pkg;
   // FILTER
   // --------------------------------------------------------------------------
 
+  // ILIKE folds 0x41 to 0x5A and no other byte
   function automatic byte unsigned omq_ref_fold(input byte unsigned c, input bit fold);
-    if (fold && c >= "A" && c <= "Z") return c + 8'd32;
+    if (fold && c >= 8'h41 && c <= 8'h5A) return c | 8'h20;
     return c;
   endfunction
 
-  // Wildcard match with backtracking to the last % seen
+  function automatic int unsigned omq_ref_pat_len(input omq_job_t job);
+    return job.pat_len > OMQ_MAX_PATTERN ? OMQ_MAX_PATTERN : job.pat_len;
+  endfunction
+
+  // Pattern items are consumed one at a time over the set of text prefixes
+  // that the items so far can match. Classes 0 and 3 are literal bytes.
   function automatic bit omq_ref_like(input byte unsigned text[], input omq_job_t job,
                                       input bit fold);
-    int n      = text.size();
-    int m      = job.pat_len > OMQ_MAX_PATTERN ? OMQ_MAX_PATTERN : job.pat_len;
-    int t      = 0;
-    int p      = 0;
-    int star_p = -1;
-    int star_t = 0;
-    while (t < n) begin
-      if (p < m && job.pat_class[p] == OMQ_PAT_ANY_SEQ) begin
-        star_p = p;
-        star_t = t;
-        p++;
-      end else if (p < m && (job.pat_class[p] == OMQ_PAT_ANY_ONE ||
-                            (job.pat_class[p] == OMQ_PAT_LITERAL &&
-                             omq_ref_fold(job.pat[p], fold) == omq_ref_fold(text[t], fold)))) begin
-        p++;
-        t++;
-      end else if (star_p >= 0) begin
-        p = star_p + 1;
-        star_t++;
-        t = star_t;
-      end else return 1'b0;
+    int unsigned length = text.size();
+    bit          reach[];
+    bit          next[];
+    reach    = new[length + 1];
+    next     = new[length + 1];
+    reach[0] = 1'b1;
+
+    for (int p = 0; p < omq_ref_pat_len(job); p++) begin
+      byte unsigned literal = omq_ref_fold(job.pat[p], fold);
+      next[0] = job.pat_class[p] == OMQ_PAT_ANY_SEQ && reach[0];
+      for (int unsigned j = 1; j <= length; j++) begin
+        case (job.pat_class[p])
+          OMQ_PAT_ANY_SEQ: next[j] = reach[j] || next[j-1];
+          OMQ_PAT_ANY_ONE: next[j] = reach[j-1];
+          default:         next[j] = reach[j-1] && omq_ref_fold(text[j-1], fold) == literal;
+        endcase
+      end
+      reach = next;
     end
-    while (p < m && job.pat_class[p] == OMQ_PAT_ANY_SEQ) p++;
-    return p == m;
+
+    return reach[length];
   endfunction
 
   // Leaf results of every row, three-valued. keys and nulls hold the

@@ -349,6 +349,177 @@ module tb_model;
     check(!like_case("%aaa%", "20002", "banana", 0), "like %aaa%");
     check(like_case("b_n%", "0102", "BANANA", 1), "ilike b_n%");
     check(!like_case("[", "0", "{", 1), "ilike folds only A to Z");
+    check(like_case("a%", "32", "a", 0), "class 3 is a literal byte");
+    check(like_case("%_", "30", "%_", 0), "class 3 and 0 wildcards as bytes");
+    check(!like_case("%_", "30", "ab", 0), "class 3 percent on other bytes");
+    check(like_case("%%%", "222", "", 0), "percent run on empty");
+    check(like_case("_%_", "121", "ab", 0), "underscores at both ends");
+    check(!like_case("_%_", "121", "a", 0), "underscores need two bytes");
+    check(like_case("Z@", "00", "z@", 1), "ilike Z folds, @ stays");
+    check(!like_case("@", "0", "`", 1), "ilike 0x40 against 0x60");
+    check(!like_case("z", "0", "Z", 0), "like z against Z");
+  endtask
+
+  // ==========================================================================
+  // LIKE against Python re
+  // ==========================================================================
+
+  // Letters on both sides of the folded range, wildcard characters as
+  // literal bytes, regex metacharacters and high bytes
+  function automatic byte unsigned like_byte();
+    case ($urandom % 16)
+      0, 1:    return "a";
+      2, 3:    return "A";
+      4:       return "b";
+      5:       return "B";
+      6:       return "z";
+      7:       return "Z";
+      8:       return 8'h40;
+      9:       return 8'h5B;
+      10:      return 8'h60;
+      11:      return 8'h7B;
+      12:      return ($urandom % 2) ? "%" : "_";
+      13:      return ($urandom % 2) ? "." : 8'h0A;
+      14:      return 8'h80 | 8'($urandom);
+      default: return 8'($urandom);
+    endcase
+  endfunction
+
+  function automatic byte unsigned like_flip(input byte unsigned c);
+    if ((c >= 8'h41 && c <= 8'h5A) || (c >= 8'h61 && c <= 8'h7A)) return c ^ 8'h20;
+    return c;
+  endfunction
+
+  function automatic void like_pattern(ref omq_job_t job);
+    int unsigned length;
+    case ($urandom % 20)
+      0:       length = 0;
+      1:       length = 64;
+      2, 3:    length = omq_gen_range(17, 63);
+      default: length = omq_gen_range(1, 16);
+    endcase
+    job.pat_len = length;
+
+    // Long patterns get few % so that Python's backtracking stays quick
+    for (int i = 0; i < 64; i++) begin
+      int unsigned draw = $urandom % (length > 16 ? 85 : 100);
+      job.pat[i]       = like_byte();
+      job.pat_class[i] = draw < 55 ? OMQ_PAT_LITERAL : draw < 65 ? 3 :
+                         draw < 80 ? OMQ_PAT_ANY_ONE : OMQ_PAT_ANY_SEQ;
+    end
+  endfunction
+
+  // About half the texts are built from the pattern, with a case flip or
+  // one byte changed now and then, the rest drawn at random
+  function automatic void like_text(input omq_job_t job, ref byte unsigned text[]);
+    byte unsigned bytes[$];
+    if ($urandom % 2) begin
+      for (int p = 0; p < job.pat_len; p++) begin
+        case (job.pat_class[p])
+          OMQ_PAT_ANY_ONE: bytes.push_back(like_byte());
+          OMQ_PAT_ANY_SEQ: repeat ($urandom % 5) bytes.push_back(like_byte());
+          default:
+            bytes.push_back(($urandom % 8 == 0) ? like_flip(job.pat[p]) : job.pat[p]);
+        endcase
+      end
+      if ($urandom % 5 == 0 && bytes.size() > 0) bytes[$urandom%bytes.size()] = like_byte();
+      if ($urandom % 10 == 0) bytes.push_back(like_byte());
+      if ($urandom % 10 == 0 && bytes.size() > 0) bytes.delete($urandom % bytes.size());
+    end else begin
+      int unsigned length = ($urandom % 10 == 0) ? omq_gen_range(20, 300) : $urandom % 12;
+      repeat (length) bytes.push_back(like_byte());
+    end
+    text = new[bytes.size()];
+    foreach (bytes[i]) text[i] = bytes[i];
+  endfunction
+
+  function automatic string like_hex(input byte unsigned bytes[], input int unsigned count);
+    string text = "";
+    if (count == 0) return "-";
+    for (int i = 0; i < count; i++) text = {text, $sformatf("%02x", bytes[i])};
+    return text;
+  endfunction
+
+  function automatic string like_line(input omq_job_t job, input byte unsigned text[],
+                                      input bit fold, input bit verdict);
+    byte unsigned pattern[];
+    string        classes = "";
+    pattern = new[job.pat_len];
+    foreach (pattern[i]) begin
+      pattern[i] = job.pat[i];
+      classes    = {classes, $sformatf("%0d", job.pat_class[i])};
+    end
+    if (classes == "") classes = "-";
+    return $sformatf("%0d %s %s %s %0d", fold, like_hex(pattern, job.pat_len), classes,
+                     like_hex(text, text.size()), verdict);
+  endfunction
+
+  task automatic test_like_oracle();
+    int unsigned cases = 4000;
+    int unsigned hits = 0;
+    int unsigned fd;
+    string       good;
+    string       bad;
+    string       lines[$];
+    void'($value$plusargs("CASES=%d", cases));
+    void'($system({"mkdir -p ", dump_dir}));
+    good = {dump_dir, "/like_cases.txt"};
+    bad  = {dump_dir, "/like_flipped.txt"};
+
+    for (int unsigned n = 0; n < cases; n++) begin
+      omq_job_t     job;
+      byte unsigned text[];
+      bit           fold = $urandom % 2;
+      bit           verdict;
+      like_pattern(job);
+      like_text(job, text);
+      verdict = omq_ref_like(text, job, fold);
+      if (verdict) hits++;
+      lines.push_back(like_line(job, text, fold, verdict));
+    end
+    $display("like oracle: %0d cases, %0d match", cases, hits);
+    check(hits > cases / 5 && hits < cases * 4 / 5, "match rate between 20 and 80 percent");
+
+    fd = $fopen(good, "w");
+    foreach (lines[i]) $fdisplay(fd, "%s", lines[i]);
+    $fclose(fd);
+    check(run_checker_with("dv/model/selftest/check_like.py", good, "") == 0,
+          "model verdicts agree with Python re");
+
+    // One verdict flipped must be caught
+    fd = $fopen(bad, "w");
+    foreach (lines[i]) begin
+      string line = lines[i];
+      if (i == cases / 2) line[line.len()-1] = line[line.len()-1] == "1" ? "0" : "1";
+      $fdisplay(fd, "%s", line);
+    end
+    $fclose(fd);
+    check(run_checker_with("dv/model/selftest/check_like.py", bad, {bad, ".log"}) == 1,
+          "flipped verdict detected");
+  endtask
+
+  // PATTERN_LONG on lengths above 64 only, and UNSUPPORTED ahead of it in
+  // a build without LIKE
+  task automatic test_like_codes();
+    run_t run;
+    for (int n = 0; n < 8; n++) begin
+      byte unsigned length = n < 4 ? 8'd63 + 8'(n) : 8'd255 - 8'(n);
+      bit           long   = length > 64;
+      fresh(run);
+      omq_gen_like_base(run.mem, run.used, knobs, DESC, 1, run.info);
+      omq_mem_wr(run.mem, run.info.job_addr + OMQ_SEC_LIKE * OMQ_SECTION_BYTES + OMQ_LIKE_LENGTH,
+                 1, length);
+      run_job(run, OMQ_CAPS_ALL);
+      if (long)
+        check(run.status == OMQ_ST_PATTERN_LONG,
+              $sformatf("pattern length %0d: status %02h", length, run.status));
+      else
+        check(run.status == OMQ_ST_OK || run.status == OMQ_ST_CAPACITY,
+              $sformatf("pattern length %0d: status %02h", length, run.status));
+      run_job(run, OMQ_CAPS_BUILD);
+      check(run.status == OMQ_ST_UNSUPPORTED,
+            $sformatf("pattern length %0d without LIKE: status %02h", length, run.status));
+    end
   endtask
 
   // Sections past JOB_LEN read as zero: leaf 0 becomes "column 0 = 0"
@@ -727,7 +898,7 @@ module tb_model;
     run_job(run, 32'h1);
     check(run.status == OMQ_ST_UNSUPPORTED, "join without CAPS bit 1");
 
-    // Doubles compare as bits, and an INT64 probe matches a DOUBLE build
+    // Doubles compare as bits, and an INT64 probe hits a DOUBLE build
     omq_gen_join_plain_spec(0, 0, 1, OMQ_TYPE_DOUBLE, OMQ_JOIN_INNER, spec);
     join_job(run, spec, '{64'h0, 64'h7FF8_0000_0000_0000, 64'hFFF8_0000_0000_0000},
              '{1, 1, 1},
@@ -2382,6 +2553,8 @@ module tb_model;
       "malformed": test_malformed();
       "numpy":     test_numpy();
       "perf":      test_perf();
+      "like_oracle": test_like_oracle();
+      "like_codes":  test_like_codes();
       "join":        test_join();
       "join_random": test_join_random();
       "groupby":        test_groupby();
