@@ -83,7 +83,17 @@ package omq_gen_pkg;
     byte unsigned    pat_len;
     byte unsigned    pat       [64];
     byte unsigned    pat_class [64];
+    int unsigned     str_min;
+    int unsigned     str_max;
+    int unsigned     str_bytes;
+    int unsigned     str_down_pct;
+    bit              pat_derive;
   } omq_gen_spec_t;
+
+  // String bytes: short alphabet, letters around the folded range, any byte
+  localparam int unsigned OMQ_STR_SHORT = 0;
+  localparam int unsigned OMQ_STR_CASE  = 1;
+  localparam int unsigned OMQ_STR_ANY   = 2;
 
   localparam int unsigned OMQ_CAP_ENOUGH = 0;
   localparam int unsigned OMQ_CAP_EXACT  = 1;
@@ -383,8 +393,13 @@ package omq_gen_pkg;
     spec.cap_mode = OMQ_CAP_ENOUGH;
     if (omq_gen_chance(knobs.exact_cap_pct)) spec.cap_mode = OMQ_CAP_EXACT;
     if (omq_gen_chance(knobs.small_cap_pct)) spec.cap_mode = OMQ_CAP_SMALL;
-    spec.capacity = 0;
-    spec.sel_pct  = knobs.sel_pct;
+    spec.capacity     = 0;
+    spec.sel_pct      = knobs.sel_pct;
+    spec.str_min      = 0;
+    spec.str_max      = 0;
+    spec.str_bytes    = OMQ_STR_SHORT;
+    spec.str_down_pct = 0;
+    spec.pat_derive   = 1'b0;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -492,6 +507,149 @@ package omq_gen_pkg;
   endfunction
 
   // --------------------------------------------------------------------------
+  // Strings and LIKE patterns
+  // --------------------------------------------------------------------------
+
+  function automatic byte unsigned omq_gen_str_byte(input int unsigned mode);
+    string alphabet = "aAbB_%x";
+    case (mode)
+      OMQ_STR_SHORT: return alphabet[$urandom%7];
+      OMQ_STR_CASE: begin
+        case ($urandom % 12)
+          0, 1:    return "a";
+          2, 3:    return "A";
+          4:       return "b";
+          5:       return "B";
+          6:       return "z";
+          7:       return "Z";
+          8:       return 8'h40;
+          9:       return 8'h5B;
+          10:      return 8'h60;
+          default: return 8'h7B;
+        endcase
+      end
+      default: begin
+        if (omq_gen_chance(50)) return omq_gen_str_byte(OMQ_STR_CASE);
+        return 8'($urandom);
+      end
+    endcase
+  endfunction
+
+  // Offsets from 0 and the bytes they cover. With str_max zero, lengths are
+  // 0 to 8 over the short alphabet. str_down_pct of the rows end below
+  // their start, which makes them empty.
+  function automatic void omq_gen_strings(input omq_gen_spec_t spec, ref longint unsigned offsets[],
+                                          ref byte unsigned strings[]);
+    int unsigned     rows = spec.rows;
+    longint unsigned top  = 0;
+    offsets    = new[rows + 1];
+    offsets[0] = 0;
+    if (spec.str_max == 0) begin
+      for (int unsigned r = 0; r < rows; r++) offsets[r+1] = offsets[r] + ($urandom % 9);
+      strings = new[offsets[rows]];
+      foreach (strings[i]) strings[i] = omq_gen_str_byte(OMQ_STR_SHORT);
+      return;
+    end
+    for (int unsigned r = 0; r < rows; r++) begin
+      if (offsets[r] > 0 && omq_gen_chance(spec.str_down_pct))
+        offsets[r+1] = offsets[r] - omq_gen_range(1, offsets[r] < 40 ? offsets[r] : 40);
+      else offsets[r+1] = offsets[r] + omq_gen_range(spec.str_min, spec.str_max);
+      if (offsets[r+1] > top) top = offsets[r+1];
+    end
+    strings = new[top];
+    foreach (strings[i]) strings[i] = omq_gen_str_byte(spec.str_bytes);
+  endfunction
+
+  // Pattern from one string of the column: a slice of it with some bytes
+  // turned into _ or %, case flipped for ILIKE, and the cut ends covered by
+  // % or _ runs. Short slices match many rows of a small alphabet. A
+  // pattern that would pass 64 bytes ends in %.
+  function automatic void omq_gen_derive_pattern(ref omq_job_t job, ref longint unsigned offsets[],
+                                                 ref byte unsigned strings[], ref bit valid[],
+                                                 input longint unsigned base);
+    byte unsigned    items[$];
+    byte unsigned    kinds[$];
+    longint unsigned first = 0;
+    longint unsigned last  = 0;
+    int unsigned     rows  = offsets.size() - 1;
+    int unsigned     span;
+    int unsigned     keep;
+    int unsigned     cut_head;
+    int unsigned     cut_tail;
+    bit              fold  = 1'b0;
+
+    for (int l = 0; l < job.nleaves; l++) if (job.leaf_op[l] == OMQ_CMP_ILIKE) fold = 1'b1;
+    for (int attempt = 0; attempt < 8 && rows > 0; attempt++) begin
+      int unsigned r = $urandom % rows;
+      first = offsets[r];
+      last  = offsets[r+1] > offsets[r] ? offsets[r+1] : offsets[r];
+      if (last > first && valid[base+r]) break;
+    end
+    if (last <= first) return;
+
+    // Short infix, short prefix, or most of the string
+    span = last - first;
+    case ($urandom % 4)
+      0, 1: begin
+        cut_head = $urandom % span;
+        keep     = omq_gen_range(1, 4);
+        cut_tail = span - cut_head > keep ? span - cut_head - keep : 0;
+      end
+      2: begin
+        cut_head = 0;
+        keep     = omq_gen_range(1, 3);
+        cut_tail = span > keep ? span - keep : 0;
+      end
+      default: begin
+        cut_head = omq_gen_chance(50) ? $urandom % span : 0;
+        cut_tail = omq_gen_chance(50) ? $urandom % (span - cut_head) : 0;
+      end
+    endcase
+    if (cut_head > 0) begin
+      if (cut_head <= 3 && omq_gen_chance(50)) repeat (cut_head) begin
+        items.push_back("_");
+        kinds.push_back(OMQ_PAT_ANY_ONE);
+      end else begin
+        items.push_back("%");
+        kinds.push_back(OMQ_PAT_ANY_SEQ);
+      end
+    end
+    for (longint unsigned i = first + cut_head; i < last - cut_tail; i++) begin
+      byte unsigned c    = strings[i];
+      int unsigned  draw = $urandom % 100;
+      if (fold && omq_gen_chance(30) && ((c >= "a" && c <= "z") || (c >= "A" && c <= "Z")))
+        c ^= 8'h20;
+      if (draw < 8) begin
+        items.push_back("_");
+        kinds.push_back(OMQ_PAT_ANY_ONE);
+      end else if (draw < 14) begin
+        items.push_back("%");
+        kinds.push_back(OMQ_PAT_ANY_SEQ);
+        i += $urandom % 3;
+      end else begin
+        items.push_back(c);
+        kinds.push_back(draw < 20 ? 2'd3 : OMQ_PAT_LITERAL);
+      end
+    end
+    if (cut_tail > 0 || omq_gen_chance(10)) begin
+      items.push_back("%");
+      kinds.push_back(OMQ_PAT_ANY_SEQ);
+    end
+    if (items.size() > OMQ_MAX_PATTERN) begin
+      items = items[0:OMQ_MAX_PATTERN-1];
+      kinds = kinds[0:OMQ_MAX_PATTERN-1];
+      kinds[OMQ_MAX_PATTERN-1] = OMQ_PAT_ANY_SEQ;
+      items[OMQ_MAX_PATTERN-1] = "%";
+    end
+
+    job.pat_len = items.size();
+    foreach (items[i]) begin
+      job.pat[i]       = items[i];
+      job.pat_class[i] = kinds[i];
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
   // Placement
   // --------------------------------------------------------------------------
 
@@ -507,11 +665,23 @@ package omq_gen_pkg;
                                         input omq_gen_knobs_t knobs,
                                         input longint unsigned desc_addr,
                                         input omq_gen_spec_t spec, output omq_gen_info_t info);
+    longint unsigned offsets[];
+    byte unsigned    strings[];
+    omq_gen_place(mem, used, knobs, desc_addr, spec, 1'b0, offsets, strings, info);
+  endfunction
+
+  // As omq_gen_build, with the offsets and bytes of every STRING column
+  // given when strings_given is set. offsets holds rows + 1 entries, and
+  // strings covers the largest of them.
+  function automatic void omq_gen_place(ref omq_mem_t mem, ref omq_region_t used[$],
+                                        input omq_gen_knobs_t knobs,
+                                        input longint unsigned desc_addr,
+                                        input omq_gen_spec_t spec, input bit strings_given,
+                                        ref longint unsigned offsets[],
+                                        ref byte unsigned strings[], output omq_gen_info_t info);
     int unsigned     rows = spec.rows;
     longint unsigned values[];
     bit              valid[];
-    longint unsigned offsets[];
-    byte unsigned    strings[];
     bit              selected[];
     int unsigned     count;
     longint unsigned records;
@@ -520,7 +690,6 @@ package omq_gen_pkg;
     int unsigned     last_section;
     byte unsigned    block[];
     int unsigned     like_col = 8;
-    string           alphabet = "aAbB_%x";
 
     info.desc_addr   = desc_addr;
     info.opcode      = OMQ_OP_FILTER;
@@ -590,11 +759,9 @@ package omq_gen_pkg;
     for (int i = 0; i < 32; i++) job.oper[i] = 0;
 
     // Strings of every STRING column share one layout
-    offsets = new[rows + 1];
-    offsets[0] = 0;
-    for (int unsigned r = 0; r < rows; r++) offsets[r+1] = offsets[r] + ($urandom % 9);
-    strings = new[offsets[rows]];
-    foreach (strings[i]) strings[i] = alphabet[$urandom%7];
+    if (!strings_given) omq_gen_strings(spec, offsets, strings);
+    if (spec.pat_derive && like_col < 8)
+      omq_gen_derive_pattern(job, offsets, strings, valid, like_col * rows);
 
     if (spec.sel_pct >= 0) omq_gen_steer(job, spec, values, valid, offsets, strings);
 
@@ -785,6 +952,78 @@ package omq_gen_pkg;
     omq_gen_build(mem, used, knobs, desc_addr, spec, info);
   endfunction
 
+  // Random FILTER spec with one LIKE or ILIKE leaf on a STRING column at
+  // like_col (random when 8 or more). Other leaves on that column test
+  // for null.
+  function automatic void omq_gen_like_spec(input omq_gen_knobs_t knobs, input int unsigned like_col,
+                                            output omq_gen_spec_t spec);
+    omq_gen_knobs_t plain = knobs;
+    int unsigned    leaf;
+    plain.string_pct = 0;
+    plain.allow_like = 1'b0;
+    omq_gen_random_spec(plain, spec);
+    if (like_col >= 8) like_col = $urandom % spec.ncols;
+    if (like_col >= spec.ncols) spec.ncols = like_col + 1;
+    if (spec.nleaves == 0) begin
+      spec.nleaves = 1;
+      omq_gen_random_tree(spec, knobs.not_pct);
+    end
+    spec.type_code[like_col] = OMQ_TYPE_STRING;
+    spec.project[like_col]   = 1'b0;
+    leaf                     = $urandom % spec.nleaves;
+    for (int l = 0; l < 16; l++) begin
+      if (spec.leaf_col[l] >= spec.ncols) spec.leaf_col[l] = $urandom % spec.ncols;
+      if (spec.leaf_col[l] == like_col)
+        spec.leaf_op[l] = omq_gen_chance(50) ? OMQ_CMP_IS_NULL : OMQ_CMP_NOT_NULL;
+    end
+    spec.leaf_col[leaf] = like_col;
+    spec.leaf_op[leaf]  = omq_gen_chance(50) ? OMQ_CMP_LIKE : OMQ_CMP_ILIKE;
+
+    // String shapes
+    case ($urandom % 7)
+      0: begin
+        spec.str_min = 0;
+        spec.str_max = 8;
+      end
+      1: begin
+        spec.str_min = 0;
+        spec.str_max = 16;
+      end
+      2: begin
+        spec.str_min = 0;
+        spec.str_max = 40;
+      end
+      3: begin
+        spec.str_min = 8;
+        spec.str_max = 8;
+      end
+      4: begin
+        spec.str_min = 16;
+        spec.str_max = 16;
+      end
+      5: begin
+        spec.str_min = 1;
+        spec.str_max = 100;
+      end
+      default: begin
+        spec.str_min = 0;
+        spec.str_max = 300;
+      end
+    endcase
+    spec.str_bytes    = $urandom % 3;
+    spec.str_down_pct = omq_gen_chance(15) ? 5 : 0;
+    spec.pat_derive   = omq_gen_chance(80);
+  endfunction
+
+  function automatic void omq_gen_like_filter(ref omq_mem_t mem, ref omq_region_t used[$],
+                                              input omq_gen_knobs_t knobs,
+                                              input longint unsigned desc_addr,
+                                              output omq_gen_info_t info);
+    omq_gen_spec_t spec;
+    omq_gen_like_spec(knobs, 8, spec);
+    omq_gen_build(mem, used, knobs, desc_addr, spec, info);
+  endfunction
+
   function automatic void omq_gen_plain_spec(input int unsigned rows, input int unsigned ncols,
                                              input byte unsigned type_code, input bit nullable,
                                              input bit project, output omq_gen_spec_t spec);
@@ -820,6 +1059,11 @@ package omq_gen_pkg;
       spec.pat[i]       = 0;
       spec.pat_class[i] = 0;
     end
+    spec.str_min      = 0;
+    spec.str_max      = 0;
+    spec.str_bytes    = OMQ_STR_SHORT;
+    spec.str_down_pct = 0;
+    spec.pat_derive   = 1'b0;
   endfunction
 
   // One leaf on one column of the given type

@@ -498,6 +498,61 @@ module tb_model;
           "flipped verdict detected");
   endtask
 
+  // Verdicts of the LIKE leaf of a job, as counts of T, F and U
+  function automatic void like_leaf_counts(ref run_t run, ref int unsigned counts[3]);
+    omq_desc_t       desc;
+    omq_job_t        job;
+    longint unsigned values[];
+    bit              valid[];
+    longint unsigned offsets[];
+    byte unsigned    strings[];
+    omq_ref_load(run.mem, DESC, desc, job);
+    omq_ref_read_columns(run.mem, job, desc.rows_a, values, valid, offsets, strings);
+    for (int l = 0; l < job.nleaves; l++) begin
+      longint       keys[];
+      bit           nulls[];
+      byte unsigned result[];
+      int unsigned  col = job.leaf_col[l];
+      if (!omq_ref_is_like(job.leaf_op[l])) continue;
+      keys  = new[desc.rows_a];
+      nulls = new[desc.rows_a];
+      foreach (nulls[r]) nulls[r] = omq_ref_nullable(job, col) && !valid[col*desc.rows_a+r];
+      omq_ref_eval_leaf(job, l, desc.rows_a, keys, nulls, offsets, strings, result);
+      foreach (result[r]) counts[result[r]]++;
+    end
+  endfunction
+
+  // Random LIKE jobs through the model and the NumPy filter checker
+  task automatic test_like_numpy();
+    int unsigned jobs = 200;
+    int unsigned dumped = 0;
+    int unsigned counts[3] = '{0, 0, 0};
+    run_t        run;
+    omq_mem_t    mem_out;
+    void'($value$plusargs("JOBS=%d", jobs));
+    void'($system({"rm -rf ", dump_dir, " && mkdir -p ", dump_dir}));
+    for (int unsigned n = 0; n < jobs; n++) begin
+      fresh(run);
+      omq_gen_like_filter(run.mem, run.used, knobs, DESC, run.info);
+      run_job(run, OMQ_CAPS_ALL);
+      check(run.status == run.info.intended, $sformatf("job %0d: status %02h, intended %02h: %s", n,
+                                                       run.status, run.info.intended,
+                                                       run.info.text));
+      like_leaf_counts(run, counts);
+      mem_out = run.mem;
+      apply(mem_out, run.exp_data, run.exp_mask);
+      if (omq_dump_job($sformatf("%s/case%04d", dump_dir, n), run.mem, mem_out, DESC, 2, 3, CMPL,
+                       OMQ_CAPS_ALL))
+        dumped++;
+    end
+    $display("like numpy: %0d jobs, LIKE leaf %0d true, %0d false, %0d unknown", jobs, counts[1],
+             counts[0], counts[2]);
+    check(dumped == jobs, "every LIKE job dumped");
+    check(counts[1] > (counts[0] + counts[1]) / 10, "LIKE leaf true on over 10 percent of rows");
+    check(counts[0] > (counts[0] + counts[1]) / 10, "LIKE leaf false on over 10 percent of rows");
+    check(run_checker(dump_dir, "") == 0, "NumPy checker on the LIKE jobs");
+  endtask
+
   // PATTERN_LONG on lengths above 64 only, and UNSUPPORTED ahead of it in
   // a build without LIKE
   task automatic test_like_codes();
@@ -2555,6 +2610,7 @@ module tb_model;
       "perf":      test_perf();
       "like_oracle": test_like_oracle();
       "like_codes":  test_like_codes();
+      "like_numpy":  test_like_numpy();
       "join":        test_join();
       "join_random": test_join_random();
       "groupby":        test_groupby();
