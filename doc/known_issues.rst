@@ -74,6 +74,12 @@ target, with its reason.
        with such a leaf therefore still ends with UNSUPPORTED and CAPS bit
        4 reads zero. make lint and make elab do not cover omq_like, which
        was linted alone with Verilator -Wall and slang.
+   * - LIKE top-level tests (like_beat, like_patterns, like_long,
+       like_ilike, like_tree, like_random_1, like_random_2, like_random_3,
+       like_abort, like_rderr, like_reset, like_rate_8, like_rate_100)
+     - These tests fail until LIKE is integrated at the top, because a LIKE
+       job still ends with UNSUPPORTED and omq_like sees no string stream.
+       They are listed as expected failures.
    * - Synthesis of omq_like alone
      - make synth reads its sources from the file list of omq_top, which
        does not hold omq_like yet, so make synth SYNTH_TOP=omq_like needs

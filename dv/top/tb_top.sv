@@ -410,6 +410,7 @@ module tb_top;
   omq_region_t    dontcare  [$];
   omq_region_t    used      [$];
   omq_gen_knobs_t knobs;
+  bit [31:0]      model_caps = CAPS;
 
   typedef struct {
     int              ring;
@@ -455,8 +456,8 @@ module tb_top;
     job.slot      = u_host.ring_slot(ring, job.index);
     job.desc_addr = u_host.desc_addr(ring, job.index);
     job.text      = text;
-    omq_ref_run(tb_mem, job.desc_addr, ring, job.slot, u_host.ring_cmpl[ring], CAPS, exp_data,
-                exp_mask, dontcare, job.status, job.rows_out);
+    omq_ref_run(tb_mem, job.desc_addr, ring, job.slot, u_host.ring_cmpl[ring], model_caps,
+                exp_data, exp_mask, dontcare, job.status, job.rows_out);
     u_host.ring_tail[ring] = (u_host.ring_tail[ring] + 1) & 16'hffff;
     jobs.push_back(job);
   endfunction
@@ -564,6 +565,7 @@ module tb_top;
   `include "tb_top_tests.svh"
   `include "tb_top_sort_tests.svh"
   `include "tb_top_part_tests.svh"
+  `include "tb_top_like_tests.svh"
 
   // ==========================================================================
   // Test selection
@@ -636,6 +638,7 @@ module tb_top;
       "groupby_rate_8k":      test_groupby_rate("8k", 8000);
       default:
       if (part_test_known(test_name)) test_part_named(test_name);
+      else if (like_test_known(test_name)) test_like_named(test_name);
       else test_sort_named(test_name);
     endcase
 
