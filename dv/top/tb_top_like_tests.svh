@@ -150,6 +150,7 @@ task automatic test_like_beat();
       like_add("xyz");
       like_add({like_fill(13), "xyz"});
       like_add({like_fill(29), "xyz"});
+      like_pattern(patterns[k]);
       like_post($sformatf("beat shift %0d %s", shift, patterns[k]), OMQ_CMP_LIKE);
     end
 
@@ -164,6 +165,7 @@ task automatic test_like_beat();
       like_add(text);
     end
     foreach (patterns[k]) begin
+      like_pattern(patterns[k]);
       like_post($sformatf("width %0d %s", width, patterns[k]), OMQ_CMP_LIKE);
     end
     like_pattern("%z");
@@ -409,19 +411,21 @@ task automatic test_like_tree();
 
       // Leaves: LIKE first or second, a comparison, and for shapes 8 and 9
       // a null test
-      spec.nleaves = shape < 8 ? 2 : 3;
-      spec.leaf_col[shape%2] = like_col;
-      spec.leaf_op[shape%2]  = shape % 4 < 2 ? OMQ_CMP_LIKE : OMQ_CMP_ILIKE;
-      spec.leaf_col[1-shape%2] = other;
-      spec.leaf_op[1-shape%2]  = $urandom % 7;
-      spec.leaf_col[2] = third;
-      spec.leaf_op[2]  = shape == 8 ? OMQ_CMP_IS_NULL : OMQ_CMP_NOT_NULL;
+      spec.nleaves                = shape < 8 ? 2 : 3;
+      spec.leaf_col[shape%2]      = like_col;
+      spec.leaf_op[shape%2]       = like_col % 2 ? OMQ_CMP_ILIKE : OMQ_CMP_LIKE;
+      spec.leaf_col[1-shape%2]    = other;
+      spec.leaf_op[1-shape%2]     = $urandom % 7;
+      spec.leaf_col[2]            = third;
+      spec.leaf_op[2]             = shape == 8 ? OMQ_CMP_IS_NULL : OMQ_CMP_NOT_NULL;
 
-      // Tree: node 0 joins leaves 0 and 1, node 1 joins node 0 and leaf 2
-      spec.node_op[0]    = shape % 2 == 0 ? 0 : 1;
+      // Tree: node 0 joins leaves 0 and 1 under AND (shapes 0 to 3) or OR
+      // with NOT nowhere, on the left, on the right or on the root, and
+      // node 1 joins node 0 and leaf 2
+      spec.node_op[0]    = shape / 4 == 1 ? 1 : 0;
       spec.node_left[0]  = 8'h00 | (shape % 4 == 1 ? 8'h80 : 8'h00);
       spec.node_right[0] = 8'h01 | (shape % 4 == 2 ? 8'h80 : 8'h00);
-      spec.node_op[1]    = shape % 2 == 0 ? 1 : 0;
+      spec.node_op[1]    = shape == 8 ? 1 : 0;
       spec.node_left[1]  = OMQ_REF_NODE_BASE;
       spec.node_right[1] = 8'h02 | (shape == 9 ? 8'h80 : 8'h00);
       spec.root          = (spec.nleaves == 2 ? OMQ_REF_NODE_BASE : OMQ_REF_NODE_BASE + 1) |
