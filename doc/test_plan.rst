@@ -288,48 +288,50 @@ The LIKE tests are listed below. Each job is checked against the model,
 which expects LIKE in the build (CAPS bit 4), so a build without LIKE fails
 every LIKE job with UNSUPPORTED instead of skipping it.
 
-============== ============================================================
-Test           Content
-============== ============================================================
-like_beat      A filler row of 0 to 17 bytes ahead of rows that place a
-               match at every byte position, so that matches start and end
-               in every slot of a 16-byte transfer, under seven patterns
-               with % and _. Rows of 16, 32 and 48 bytes that end on a
-               transfer boundary, and literal patterns of 15 to 17 bytes.
-like_patterns  The empty pattern, only %, %% runs, _ at either end, class
-               3 bytes, 64-byte patterns (literal, with _, between %),
-               lengths 65, 128 and 255 (PATTERN_LONG) and 64, over empty,
-               null (with and without bytes), 1 KiB and 64-byte strings and
-               a row whose offsets go down. Jobs of only empty and null rows
-               and of no rows.
-like_long      1 KiB strings with a needle at the start, the end and a
-               random place (upper case for ILIKE), against suffix, prefix,
-               infix, _ and % patterns, with offset[0] off the 128-byte
-               boundary
-like_ilike     Every byte as a row alone and between two letters, against
-               one-byte patterns of 0x40, 0x41, 0x5A, 0x5B, 0x60, 0x61,
-               0x7A, 0x7B, 0x00, 0x20, 0x7F and bytes from 0x80 to 0xFF
-               (0xC1 and 0xE1 included), with LIKE and ILIKE, and
-               mixed-case words
-like_tree      The LIKE column at each of the eight positions, beside a
-               comparison leaf and a null test, under AND and OR with NOT
-               on either edge or the root, 30 percent nulls in every column
-like_random_*  Random LIKE jobs on the four rings with stalls, out-of-order
-               returns and latencies of 1 to 250 cycles: strings of 0 to
-               300 bytes over three byte sets, patterns taken from the
-               strings, offsets that go down, projected numeric columns
-like_abort     Abort of a long LIKE scan at a random cycle, then a LIKE job
-               on another ring, and in like_rderr and like_reset: SLVERR
-               and DECERR on the string bytes and on the offsets, and
-               reset in mid-scan, each followed by a LIKE job
-like_rate_8,   One string column of constant 8-byte (65,536 rows) or
-like_rate_100  100-byte (8,192 rows) strings, no nulls, 200-cycle memory
-               with 5 percent stalls. The rate is the number of bytes on
-               the string stream (rd_str_byte slots) over 16 times the
-               cycles from its first transfer to its last. The test fails
-               below 0.90 (Microarchitecture, section 5.3.6) and when the
-               byte count differs from the column's bytes.
-============== ============================================================
+================= ============================================================
+Test              Content
+================= ============================================================
+like_beat         A filler row of 0 to 17 bytes ahead of rows that place a
+                  match at every byte position, so that matches start and end
+                  in every slot of a 16-byte transfer, under seven patterns
+                  with % and _. Rows of 16, 32 and 48 bytes that end on a
+                  transfer boundary, and literal patterns of 15 to 17 bytes.
+like_patterns     The empty pattern, only %, %% runs, _ at either end, class
+                  3 bytes, 64-byte patterns (literal, with _, between %),
+                  lengths 65, 128 and 255 (PATTERN_LONG) and 64, over empty,
+                  null (with and without bytes), 1 KiB and 64-byte strings.
+                  Jobs of only empty and null rows and of no rows.
+like_offsets_down Rows whose end offset lies below their start, and the rows
+                  after them, which start below the largest offset so far,
+                  under seven patterns
+like_long         1 KiB strings with a needle at the start, the end and a
+                  random place (upper case for ILIKE), against suffix, prefix,
+                  infix, _ and % patterns, with offset[0] off the 128-byte
+                  boundary
+like_ilike        Every byte as a row alone and between two letters, against
+                  one-byte patterns of 0x40, 0x41, 0x5A, 0x5B, 0x60, 0x61,
+                  0x7A, 0x7B, 0x00, 0x20, 0x7F and bytes from 0x80 to 0xFF
+                  (0xC1 and 0xE1 included), with LIKE and ILIKE, and
+                  mixed-case words
+like_tree         The LIKE column at each of the eight positions, beside a
+                  comparison leaf and a null test, under AND and OR with NOT
+                  on either edge or the root, 30 percent nulls in every column
+like_random_*     Random LIKE jobs on the four rings with stalls, out-of-order
+                  returns and latencies of 1 to 250 cycles: strings of 0 to
+                  300 bytes over three byte sets, patterns taken from the
+                  strings, projected numeric columns
+like_abort        Abort of a long LIKE scan at a random cycle, then a LIKE job
+                  on another ring, and in like_rderr and like_reset: SLVERR
+                  and DECERR on the string bytes and on the offsets, and
+                  reset in mid-scan, each followed by a LIKE job
+like_rate_8,      One string column of constant 8-byte (65,536 rows) or
+like_rate_100     100-byte (8,192 rows) strings, no nulls, 200-cycle memory
+                  with 5 percent stalls. The rate is the number of bytes on
+                  the string stream (rd_str_byte slots) over 16 times the
+                  cycles from its first transfer to its last. The test fails
+                  below 0.90 (Microarchitecture, section 5.3.6) and when the
+                  byte count differs from the column's bytes.
+================= ============================================================
 
 The cover points of the string stream below are counted from the rd_str
 signals of omq_top (Microarchitecture, section 4.5). A test named beside a
@@ -339,10 +341,8 @@ built by construction and are not counted.
 ======================================================== ===================
 Cover point                                              Tests
 ======================================================== ===================
-A row ends on its byte in slot 15                        like_beat,
-                                                         like_patterns
-A row starts in slot 0 after a row that ended in slot 15 like_beat,
-                                                         like_patterns
+A row ends on its byte in slot 15                        like_beat
+A row starts in slot 0 after a row that ended in slot 15 like_beat
 Four row ends in one transfer                            like_patterns,
                                                          like_ilike
 A null row, and an empty row                             like_patterns,

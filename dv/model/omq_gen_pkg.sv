@@ -20,6 +20,7 @@ package omq_gen_pkg;
     int unsigned     exact_cap_pct;
     int unsigned     not_pct;
     bit              allow_like;
+    int unsigned     down_pct;
     bit              junk;
     longint unsigned win_base;
     longint unsigned win_bytes;
@@ -128,6 +129,7 @@ package omq_gen_pkg;
     knobs.exact_cap_pct = 15;
     knobs.not_pct       = 25;
     knobs.allow_like    = 1'b0;
+    knobs.down_pct      = 0;
     knobs.junk          = 1'b1;
     knobs.win_base      = 64'h0000_0001_0000_0000;
     knobs.win_bytes     = 64'h0000_0000_4000_0000;
@@ -954,7 +956,8 @@ package omq_gen_pkg;
 
   // Random FILTER spec with one LIKE or ILIKE leaf on a STRING column at
   // like_col (random when 8 or more). Other leaves on that column test
-  // for null.
+  // for null. knobs.down_pct of the rows of some jobs have offsets that go
+  // down.
   function automatic void omq_gen_like_spec(input omq_gen_knobs_t knobs, input int unsigned like_col,
                                             output omq_gen_spec_t spec);
     omq_gen_knobs_t plain = knobs;
@@ -1011,7 +1014,7 @@ package omq_gen_pkg;
       end
     endcase
     spec.str_bytes    = $urandom % 3;
-    spec.str_down_pct = omq_gen_chance(15) ? 5 : 0;
+    spec.str_down_pct = omq_gen_chance(15) ? knobs.down_pct : 0;
     spec.pat_derive   = omq_gen_chance(80);
   endfunction
 

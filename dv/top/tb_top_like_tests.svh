@@ -230,8 +230,6 @@ function automatic void like_special_rows();
   like_add({"needle", kib});
   like_add(kib, 1'b1);
   like_add("");
-  like_add_down(3);
-  like_add("abc");
 endfunction
 
 task automatic test_like_patterns();
@@ -294,7 +292,7 @@ task automatic test_like_patterns();
   like_pattern("%");
   like_post_both("no rows");
   flush_batch("like empty rows", 1'b1);
-  like_cover("like patterns", 1'b1, 1'b1);
+  like_cover("like patterns", 1'b0, 1'b1);
 endtask
 
 // 1 KiB strings, with needles near both ends and across transfers
@@ -328,6 +326,40 @@ task automatic test_like_long();
     like_post_both("long percents");
   end
   flush_batch("like long", 1'b1);
+endtask
+
+// ==========================================================================
+// Offsets that go down
+// ==========================================================================
+
+// A row whose end offset is below its start is empty, and the next row
+// holds the bytes from its own start offset, which can lie below the
+// largest offset so far and take in bytes of earlier rows
+task automatic test_like_offsets_down();
+  string patterns[] = '{"abc", "a%", "%c", "___", "%b%", "", "%"};
+  like_bring_up();
+  like_rows_clear();
+  like_add("xyzxyz");
+  like_add_down(3);
+  like_add("abc");
+  like_add("ab");
+  like_add_down(2);
+  like_add("c");
+  like_add("");
+  like_add_down(40);
+  like_add("abc");
+  like_add("abcabc", 1'b1);
+  like_add_down(1);
+  like_add_down(1);
+  like_add("bc");
+  like_add("abcdefghijklmnopqrstuvwxyz");
+  like_add_down(20);
+  like_add("");
+  foreach (patterns[k]) begin
+    like_pattern(patterns[k]);
+    like_post_both($sformatf("offsets down '%s'", patterns[k]));
+  end
+  flush_batch("like offsets down", 1'b1);
 endtask
 
 // ==========================================================================
@@ -730,7 +762,8 @@ endtask
 function automatic bit like_test_known(input string name);
   case (name)
     "like_beat", "like_patterns", "like_long", "like_ilike", "like_tree", "like_random",
-    "like_abort", "like_rderr", "like_reset", "like_rate_8", "like_rate_100":
+    "like_abort", "like_rderr", "like_reset", "like_rate_8", "like_rate_100",
+    "like_offsets_down":
     return 1'b1;
     default: return 1'b0;
   endcase
@@ -749,6 +782,7 @@ task automatic test_like_named(input string name);
     "like_reset":    test_like_reset();
     "like_rate_8":   test_like_rate("8", 8);
     "like_rate_100": test_like_rate("100", 100);
+    "like_offsets_down": test_like_offsets_down();
     default:         tb_error({"unknown test ", name});
   endcase
 endtask

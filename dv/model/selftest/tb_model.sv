@@ -531,6 +531,7 @@ module tb_model;
     omq_mem_t    mem_out;
     void'($value$plusargs("JOBS=%d", jobs));
     void'($system({"rm -rf ", dump_dir, " && mkdir -p ", dump_dir}));
+    knobs.down_pct = 5;
     for (int unsigned n = 0; n < jobs; n++) begin
       fresh(run);
       omq_gen_like_filter(run.mem, run.used, knobs, DESC, run.info);
