@@ -793,10 +793,11 @@ package omq_ref_pkg;
       OMQ_CMP_BETWEEN:
         foreach (result[r]) result[r] = key_a <= keys[r] && keys[r] <= key_b ? OMQ_T : OMQ_F;
       default: begin
+        longint unsigned first = offsets[0];
         foreach (result[r]) begin
           byte unsigned    text[];
-          longint unsigned first = offsets[r];
-          longint unsigned last  = offsets[r+1];
+          longint unsigned last = offsets[r+1];
+          if (offsets[r] > first) first = offsets[r];
           text = new[last > first ? last - first : 0];
           for (int i = 0; i < text.size(); i++) text[i] = strings[first+i];
           result[r] = omq_ref_like(text, job, oper == OMQ_CMP_ILIKE) ? OMQ_T : OMQ_F;

@@ -97,10 +97,11 @@ def eval_leaf(job, leaf, columns):
         fold = oper == ILIKE
         regex = like_regex(job, fold)
         offsets = col["values"].astype(np.int64)
+        starts = np.maximum.accumulate(offsets[:-1])
         text = col["strings"]
         hit = np.zeros(len(null), dtype=bool)
         for row in range(len(null)):
-            chunk = text[offsets[row]:offsets[row + 1]]
+            chunk = text[starts[row]:offsets[row + 1]]
             if fold:
                 chunk = chunk.lower()
             hit[row] = regex.fullmatch(chunk) is not None

@@ -332,6 +332,34 @@ module tb_model;
     return omq_ref_like(bytes, job, fold);
   endfunction
 
+  // LIKE verdicts of rows over fixed offsets that go down, as T, F and U
+  function automatic string like_rows(input string pattern);
+    omq_job_t        job;
+    longint          keys[];
+    bit              nulls[];
+    longint unsigned offsets[];
+    byte unsigned    strings[];
+    byte unsigned    result[];
+    string           text = "";
+    string           bytes = "abcXYZdefg";
+    offsets = '{0, 3, 1, 6, 8, 5, 7, 10};
+    strings = new[bytes.len()];
+    foreach (strings[i]) strings[i] = bytes[i];
+    keys  = new[offsets.size() - 1];
+    nulls = new[offsets.size() - 1];
+    job.leaf_col[0] = 0;
+    job.leaf_op[0]  = OMQ_CMP_LIKE;
+    job.pat_len     = pattern.len();
+    for (int i = 0; i < pattern.len(); i++) begin
+      job.pat[i]       = pattern[i];
+      job.pat_class[i] = pattern[i] == "%" ? OMQ_PAT_ANY_SEQ :
+                         pattern[i] == "_" ? OMQ_PAT_ANY_ONE : OMQ_PAT_LITERAL;
+    end
+    omq_ref_eval_leaf(job, 0, keys.size(), keys, nulls, offsets, strings, result);
+    foreach (result[r]) text = {text, result[r] == OMQ_T ? "T" : result[r] == OMQ_F ? "F" : "U"};
+    return text;
+  endfunction
+
   task automatic test_like();
     check(like_case("a%b", "020", "axxb", 0), "like a%b axxb");
     check(like_case("a%b", "020", "ab", 0), "like a%b ab");
@@ -358,6 +386,14 @@ module tb_model;
     check(like_case("Z@", "00", "z@", 1), "ilike Z folds, @ stays");
     check(!like_case("@", "0", "`", 1), "ilike 0x40 against 0x60");
     check(!like_case("z", "0", "Z", 0), "like z against Z");
+
+    // Rows abc, -, XYZ, de, -, -, fg: a row starts at the largest offset so far
+    check(like_rows("abc") == "TFFFFFF", {"offsets down abc: ", like_rows("abc")});
+    check(like_rows("XYZ") == "FFTFFFF", {"offsets down XYZ: ", like_rows("XYZ")});
+    check(like_rows("fg") == "FFFFFFT", {"offsets down fg: ", like_rows("fg")});
+    check(like_rows("") == "FTFFTTF", {"offsets down empty: ", like_rows("")});
+    check(like_rows("__") == "FFFTFFT", {"offsets down __: ", like_rows("__")});
+    check(like_rows("%") == "TTTTTTT", {"offsets down %: ", like_rows("%")});
   endtask
 
   // ==========================================================================
