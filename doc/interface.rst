@@ -385,8 +385,9 @@ Offset Bytes Field          Description
 Every address in the column table that is used must be 128-byte aligned.
 VALUES is used for every column below NCOLS, NULLS when NULLABLE is set,
 OUT_VALUES and OUT_NULLS when PROJECT is set, and the string bytes address
-when a LIKE or ILIKE leaf names the column. A string offset that is lower
-than the one before it gives an empty string.
+when a LIKE or ILIKE leaf names the column. String offsets can go down, and
+a row then starts at the largest offset so far and can be empty (section
+6.1).
 
 5.4 Predicate
 -------------
@@ -478,8 +479,11 @@ Code Type       Bytes Description
 5    DECIMAL64  8     Signed unscaled value; the scale is in COL_SCALE
 6    DOUBLE     8     IEEE 754 binary64
 7    STRING     var   Offsets array of ROWS + 1 uint32 values relative to the
-                      string bytes address; row r holds bytes offset[r] to
-                      offset[r + 1] - 1
+                      string bytes address. Row r holds the bytes from the
+                      largest of offset[0] through offset[r] up to
+                      offset[r + 1] - 1, and it is empty when offset[r + 1]
+                      is not above that start. With ascending offsets, row r
+                      holds bytes offset[r] to offset[r + 1] - 1.
 ==== ========== ===== =========================================================
 
 A validity bitmap holds one bit per row, bit r mod 8 of byte r / 8, set when

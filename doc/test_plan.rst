@@ -302,8 +302,8 @@ like_patterns     The empty pattern, only %, %% runs, _ at either end, class
                   null (with and without bytes), 1 KiB and 64-byte strings.
                   Jobs of only empty and null rows and of no rows.
 like_offsets_down Rows whose end offset lies below their start, and the rows
-                  after them, which start below the largest offset so far,
-                  under seven patterns
+                  after them, whose own start offset lies below the largest
+                  offset so far, under seven patterns
 like_long         1 KiB strings with a needle at the start, the end and a
                   random place (upper case for ILIKE), against suffix, prefix,
                   infix, _ and % patterns, with offset[0] off the 128-byte

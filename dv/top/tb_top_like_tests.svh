@@ -332,9 +332,9 @@ endtask
 // Offsets that go down
 // ==========================================================================
 
-// A row whose end offset is below its start is empty, and the next row
-// holds the bytes from its own start offset, which can lie below the
-// largest offset so far and take in bytes of earlier rows
+// A row whose end offset is below its start is empty. The rows after it
+// start at the largest offset so far, not at their own lower offset, so
+// they hold none of the bytes of earlier rows.
 task automatic test_like_offsets_down();
   string patterns[] = '{"abc", "a%", "%c", "___", "%b%", "", "%"};
   like_bring_up();
