@@ -410,6 +410,7 @@ module tb_top;
   omq_region_t    dontcare  [$];
   omq_region_t    used      [$];
   omq_gen_knobs_t knobs;
+  bit [31:0]      model_caps = CAPS;
 
   typedef struct {
     int              ring;
@@ -455,8 +456,8 @@ module tb_top;
     job.slot      = u_host.ring_slot(ring, job.index);
     job.desc_addr = u_host.desc_addr(ring, job.index);
     job.text      = text;
-    omq_ref_run(tb_mem, job.desc_addr, ring, job.slot, u_host.ring_cmpl[ring], CAPS, exp_data,
-                exp_mask, dontcare, job.status, job.rows_out);
+    omq_ref_run(tb_mem, job.desc_addr, ring, job.slot, u_host.ring_cmpl[ring], model_caps,
+                exp_data, exp_mask, dontcare, job.status, job.rows_out);
     u_host.ring_tail[ring] = (u_host.ring_tail[ring] + 1) & 16'hffff;
     jobs.push_back(job);
   endfunction
@@ -566,6 +567,7 @@ module tb_top;
   `include "tb_top_part_tests.svh"
   `include "tb_top_pwr_tests.svh"
   `include "tb_top_like_tests.svh"
+  `include "tb_top_like_dir_tests.svh"
 
   // ==========================================================================
   // Test selection
@@ -638,11 +640,12 @@ module tb_top;
       "groupby_rate_8k":      test_groupby_rate("8k", 8000);
       "like_smoke":           test_like_smoke();
       "like_lag":             test_like_lag();
-      "like_random":          test_like_random();
+      "like_rings":           test_like_rings();
       "like_groupby_restart": test_like_groupby_restart();
       default:
       if (part_test_known(test_name)) test_part_named(test_name);
       else if (pwr_test_known(test_name)) test_pwr_named(test_name);
+      else if (like_test_known(test_name)) test_like_named(test_name);
       else test_sort_named(test_name);
     endcase
 

@@ -1,475 +1,788 @@
 // ============================================================================
-// tb_top_like_tests.svh : LIKE and ILIKE filter tests of tb_top
+// tb_top_like_tests.svh : LIKE and ILIKE tests of omq_top
 // ============================================================================
 
 // ==========================================================================
-// Hand-worked LIKE jobs
+// Setup
 // ==========================================================================
 
-// One nullable STRING column and one INT32 column, the STRING column first
-// unless str_col is 1. Each leaf names one of the two columns. The FILTER
-// jobs of like_smoke give the rows they must select as a mask worked out by
-// hand from the Interface Specification (sections 5.5 and 6.4) and checked
-// against Python's re module.
+// The model expects LIKE in the build, so a build without it fails every
+// LIKE job with UNSUPPORTED rather than passing them unchecked
+task automatic like_bring_up(input int unsigned log2 = 5);
+  bit [31:0] caps;
+  bring_up(log2);
+  model_caps = CAPS | (32'h1 << OMQ_CAPS_LIKE);
+  u_host.read32(OMQ_REG_CAPS, caps);
+  if (!caps[OMQ_CAPS_LIKE]) tb_error($sformatf("CAPS reads 0x%08h: LIKE is not in this build", caps));
+  expect_clear();
+  mem_clear_data();
+  jobs.delete();
+  head_seen = 0;
+endtask
 
-typedef struct {
-  string           name;
-  byte unsigned    opcode;
-  int unsigned     str_col;
-  byte unsigned    oper;
-  string           pattern;
-  int              pat_len;
-  byte unsigned    pat_class[64];
-  int unsigned     nleaves;
-  bit              leaf_numeric[2];
-  byte unsigned    leaf_op[2];
-  longint unsigned leaf_const[2];
-  int unsigned     nnodes;
-  byte unsigned    node_op;
-  byte unsigned    node_left;
-  byte unsigned    node_right;
-  byte unsigned    root;
-  byte unsigned    status;
-} like_job_t;
+// ==========================================================================
+// Rows and patterns of directed jobs
+// ==========================================================================
 
-typedef struct {
-  int unsigned     rows;
-  longint unsigned offsets_addr;
-  longint unsigned bytes_addr;
-  longint unsigned nulls_addr;
-  longint unsigned values_addr;
-} like_cols_t;
+longint unsigned like_offsets [$];
+byte unsigned    like_bytes   [$];
+bit              like_nulls   [$];
+byte unsigned    like_pat     [$];
+byte unsigned    like_cls     [$];
 
-// Strings, null flags and INT32 values placed in tb_mem
-function automatic void like_put_columns(input byte unsigned text[$], input int unsigned ends[$],
-                                         input bit nulls[$], input int values[$],
-                                         output like_cols_t cols);
+// offset[0] is base, with base bytes of filler below it
+function automatic void like_rows_clear(input int unsigned base = 0);
+  like_offsets.delete();
+  like_bytes.delete();
+  like_nulls.delete();
+  repeat (base) like_bytes.push_back("q");
+  like_offsets.push_back(base);
+endfunction
+
+function automatic void like_add(input string text, input bit is_null = 1'b0);
+  for (int i = 0; i < text.len(); i++) like_bytes.push_back(text[i]);
+  like_offsets.push_back(like_bytes.size());
+  like_nulls.push_back(is_null);
+endfunction
+
+function automatic void like_add_bytes(input byte unsigned data[$], input bit is_null = 1'b0);
+  foreach (data[i]) like_bytes.push_back(data[i]);
+  like_offsets.push_back(like_bytes.size());
+  like_nulls.push_back(is_null);
+endfunction
+
+// A row whose offset[r + 1] is below offset[r] by drop bytes
+function automatic void like_add_down(input int unsigned drop);
+  longint unsigned last = like_offsets[$];
+  like_offsets.push_back(last > drop ? last - drop : 0);
+  like_nulls.push_back(1'b0);
+endfunction
+
+function automatic string like_fill(input int unsigned count, input byte unsigned c = "a");
+  string text = "";
+  repeat (count) text = {text, string'(c)};
+  return text;
+endfunction
+
+// % and _ are wildcards, every other character a literal byte
+function automatic void like_pattern(input string text);
+  like_pat.delete();
+  like_cls.delete();
+  for (int i = 0; i < text.len(); i++) begin
+    like_pat.push_back(text[i]);
+    like_cls.push_back(text[i] == "%" ? OMQ_PAT_ANY_SEQ :
+                       text[i] == "_" ? OMQ_PAT_ANY_ONE : OMQ_PAT_LITERAL);
+  end
+endfunction
+
+// Pattern with the class of each byte given as a digit
+function automatic void like_pattern_classes(input string text, input string classes);
+  like_pat.delete();
+  like_cls.delete();
+  for (int i = 0; i < text.len(); i++) begin
+    like_pat.push_back(text[i]);
+    like_cls.push_back(classes[i] - "0");
+  end
+endfunction
+
+// FILTER job over the rows above with one LIKE or ILIKE leaf on column
+// like_col of ncols. The other columns are nullable INT32 and projected.
+// length overrides the pattern length field when not negative.
+task automatic like_post(input string tag, input byte unsigned oper, input int unsigned like_col = 0,
+                         input int unsigned ncols = 1, input int length = -1);
+  omq_gen_spec_t   spec;
+  omq_gen_info_t   info;
   longint unsigned offsets[];
-  longint unsigned column [];
-  byte unsigned    bytes  [];
-  byte unsigned    bitmap [];
-  cols.rows  = ends.size();
-  offsets    = new[cols.rows + 1];
-  column     = new[cols.rows];
-  bytes      = new[text.size() == 0 ? 1 : text.size()];
-  bitmap     = new[(cols.rows + 7) / 8];
-  offsets[0] = 0;
-  foreach (ends[r]) offsets[r+1] = ends[r];
-  foreach (text[i]) bytes[i] = text[i];
-  foreach (bitmap[i]) bitmap[i] = 8'hff;
-  foreach (nulls[r]) if (nulls[r]) bitmap[r/8][r%8] = 1'b0;
-  foreach (values[r]) column[r] = 64'(unsigned'(values[r]));
+  byte unsigned    strings[];
+  byte unsigned    bitmap[];
+  int unsigned     rows = like_nulls.size();
 
-  cols.offsets_addr = omq_gen_alloc(used, knobs, 4 * (cols.rows + 1));
-  cols.bytes_addr   = omq_gen_alloc(used, knobs, bytes.size());
-  cols.nulls_addr   = omq_gen_alloc(used, knobs, bitmap.size());
-  cols.values_addr  = omq_gen_alloc(used, knobs, 4 * cols.rows);
-  omq_mem_write_values(tb_mem, cols.offsets_addr, cols.rows + 1, 4, offsets);
-  omq_mem_write_bytes(tb_mem, cols.bytes_addr, bytes.size(), bytes);
-  omq_mem_write_bytes(tb_mem, cols.nulls_addr, bitmap.size(), bitmap);
-  omq_mem_write_values(tb_mem, cols.values_addr, cols.rows, 4, column);
-endfunction
-
-// Pattern with % and _ as wildcards and every other byte a literal
-function automatic void like_pattern(ref like_job_t job, input string pattern);
-  job.pattern = pattern;
-  job.pat_len = pattern.len();
-  for (int i = 0; i < 64; i++) job.pat_class[i] = OMQ_PAT_LITERAL;
-  for (int i = 0; i < pattern.len(); i++) begin
-    if (pattern[i] == "%") job.pat_class[i] = OMQ_PAT_ANY_SEQ;
-    if (pattern[i] == "_") job.pat_class[i] = OMQ_PAT_ANY_ONE;
-  end
-endfunction
-
-// One pattern leaf on the STRING column, as root
-function automatic like_job_t like_single(input string name, input byte unsigned oper,
-                                          input string pattern);
-  like_job_t job;
-  job.name            = name;
-  job.opcode          = OMQ_OP_FILTER;
-  job.str_col         = 0;
-  job.oper            = oper;
-  job.nleaves         = 1;
-  job.leaf_numeric[0] = 1'b0;
-  job.leaf_op[0]      = oper;
-  job.nnodes          = 0;
-  job.root            = 0;
-  job.status          = OMQ_ST_OK;
-  like_pattern(job, pattern);
-  return job;
-endfunction
-
-// A leaf 0 on the INT32 column and the pattern leaf 1, under one node
-function automatic like_job_t like_pair(
-    input string name, input byte unsigned oper, input string pattern, input byte unsigned num_op,
-    input longint unsigned num_const, input byte unsigned node_op, input byte unsigned left,
-    input byte unsigned right, input byte unsigned root);
-  like_job_t job;
-  job                 = like_single(name, oper, pattern);
-  job.nleaves         = 2;
-  job.leaf_numeric[0] = 1'b1;
-  job.leaf_op[0]      = num_op;
-  job.leaf_const[0]   = num_const;
-  job.leaf_numeric[1] = 1'b0;
-  job.leaf_op[1]      = oper;
-  job.nnodes          = 1;
-  job.node_op         = node_op;
-  job.node_left       = left;
-  job.node_right      = right;
-  job.root            = root;
-  return job;
-endfunction
-
-// Descriptor and job block at the tail slot of ring 0. A GROUPBY keys on
-// the INT32 column with COUNT(*) and gets the scratch area of a restart.
-function automatic longint unsigned like_post(input like_job_t job, input like_cols_t cols);
-  longint unsigned job_addr;
-  longint unsigned out_addr;
-  longint unsigned out_bytes;
-  longint unsigned desc_addr;
-  longint unsigned scratch_size;
-  byte unsigned    block        [];
-  omq_desc_t       desc;
-  int unsigned     like_sec;
-  int unsigned     str_sec;
-  int unsigned     num_sec;
-  int unsigned     num_col;
-  int unsigned     last_sec;
-
-  num_col   = 1 - job.str_col;
-  last_sec  = job.opcode == OMQ_OP_GROUPBY ? OMQ_SEC_OPER : OMQ_SEC_LIKE;
-  out_bytes = (job.opcode == OMQ_OP_GROUPBY ? 64 : 4) * cols.rows;
-  job_addr  = omq_gen_alloc(used, knobs, OMQ_JOB_MAX_BYTES);
-  out_addr  = omq_gen_alloc(used, knobs, out_bytes);
-  omq_gen_fill_random(tb_mem, out_addr, out_bytes + 128);
-  block = new[32 * (last_sec + 1)];
-  foreach (block[i]) block[i] = 8'd0;
-
-  // Header
-  block[OMQ_HDR_NCOLS]   = 2;
-  block[OMQ_HDR_NLEAVES] = 8'(job.nleaves);
-  block[OMQ_HDR_NNODES]  = 8'(job.nnodes);
-  block[OMQ_HDR_ROOT]    = job.root;
-  omq_gen_put(block, OMQ_HDR_CAPACITY, 4, 32'hffff_ffff);
-  omq_gen_put(block, OMQ_HDR_OUT_ADDR, 8, out_addr);
-  block[OMQ_HDR_COL_TYPE+job.str_col] = OMQ_TYPE_STRING | 8'h10;
-  block[OMQ_HDR_COL_TYPE+num_col]     = OMQ_TYPE_INT32;
-
-  // Columns
-  str_sec = (OMQ_SEC_COL0 + job.str_col) * OMQ_SECTION_BYTES;
-  num_sec = (OMQ_SEC_COL0 + num_col) * OMQ_SECTION_BYTES;
-  omq_gen_put(block, str_sec + OMQ_COL_VALUES, 8, cols.offsets_addr);
-  omq_gen_put(block, str_sec + OMQ_COL_NULLS, 8, cols.nulls_addr);
-  omq_gen_put(block, str_sec + OMQ_COL_STR_BYTES, 8, cols.bytes_addr);
-  omq_gen_put(block, num_sec + OMQ_COL_VALUES, 8, cols.values_addr);
-
-  // Leaves and node
-  for (int l = 0; l < job.nleaves; l++) begin
-    int unsigned sec = (OMQ_SEC_LEAF0 + l) * OMQ_SECTION_BYTES;
-    block[sec+OMQ_LEAF_COLUMN] = 8'(job.leaf_numeric[l] ? num_col : job.str_col);
-    block[sec+OMQ_LEAF_OPER]   = job.leaf_op[l];
-    omq_gen_put(block, sec + OMQ_LEAF_CONST_A, 8, job.leaf_const[l]);
-  end
-  if (job.nnodes > 0) begin
-    block[OMQ_SEC_NODE0*OMQ_SECTION_BYTES+OMQ_NODE_OPER]  = job.node_op;
-    block[OMQ_SEC_NODE0*OMQ_SECTION_BYTES+OMQ_NODE_LEFT]  = job.node_left;
-    block[OMQ_SEC_NODE0*OMQ_SECTION_BYTES+OMQ_NODE_RIGHT] = job.node_right;
+  omq_gen_plain_spec(rows, ncols, OMQ_TYPE_INT32, 1'b1, 1'b1, spec);
+  spec.type_code[like_col] = OMQ_TYPE_STRING;
+  spec.project[like_col]   = 1'b0;
+  spec.leaf_col[0]         = like_col;
+  spec.leaf_op[0]          = oper;
+  spec.pat_len             = length >= 0 ? length : like_pat.size();
+  for (int i = 0; i < 64; i++) begin
+    spec.pat[i]       = i < like_pat.size() ? like_pat[i] : 8'($urandom);
+    spec.pat_class[i] = i < like_cls.size() ? like_cls[i] : 8'($urandom % 4);
   end
 
-  // Pattern
-  like_sec = OMQ_SEC_LIKE * OMQ_SECTION_BYTES;
-  block[like_sec+OMQ_LIKE_LENGTH] = 8'(job.pat_len);
-  for (int i = 0; i < job.pattern.len() && i < 64; i++) begin
-    block[OMQ_SEC_PATTERN0*OMQ_SECTION_BYTES+i] = job.pattern[i];
-    block[like_sec+OMQ_LIKE_CLASSES+i/4] |= job.pat_class[i] << (2 * (i % 4));
-  end
+  offsets = new[rows + 1];
+  foreach (offsets[r]) offsets[r] = like_offsets[r];
+  strings = new[like_bytes.size()];
+  foreach (strings[i]) strings[i] = like_bytes[i];
+  omq_gen_place(tb_mem, used, knobs, next_desc(0), spec, 1'b1, offsets, strings, info);
 
-  // Group-by operator and scratch area
-  desc.scratch_addr = 0;
-  desc.scratch_size = 0;
-  if (job.opcode == OMQ_OP_GROUPBY) begin
-    block[OMQ_SEC_OPER*OMQ_SECTION_BYTES+OMQ_OPER_KEYS]  = 1;
-    block[OMQ_SEC_OPER*OMQ_SECTION_BYTES+OMQ_OPER_NAGGS] = 1;
-    block[OMQ_SEC_OPER*OMQ_SECTION_BYTES+OMQ_OPER_AGG0]  = 0;
-    scratch_size      = 64 * cols.rows + 8192;
-    desc.scratch_addr = omq_gen_alloc(used, knobs, scratch_size);
-    desc.scratch_size = scratch_size;
-  end
-  omq_mem_write_bytes(tb_mem, job_addr, block.size(), block);
+  // Exact nulls of the string column
+  bitmap = new[(rows + 7) / 8];
+  foreach (bitmap[i]) bitmap[i] = 8'($urandom);
+  foreach (like_nulls[r]) bitmap[r/8][r%8] = !like_nulls[r];
+  omq_mem_write_bytes(tb_mem, info.nulls_addr[like_col], bitmap.size(), bitmap);
 
-  // Descriptor
-  desc_addr     = next_desc(0);
-  desc.opcode   = job.opcode;
-  desc.flags    = 0;
-  desc.job_len  = block.size();
-  desc.job_addr = job_addr;
-  desc.rows_a   = cols.rows;
-  desc.rows_b   = 0;
-  desc.user_tag = omq_gen_rand64();
-  omq_gen_write_desc(tb_mem, desc_addr, desc);
-  return out_addr;
-endfunction
-
-// Runs one job and compares its record and selection vector with the rows
-// that the expected mask (bit r for row r) selects
-task automatic like_run(input like_job_t job, input like_cols_t cols, input bit expected[$]);
-  longint unsigned out_addr;
-  longint unsigned cmpl_addr;
-  int unsigned     slot;
-  int unsigned     want      [$];
-  byte unsigned    status;
-  longint unsigned rows_out;
-
-  foreach (expected[r]) if (expected[r]) want.push_back(r);
-  if (job.status != OMQ_ST_OK) want.delete();
-  slot      = u_host.ring_slot(0, u_host.ring_tail[0]);
-  cmpl_addr = u_host.ring_cmpl[0] + 32 * slot;
-  out_addr  = like_post(job, cols);
-  omq_mem_wr(tb_mem, cmpl_addr, 8, 0);
-  u_host.ring_tail[0] = (u_host.ring_tail[0] + 1) & 16'hffff;
-  u_host.write_tail(0);
-  wait_drain();
-
-  status   = omq_mem_rd8(tb_mem, cmpl_addr + 1);
-  rows_out = omq_mem_rd(tb_mem, cmpl_addr + 24, 8);
-  if (omq_mem_rd8(tb_mem, cmpl_addr) != 8'd1) tb_error($sformatf("%s: no record", job.name));
-  if (status != job.status)
-    tb_error($sformatf("%s: status 0x%02h, expected 0x%02h", job.name, status, job.status));
-  if (rows_out != want.size())
-    tb_error($sformatf("%s: %0d rows out, expected %0d", job.name, rows_out, want.size()));
-  foreach (want[i]) begin
-    longint unsigned row;
-    row = omq_mem_rd(tb_mem, out_addr + 4 * i, 4);
-    if (row != want[i])
-      tb_error($sformatf("%s: selection %0d is row %0d, expected %0d", job.name, i, row, want[i]));
-  end
-  $display("%s: status 0x%02h, %0d rows selected", job.name, status, rows_out);
+  add_job({tag, oper == OMQ_CMP_ILIKE ? " ilike" : " like"}, info);
 endtask
 
-function automatic void like_text(ref byte unsigned text[$], ref int unsigned ends[$],
-                                  input string value);
-  for (int i = 0; i < value.len(); i++) text.push_back(value[i]);
-  ends.push_back(text.size());
-endfunction
-
-function automatic void like_mask(ref bit expected[$], input int unsigned rows,
-                                  input longint unsigned mask);
-  expected.delete();
-  for (int r = 0; r < rows; r++) expected.push_back(mask[r]);
-endfunction
-
-task automatic test_like_smoke();
-  byte unsigned text    [$];
-  int unsigned  ends    [$];
-  bit           nulls   [$];
-  int           values  [$];
-  bit           expected[$];
-  string        row_text[14];
-  like_cols_t   cols;
-  like_job_t    job;
-  localparam byte unsigned REF_NODE0 = 8'd16;
-  localparam byte unsigned REF_NOT = 8'h80;
-
-  bring_up(4);
-  memory_stress(10);
-  u_mem.rd_latency = 40;
-  mem_clear_data();
-
-  // Rows 3 and 12 are null, row 3 over bytes that would match "a%b_"
-  row_text = '{
-      "ab",
-      "abc",
-      "axxbz",
-      "abz",
-      "",
-      "Abc",
-      "a_b%",
-      "abbb",
-      "xab1",
-      "aqqqqqqqqqqqqqqqqqqqqqqqqqqqqqqb9",
-      "ab~",
-      "abcd",
-      "",
-      "B"
-  };
-  values = '{0, 200, 0, 260, 0, 0, 0, 0, 0, 0, 0, 300, 0, 0};
-  foreach (row_text[r]) begin
-    like_text(text, ends, row_text[r]);
-    nulls.push_back(r == 3 || r == 12);
-  end
-  like_put_columns(text, ends, nulls, values, cols);
-
-  job = like_single("like a%b_", OMQ_CMP_LIKE, "a%b_");
-  like_mask(expected, 14, 14'h06c6);
-  like_run(job, cols, expected);
-
-  // c1 > 100 OR NOT (c0 ILIKE '%AB%'), with the LIKE leaf in position 1
-  job = like_pair(
-      "ilike or not",
-      OMQ_CMP_ILIKE,
-      "%AB%",
-      OMQ_CMP_GT,
-      100,
-      OMQ_NODE_OR,
-      8'd0,
-      REF_NOT | 8'd1,
-      REF_NODE0
-  );
-  like_mask(expected, 14, 14'h2a5e);
-  like_run(job, cols, expected);
-
-  job = like_single("like empty", OMQ_CMP_LIKE, "");
-  like_mask(expected, 14, 14'h0010);
-  like_run(job, cols, expected);
-
-  job      = like_single("not like %", OMQ_CMP_LIKE, "%");
-  job.root = REF_NOT;
-  like_mask(expected, 14, 14'h0000);
-  like_run(job, cols, expected);
-
-  // NOT (c0 LIKE '%b%' AND c1 > 250): null AND true stays unknown (row 3),
-  // null AND false is false (row 12)
-  job = like_pair(
-      "not (like and)",
-      OMQ_CMP_LIKE,
-      "%b%",
-      OMQ_CMP_GT,
-      250,
-      OMQ_NODE_AND,
-      8'd1,
-      8'd0,
-      REF_NOT | REF_NODE0
-  );
-  like_mask(expected, 14, 14'h37f7);
-  like_run(job, cols, expected);
-
-  job = like_single("ilike A%", OMQ_CMP_ILIKE, "A%");
-  like_mask(expected, 14, 14'h0ee7);
-  like_run(job, cols, expected);
-
-  // Class 3 is a literal
-  job              = like_single("like class 3", OMQ_CMP_LIKE, "ab");
-  job.pat_class[1] = 8'd3;
-  like_mask(expected, 14, 14'h0001);
-  like_run(job, cols, expected);
-
-  job         = like_single("pattern long", OMQ_CMP_LIKE, "a%");
-  job.pat_len = OMQ_MAX_PATTERN + 1;
-  job.status  = OMQ_ST_PATTERN_LONG;
-  like_mask(expected, 14, 14'h0000);
-  like_run(job, cols, expected);
+task automatic like_post_both(input string tag);
+  like_post(tag, OMQ_CMP_LIKE);
+  like_post(tag, OMQ_CMP_ILIKE);
 endtask
 
 // ==========================================================================
-// LIKE verdicts behind long strings
+// Beat boundaries of the string stream
 // ==========================================================================
 
-// Row r holds 40 + (7r mod 90) bytes of x, with y as the last byte when r is
-// a multiple of 3, and is null when r mod 11 is 5. c1 holds r. With
-// c0 LIKE '%y' OR c1 < 50, row r is selected when r < 50, or when r is a
-// multiple of 3 and not null. Each row takes several string transfers, so
-// one-beat batches wait in the filter buffer for their verdicts.
-task automatic test_like_lag();
-  byte unsigned text        [$];
-  int unsigned  ends        [$];
-  bit           nulls       [$];
-  int           values      [$];
-  bit           expected    [$];
-  like_cols_t   cols;
-  like_job_t    job;
-  int unsigned  rows = 2000;
+// Rows of non-null, non-empty strings fill the 16-byte transfers of the
+// string stream back to back, so a filler row of shift bytes moves every
+// later byte by shift slots. Offsets start on a 128-byte boundary unless
+// base says otherwise.
+task automatic test_like_beat();
+  string patterns[] = '{"%xyz%", "%xyz", "xyz%", "%x_z%", "%xy%z%", "_%xyz%", "%y%"};
+  like_bring_up();
 
-  bring_up(4);
-  memory_stress(10);
-  u_mem.rd_latency = 100;
-  mem_clear_data();
-  for (int r = 0; r < rows; r++) begin
-    int unsigned length = 40 + (7 * r) % 90;
-    for (int i = 0; i < length; i++) text.push_back(i == length - 1 && r % 3 == 0 ? "y" : "x");
-    ends.push_back(text.size());
-    nulls.push_back(r % 11 == 5);
-    values.push_back(r);
-    expected.push_back(r < 50 || (r % 3 == 0 && r % 11 != 5));
+  // Match start and end swept over every slot of a transfer
+  for (int shift = 0; shift <= 17; shift++)
+    foreach (patterns[k]) begin
+      like_rows_clear(shift == 17 ? 5 : 0);
+      if (shift > 0) like_add(like_fill(shift, "b"));
+      for (int position = 0; position <= 21; position++)
+        like_add({like_fill(position), "xyz", like_fill(21 - position)});
+      like_add("xyz");
+      like_add({like_fill(13), "xyz"});
+      like_add({like_fill(29), "xyz"});
+      like_pattern(patterns[k]);
+      like_post($sformatf("beat shift %0d %s", shift, patterns[k]), OMQ_CMP_LIKE);
+    end
+
+  // Strings that end on a boundary: 16-, 32- and 48-byte rows
+  for (int width = 16; width <= 48; width += 16) begin
+    like_rows_clear();
+    for (int r = 0; r < 40; r++) begin
+      string text = "";
+      repeat (width) text = {text, string'(r % 3 == 0 ? "x" : ($urandom % 2 ? "x" : "y"))};
+      if (r % 4 == 1) text[width-1] = "z";
+      if (r % 4 == 2) text[0] = "z";
+      like_add(text);
+    end
+    foreach (patterns[k]) begin
+      like_pattern(patterns[k]);
+      like_post($sformatf("width %0d %s", width, patterns[k]), OMQ_CMP_LIKE);
+    end
+    like_pattern("%z");
+    like_post_both($sformatf("width %0d ends z", width));
+    like_pattern("z%");
+    like_post_both($sformatf("width %0d starts z", width));
+    like_pattern({like_fill(width - 1, "_"), "z"});
+    like_post_both($sformatf("width %0d fixed length", width));
+    like_pattern({like_fill(width, "_")});
+    like_post_both($sformatf("width %0d exact length", width));
   end
-  like_put_columns(text, ends, nulls, values, cols);
-  job = like_pair("like lag", OMQ_CMP_LIKE, "%y", OMQ_CMP_LT, 50, OMQ_NODE_OR, 8'd1, 8'd0, 8'd16);
-  like_run(job, cols, expected);
+
+  // Literal patterns of 15, 16 and 17 bytes against rows of those lengths
+  for (int width = 15; width <= 17; width++) begin
+    string text = "";
+    for (int i = 0; i < width; i++) text = {text, string'(8'("a" + i))};
+    like_rows_clear(width == 16 ? 16 : 0);
+    like_add(text);
+    like_add({text, "a"});
+    like_add(text.substr(1, width - 1));
+    like_add(text);
+    like_add({"a", text});
+    like_pattern(text);
+    like_post_both($sformatf("literal %0d", width));
+    like_pattern({"%", text.substr(width - 3, width - 1)});
+    like_post_both($sformatf("suffix of %0d", width));
+  end
+  flush_batch("like beat", 1'b1);
+  like_cover("like beat", 1'b1, 1'b0);
 endtask
 
 // ==========================================================================
-// Random FILTER jobs with LIKE leaves
+// Special patterns, empty, null and long strings
+// ==========================================================================
+
+function automatic void like_special_rows();
+  string row64 = "";
+  string kib   = "";
+  for (int i = 0; i < 64; i++) row64 = {row64, string'(8'("a" + i % 26))};
+  for (int i = 0; i < 1024; i++) kib = {kib, string'(8'("a" + (i * 7) % 5))};
+  like_rows_clear();
+  like_add("");
+  like_add("abc", 1'b1);
+  like_add("", 1'b1);
+  like_add("a");
+  like_add("A");
+  like_add("ab");
+  like_add("abc");
+  like_add("%");
+  like_add("_");
+  like_add("a%c");
+  like_add("ba");
+  like_add("aa");
+  like_add("");
+  like_add("abcdefghijklmnop");
+  like_add("abcdefghijklmnopq");
+  like_add(row64);
+  like_add({row64, "z"});
+  like_add(row64.substr(0, 62));
+  like_add(kib);
+  like_add({kib, "needle"});
+  like_add({"needle", kib});
+  like_add(kib, 1'b1);
+  like_add("");
+endfunction
+
+task automatic test_like_patterns();
+  string row64 = "";
+  string mixed = "";
+  like_bring_up();
+  for (int i = 0; i < 64; i++) row64 = {row64, string'(8'("a" + i % 26))};
+  for (int i = 0; i < 64; i++) mixed = {mixed, string'(i % 5 == 0 ? "_" : row64[i])};
+  like_special_rows();
+
+  // Wildcard-only and anchored patterns
+  begin
+    string patterns[] = '{"", "%", "%%", "%%%%", "%%a%%", "_", "__", "_%", "%_", "_a%", "%a_",
+                          "_%_", "a%%c", "%%_%%", "a", "abc", "%c", "a%", "%needle", "needle%",
+                          "%needle%", "%b%", "___"};
+    foreach (patterns[k]) begin
+      like_pattern(patterns[k]);
+      like_post_both($sformatf("pattern '%s'", patterns[k]));
+    end
+  end
+
+  // Class 3 bytes are literal, whatever the byte
+  like_pattern_classes("a%c", "030");
+  like_post_both("class 3 percent");
+  like_pattern_classes("_", "3");
+  like_post_both("class 3 underscore");
+  like_pattern_classes("%a%", "232");
+  like_post_both("class 3 a");
+
+  // 64-byte patterns
+  like_pattern(row64);
+  like_post_both("64 literal bytes");
+  like_pattern(mixed);
+  like_post_both("64 bytes with underscores");
+  like_pattern({"%", row64.substr(1, 62), "%"});
+  like_post_both("64 bytes between percents");
+  like_pattern({"%", row64.substr(2, 63), "z"});
+  like_post_both("64 bytes with a suffix");
+
+  // Pattern lengths above 64 end the job with PATTERN_LONG
+  like_pattern(row64);
+  like_post("length 65", OMQ_CMP_LIKE, 0, 1, 65);
+  like_post("length 65", OMQ_CMP_ILIKE, 0, 1, 65);
+  like_post("length 128", OMQ_CMP_LIKE, 0, 1, 128);
+  like_post("length 255", OMQ_CMP_ILIKE, 0, 1, 255);
+  like_post("length 64 field", OMQ_CMP_LIKE, 0, 1, 64);
+  flush_batch("like patterns", 1'b1);
+
+  // Empty and null rows only, and a job of no rows
+  like_rows_clear();
+  for (int r = 0; r < 40; r++) like_add(r % 3 == 0 ? "ab" : "", r % 2 == 1);
+  begin
+    string patterns[] = '{"", "%", "_", "ab", "%%"};
+    foreach (patterns[k]) begin
+      like_pattern(patterns[k]);
+      like_post_both($sformatf("empty and null rows '%s'", patterns[k]));
+    end
+  end
+  like_rows_clear();
+  like_pattern("%");
+  like_post_both("no rows");
+  flush_batch("like empty rows", 1'b1);
+  like_cover("like patterns", 1'b0, 1'b1);
+endtask
+
+// 1 KiB strings, with needles near both ends and across transfers
+task automatic test_like_long();
+  like_bring_up();
+  for (int n = 0; n < 6; n++) begin
+    like_rows_clear(n * 7);
+    for (int r = 0; r < 48; r++) begin
+      string text = "";
+      int    length = r % 3 == 0 ? 1024 : omq_gen_range(1000, 1100);
+      for (int i = 0; i < length; i++) text = {text, string'(8'("a" + $urandom % 3))};
+      if (r % 4 == 1) text = {text.substr(0, length - 7), "needle"};
+      if (r % 4 == 2) text = {"needle", text.substr(6, length - 1)};
+      if (r % 4 == 3) begin
+        int at = $urandom % (length - 6);
+        text = {text.substr(0, at - 1), "NEEDLE", text.substr(at + 6, length - 1)};
+      end
+      like_add(text, r % 11 == 5);
+    end
+    like_pattern("%needle");
+    like_post_both("long suffix");
+    like_pattern("needle%");
+    like_post_both("long prefix");
+    like_pattern("%needle%");
+    like_post_both("long infix");
+    like_pattern("%n_e_l_%");
+    like_post_both("long infix with underscores");
+    like_pattern({"%", like_fill(60, "_"), "%"});
+    like_post_both("long underscores");
+    like_pattern("%a%b%c%a%b%c%a%b%c%");
+    like_post_both("long percents");
+  end
+  flush_batch("like long", 1'b1);
+endtask
+
+// ==========================================================================
+// Offsets that go down
+// ==========================================================================
+
+// A row whose end offset is below its start is empty. The rows after it
+// start at the largest offset so far, not at their own lower offset, so
+// they hold none of the bytes of earlier rows.
+task automatic test_like_offsets_down();
+  string patterns[] = '{"abc", "a%", "%c", "___", "%b%", "", "%"};
+  like_bring_up();
+  like_rows_clear();
+  like_add("xyzxyz");
+  like_add_down(3);
+  like_add("abc");
+  like_add("ab");
+  like_add_down(2);
+  like_add("c");
+  like_add("");
+  like_add_down(40);
+  like_add("abc");
+  like_add("abcabc", 1'b1);
+  like_add_down(1);
+  like_add_down(1);
+  like_add("bc");
+  like_add("abcdefghijklmnopqrstuvwxyz");
+  like_add_down(20);
+  like_add("");
+  foreach (patterns[k]) begin
+    like_pattern(patterns[k]);
+    like_post_both($sformatf("offsets down '%s'", patterns[k]));
+  end
+  flush_batch("like offsets down", 1'b1);
+endtask
+
+// ==========================================================================
+// ILIKE folding
+// ==========================================================================
+
+// Only 0x41 to 0x5A fold. The bytes next to both letter ranges and the
+// upper half, whose Latin-1 letters differ by 0x20 too, must not.
+task automatic test_like_ilike();
+  byte unsigned probes[$];
+  like_bring_up();
+  probes = '{8'h40, 8'h41, 8'h5A, 8'h5B, 8'h60, 8'h61, 8'h7A, 8'h7B, 8'h20, 8'h00, 8'h7F};
+  for (int b = 8'h80; b <= 8'hFF; b += 8) probes.push_back(8'(b + ($urandom % 8)));
+  probes.push_back(8'hC1);
+  probes.push_back(8'hE1);
+  probes.push_back(8'hFF);
+
+  // Every byte as a one-byte row, and as the middle of three
+  like_rows_clear();
+  for (int b = 0; b < 256; b++) like_add_bytes('{8'(b)});
+  for (int b = 0; b < 256; b++) like_add_bytes('{8'h78, 8'(b), 8'h79});
+  foreach (probes[k]) begin
+    like_pat     = '{probes[k]};
+    like_cls     = '{OMQ_PAT_LITERAL};
+    like_post($sformatf("byte %02h", probes[k]), OMQ_CMP_LIKE);
+    like_post($sformatf("byte %02h", probes[k]), OMQ_CMP_ILIKE);
+    like_pat     = '{8'h78, probes[k], 8'h79};
+    like_cls     = '{OMQ_PAT_LITERAL, OMQ_PAT_LITERAL, OMQ_PAT_LITERAL};
+    like_post($sformatf("x byte %02h y", probes[k]), OMQ_CMP_ILIKE);
+    like_pat     = '{probes[k], 8'h25};
+    like_cls     = '{3, OMQ_PAT_ANY_SEQ};
+    like_post($sformatf("class 3 byte %02h", probes[k]), OMQ_CMP_ILIKE);
+  end
+  flush_batch("ilike bytes", 1'b1);
+
+  // Mixed-case words
+  like_rows_clear();
+  begin
+    string words[] = '{"Hello", "hello", "HELLO", "hElLo", "h@llo", "H`LLO", "[hello]", "{HELLO}",
+                       "hellO!", "HELLOHELLO", "", "hell", "ZzZz", "zZzZ"};
+    string patterns[] = '{"hello", "HELLO", "%LL%", "h_llo", "[%]", "{%}", "%@%", "%`%", "zzzz",
+                          "ZZ%"};
+    foreach (words[i]) like_add(words[i], i == 3);
+    foreach (patterns[k]) begin
+      like_pattern(patterns[k]);
+      like_post_both($sformatf("words '%s'", patterns[k]));
+    end
+  end
+  flush_batch("ilike words", 1'b1);
+  like_cover("like ilike", 1'b0, 1'b1);
+endtask
+
+// ==========================================================================
+// LIKE with numeric leaves
+// ==========================================================================
+
+// Two or three leaves under AND or OR with NOT on either edge or the
+// root, 30 percent nulls in every column and the LIKE column at each
+// position
+task automatic test_like_tree();
+  omq_gen_spec_t spec;
+  omq_gen_info_t info;
+  like_bring_up();
+  for (int like_col = 0; like_col < 8; like_col++)
+    for (int shape = 0; shape < 10; shape++) begin
+      int unsigned other = (like_col + 1 + $urandom % 7) % 8;
+      int unsigned third = (other + 1 + $urandom % 6) % 8;
+      if (third == like_col) third = (third + 1) % 8;
+      omq_gen_plain_spec(omq_gen_range(50, 400), 8, OMQ_TYPE_INT32, 1'b1, 1'b1, spec);
+      for (int c = 0; c < 8; c++) begin
+        spec.type_code[c] = (c + shape) % 7;
+        spec.null_pct[c]  = 30;
+        spec.spread[c]    = 0;
+      end
+      spec.type_code[like_col] = OMQ_TYPE_STRING;
+      spec.project[like_col]   = 1'b0;
+      spec.str_min             = 0;
+      spec.str_max             = 12;
+      spec.str_bytes           = OMQ_STR_CASE;
+      spec.pat_derive          = 1'b1;
+
+      // Leaves: LIKE first or second, a comparison, and for shapes 8 and 9
+      // a null test
+      spec.nleaves                = shape < 8 ? 2 : 3;
+      spec.leaf_col[shape%2]      = like_col;
+      spec.leaf_op[shape%2]       = like_col % 2 ? OMQ_CMP_ILIKE : OMQ_CMP_LIKE;
+      spec.leaf_col[1-shape%2]    = other;
+      spec.leaf_op[1-shape%2]     = $urandom % 7;
+      spec.leaf_col[2]            = third;
+      spec.leaf_op[2]             = shape == 8 ? OMQ_CMP_IS_NULL : OMQ_CMP_NOT_NULL;
+
+      // Tree: node 0 joins leaves 0 and 1 under AND (shapes 0 to 3) or OR
+      // with NOT nowhere, on the left, on the right or on the root, and
+      // node 1 joins node 0 and leaf 2
+      spec.node_op[0]    = shape / 4 == 1 ? 1 : 0;
+      spec.node_left[0]  = 8'h00 | (shape % 4 == 1 ? 8'h80 : 8'h00);
+      spec.node_right[0] = 8'h01 | (shape % 4 == 2 ? 8'h80 : 8'h00);
+      spec.node_op[1]    = shape == 8 ? 1 : 0;
+      spec.node_left[1]  = OMQ_REF_NODE_BASE;
+      spec.node_right[1] = 8'h02 | (shape == 9 ? 8'h80 : 8'h00);
+      spec.root          = (spec.nleaves == 2 ? OMQ_REF_NODE_BASE : OMQ_REF_NODE_BASE + 1) |
+                           (shape % 4 == 3 ? 8'h80 : 8'h00);
+      spec.tree_set      = 1'b1;
+      omq_gen_build(tb_mem, used, knobs, next_desc(0), spec, info);
+      add_job($sformatf("like column %0d shape %0d", like_col, shape), info);
+    end
+  flush_batch("like tree", 1'b1);
+endtask
+
+// ==========================================================================
+// Random LIKE jobs
 // ==========================================================================
 
 task automatic test_like_random();
   omq_gen_info_t info;
-  bring_up(4);
+  int unsigned   njobs = 96;
+  void'($value$plusargs("JOBS=%d", njobs));
+  like_bring_up(4);
   memory_stress(15);
-  knobs.max_rows   = 800;
-  knobs.string_pct = 40;
-  knobs.allow_like = 1'b1;
-  for (int batch = 0; batch < 6; batch++) begin
+  knobs.max_rows = 1500;
+  for (int batch = 0; batch < (njobs + 11) / 12; batch++) begin
     expect_clear();
     mem_clear_data();
     jobs.delete();
     for (int i = 0; i < 12; i++) begin
       int ring;
       ring = $urandom_range(3);
-      if (i % 3 == 0) omq_gen_like_base(tb_mem, used, knobs, next_desc(ring), 1, info);
-      else omq_gen_filter(tb_mem, used, knobs, next_desc(ring), info);
+      omq_gen_like_filter(tb_mem, used, knobs, next_desc(ring), info);
       post_job(ring, info, 1'b0);
     end
     for (int r = 0; r < 4; r++) u_host.write_tail(r);
     u_mem.rd_latency = $urandom_range(1, 250);
     wait_drain();
-    void'(check_jobs($sformatf("like batch %0d", batch)));
+    void'(check_jobs($sformatf("like random batch %0d", batch)));
   end
 endtask
 
 // ==========================================================================
-// GROUPBY restart with a LIKE leaf
+// Abort, read errors and reset in mid-scan
 // ==========================================================================
 
-// 12,000 distinct INT32 keys in column 0 and strings in column 1. Rows whose
-// string starts with k and is not null are selected, about 8,860 of them,
-// which is more than the table's 8,192 groups, so the job restarts
-// partitioned and filters its rows again in HISTOGRAM and SCATTER. The
-// records and the status come from the model.
-task automatic test_like_groupby_restart();
-  byte unsigned text         [$];
-  int unsigned  ends         [$];
-  bit           nulls        [$];
-  int           values       [$];
-  like_cols_t   cols;
-  like_job_t    job;
-  job_t         model_job;
-  int unsigned  rows = 12000;
+// Long LIKE scan over non-null strings of 0 to 40 bytes, every byte read
+function automatic void like_long_job(input int ring, output omq_gen_info_t info);
+  omq_gen_spec_t spec;
+  omq_gen_like_spec(knobs, 8, spec);
+  spec.rows         = omq_gen_range(6000, 20000);
+  spec.str_min      = 0;
+  spec.str_max      = 40;
+  spec.str_down_pct = 0;
+  spec.cap_mode     = OMQ_CAP_ENOUGH;
+  for (int c = 0; c < 8; c++) spec.nullable[c] = 1'b0;
+  omq_gen_build(tb_mem, used, knobs, next_desc(ring), spec, info);
+endfunction
 
-  bring_up(4);
-  memory_stress(10);
-  u_mem.rd_latency = 60;
-  expect_clear();
-  mem_clear_data();
-  jobs.delete();
-  for (int r = 0; r < rows; r++) begin
-    text.push_back(r % 5 == 0 ? "z" : "k");
-    for (int i = 0; i < r % 4; i++) text.push_back(8'(97 + i));
-    ends.push_back(text.size());
-    nulls.push_back(r % 13 == 7);
-    values.push_back(r * 3 + 1);
+function automatic int unsigned like_col_of(input omq_gen_info_t info);
+  for (int c = 0; c < info.ncols; c++) if (info.col_type[c] == OMQ_TYPE_STRING) return c;
+  return 0;
+endfunction
+
+task automatic test_like_abort();
+  omq_gen_info_t info;
+  job_t          job;
+  bit            seen;
+  like_bring_up(4);
+  check_reads_drained = 1'b1;
+  for (int n = 0; n < 8; n++) begin
+    int ring;
+    int other;
+    ring  = $urandom_range(3);
+    other = (ring + 1 + $urandom_range(2)) % 4;
+    expect_clear();
+    mem_clear_data();
+    jobs.delete();
+    memory_stress(n % 3 == 0 ? 0 : 10);
+    u_mem.rd_latency = n % 2 ? 200 : 40;
+
+    like_long_job(ring, info);
+    expect_job(ring, info.text, job);
+    u_host.write_tail(ring);
+    wait_active(ring, seen);
+    u_host.wait_cycles($urandom_range(0, 4000));
+    u_host.ring_abort(ring);
+    wait_drain();
+    u_host.expect32(u_host.ring_reg(ring, OMQ_RING_HEAD), (job.index + 1) & 16'hffff, 32'hffff);
+    settle_abort($sformatf("like abort %0d", n), job, exp_data, exp_mask);
+
+    // Next LIKE job on another ring
+    omq_gen_like_filter(tb_mem, used, knobs, next_desc(other), info);
+    post_job(other, info);
+    wait_drain();
+    void'(check_jobs($sformatf("like abort %0d", n)));
+    if (record_events.size() != 2)
+      tb_error($sformatf("like abort %0d: %0d completion records, expected 2", n,
+                         record_events.size()));
+    u_host.ring_ctrl(ring, 0, 1'b1);
   end
-  like_put_columns(text, ends, nulls, values, cols);
-  job         = like_single("groupby like restart", OMQ_CMP_LIKE, "k%");
-  job.opcode  = OMQ_OP_GROUPBY;
-  job.str_col = 1;
-  void'(like_post(job, cols));
-  expect_job(0, job.name, model_job);
-  if (model_job.status != OMQ_ST_OK || model_job.rows_out <= OMQ_MAX_GROUPS)
-    tb_error($sformatf(
-             "model gives status 0x%02h and %0d groups, not a restart",
-             model_job.status,
-             model_job.rows_out
-             ));
+endtask
+
+// SLVERR or DECERR on the string bytes or on the offsets of the LIKE column
+task automatic test_like_rderr();
+  omq_gen_info_t info;
+  job_t          job;
+  like_bring_up(4);
+  memory_stress(5);
+  for (int n = 0; n < 8; n++) begin
+    longint unsigned       addr;
+    longint unsigned       span;
+    bit              [1:0] resp;
+    byte unsigned          status;
+    int unsigned           col;
+    expect_clear();
+    mem_clear_data();
+    jobs.delete();
+    err_clear();
+    like_long_job(0, info);
+    col  = like_col_of(info);
+    resp = n % 4 == 3 ? 2'b11 : 2'b10;
+    if (n % 2 == 0) begin
+      span = omq_mem_rd(tb_mem, info.values_addr[col] + 4 * info.rows, 4);
+      addr = info.out_values_addr[col] + 128 * ($urandom % (span / 128)) + 32 * ($urandom % 4);
+    end else begin
+      span = 4 * (info.rows + 1);
+      addr = info.values_addr[col] + 128 * ($urandom % (span / 128));
+    end
+    status = resp == 2'b10 ? OMQ_ST_READ_SLVERR : OMQ_ST_READ_DECERR;
+    err_add(addr, 32, resp, 1'b0);
+
+    job.ring      = 0;
+    job.index     = u_host.ring_tail[0];
+    job.slot      = u_host.ring_slot(0, job.index);
+    job.desc_addr = next_desc(0);
+    job.status    = status;
+    job.rows_out  = 0;
+    job.text      = $sformatf("like read error %0d at 0x%0h: %s", n, addr, info.text);
+    omq_ref_out_regions(tb_mem, job.desc_addr, dontcare);
+    omq_ref_record(tb_mem, job.desc_addr, 0, job.slot, u_host.ring_cmpl[0], status, 0, 1'b1,
+                   exp_data, exp_mask);
+    jobs.push_back(job);
+    u_host.ring_tail[0]++;
+    u_host.write_tail(0);
+    wait_drain();
+    void'(check_jobs(job.text));
+
+    // Clean LIKE job afterwards
+    err_clear();
+    omq_gen_like_filter(tb_mem, used, knobs, next_desc(0), info);
+    post_job(0, info);
+    wait_drain();
+    void'(check_jobs($sformatf("like job after read error %0d", n)));
+  end
+endtask
+
+task automatic test_like_reset();
+  omq_gen_info_t info;
+  job_t          job;
+  bit            ok;
+  bit            seen;
+  like_bring_up(4);
+  for (int n = 0; n < 6; n++) begin
+    expect_clear();
+    mem_clear_data();
+    jobs.delete();
+    memory_stress(n % 2 ? 10 : 0);
+    like_long_job(n % 4, info);
+    expect_job(n % 4, info.text, job);
+    u_host.write_tail(n % 4);
+    wait_active(n % 4, seen);
+    u_host.wait_cycles($urandom_range(10, 3000));
+
+    rst_n <= 1'b0;
+    u_host.wait_cycles(5);
+    if (!u_mem.idle()) tb_error("memory model still busy in reset");
+    rst_n <= 1'b1;
+    u_qch.to_run(ok);
+    u_host.expect32(OMQ_REG_CTRL, 32'h0);
+    u_host.expect32(u_host.ring_reg(n % 4, OMQ_RING_HEAD), 32'h0);
+
+    // Fresh LIKE job on a fresh setup
+    expect_clear();
+    mem_clear_data();
+    jobs.delete();
+    for (int r = 0; r < 4; r++) u_host.ring_setup(r, ring_base_addr(r), 4, ring_cmpl_addr(r));
+    u_host.write32(OMQ_REG_INT_ENABLE, 32'hff);
+    u_host.write32(OMQ_REG_CTRL, 32'h1);
+    omq_gen_like_filter(tb_mem, used, knobs, next_desc((n + 1) % 4), info);
+    post_job((n + 1) % 4, info);
+    wait_drain();
+    void'(check_jobs($sformatf("like job after reset %0d", n)));
+  end
+endtask
+
+// ==========================================================================
+// String stream rate
+// ==========================================================================
+
+// Bytes of non-null rows carried on the string stream, from its first
+// transfer to its last. A null row has no byte slot, so every byte slot
+// counts.
+longint unsigned str_bytes;
+longint unsigned str_first;
+longint unsigned str_last;
+bit              str_seen;
+
+// Cover counts of the stream: a row ending on its byte in slot 15, a row
+// starting in slot 0 after such an end, four row ends in one transfer, null
+// and empty rows
+longint unsigned str_end_last;
+longint unsigned str_start_first;
+longint unsigned str_four_ends;
+longint unsigned str_null_ends;
+longint unsigned str_empty_ends;
+bit              str_closed;
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    str_bytes       <= 0;
+    str_first       <= 0;
+    str_last        <= 0;
+    str_seen        <= 1'b0;
+    str_end_last    <= 0;
+    str_start_first <= 0;
+    str_four_ends   <= 0;
+    str_null_ends   <= 0;
+    str_empty_ends  <= 0;
+    str_closed      <= 1'b0;
+  end else if (u_dut.rd_str_valid && u_dut.rd_str_ready) begin
+    bit [15:0] used;
+    int        top;
+    used = u_dut.rd_str_byte | u_dut.rd_str_end;
+    top  = -1;
+    for (int s = 0; s < 16; s++) if (used[s]) top = s;
+    if (!str_seen) str_first <= cycle;
+    str_seen  <= 1'b1;
+    str_last  <= cycle;
+    str_bytes <= str_bytes + $countones(u_dut.rd_str_byte);
+    if (u_dut.rd_str_end[15] && u_dut.rd_str_byte[15]) str_end_last <= str_end_last + 1;
+    if (str_closed && u_dut.rd_str_byte[0] && !u_dut.rd_str_end[0])
+      str_start_first <= str_start_first + 1;
+    if ($countones(u_dut.rd_str_end) == 4) str_four_ends <= str_four_ends + 1;
+    str_null_ends  <= str_null_ends + $countones(u_dut.rd_str_end & u_dut.rd_str_null);
+    str_empty_ends <= str_empty_ends +
+        $countones(u_dut.rd_str_end & ~u_dut.rd_str_byte & ~u_dut.rd_str_null);
+    str_closed <= top == 15 && u_dut.rd_str_end[15];
+  end
+end
+
+function automatic void like_cover(input string tag, input bit need_beat, input bit need_rows);
+  $display("%s cover: %0d rows ending in slot 15, %0d starting in slot 0, %0d transfers of four ends, %0d null and %0d empty rows",
+           tag, str_end_last, str_start_first, str_four_ends, str_null_ends, str_empty_ends);
+  if (need_beat && (str_end_last == 0 || str_start_first == 0))
+    tb_error($sformatf("%s: no row ended in slot 15 or started in slot 0", tag));
+  if (need_rows && (str_four_ends == 0 || str_null_ends == 0 || str_empty_ends == 0))
+    tb_error($sformatf("%s: no transfer of four ends, null row or empty row", tag));
+endfunction
+
+task automatic test_like_rate(input string name, input int unsigned length);
+  omq_gen_spec_t spec;
+  omq_gen_info_t info;
+  job_t          job;
+  real           rate;
+  int unsigned   rows = length <= 8 ? 65536 : 8192;
+  max_cycles = 4_000_000;
+  like_bring_up(4);
+  memory_stress(5);
+  u_mem.rd_latency = 200;
+
+  omq_gen_plain_spec(rows, 1, OMQ_TYPE_STRING, 1'b0, 1'b0, spec);
+  spec.leaf_op[0] = OMQ_CMP_LIKE;
+  spec.str_min    = length;
+  spec.str_max    = length;
+  spec.str_bytes  = OMQ_STR_SHORT;
+  spec.pat_derive = 1'b1;
+  omq_gen_build(tb_mem, used, knobs, next_desc(0), spec, info);
+  expect_job(0, info.text, job);
+
   u_host.write_tail(0);
-  wait_drain();
-  void'(check_jobs("groupby like restart"));
+  wait_drain(3_000_000);
+  void'(check_jobs({"like rate ", name}));
+
+  if (!str_seen) begin
+    tb_error($sformatf("like rate %s: no string stream transfer seen", name));
+    return;
+  end
+  rate = $itor(str_bytes) / (16.0 * $itor(str_last - str_first + 1));
+  $display("LIKE_RATE %s %0.3f", name, rate);
+  $display("like rate %s: %0d bytes over cycles %0d to %0d, %0d bytes expected, target 0.90",
+           name, str_bytes, str_first, str_last, longint'(rows) * length);
+  if (str_bytes != longint'(rows) * length)
+    tb_error($sformatf("like rate %s: %0d string bytes carried, expected %0d", name, str_bytes,
+                       longint'(rows) * length));
+  if (rate < 0.90)
+    tb_error($sformatf("like rate %s: %0.3f of 16 bytes a cycle, below the target of 0.90", name,
+                       rate));
+endtask
+
+// ==========================================================================
+// Test selection
+// ==========================================================================
+
+function automatic bit like_test_known(input string name);
+  case (name)
+    "like_beat", "like_patterns", "like_long", "like_ilike", "like_tree", "like_random",
+    "like_abort", "like_rderr", "like_reset", "like_rate_8", "like_rate_100",
+    "like_offsets_down":
+    return 1'b1;
+    default: return 1'b0;
+  endcase
+endfunction
+
+task automatic test_like_named(input string name);
+  case (name)
+    "like_beat":     test_like_beat();
+    "like_patterns": test_like_patterns();
+    "like_long":     test_like_long();
+    "like_ilike":    test_like_ilike();
+    "like_tree":     test_like_tree();
+    "like_random":   test_like_random();
+    "like_abort":    test_like_abort();
+    "like_rderr":    test_like_rderr();
+    "like_reset":    test_like_reset();
+    "like_rate_8":   test_like_rate("8", 8);
+    "like_rate_100": test_like_rate("100", 100);
+    "like_offsets_down": test_like_offsets_down();
+    default:         tb_error({"unknown test ", name});
+  endcase
 endtask

@@ -332,6 +332,34 @@ module tb_model;
     return omq_ref_like(bytes, job, fold);
   endfunction
 
+  // LIKE verdicts of rows over fixed offsets that go down, as T, F and U
+  function automatic string like_rows(input string pattern);
+    omq_job_t        job;
+    longint          keys[];
+    bit              nulls[];
+    longint unsigned offsets[];
+    byte unsigned    strings[];
+    byte unsigned    result[];
+    string           text = "";
+    string           bytes = "abcXYZdefg";
+    offsets = '{0, 3, 1, 6, 8, 5, 7, 10};
+    strings = new[bytes.len()];
+    foreach (strings[i]) strings[i] = bytes[i];
+    keys  = new[offsets.size() - 1];
+    nulls = new[offsets.size() - 1];
+    job.leaf_col[0] = 0;
+    job.leaf_op[0]  = OMQ_CMP_LIKE;
+    job.pat_len     = pattern.len();
+    for (int i = 0; i < pattern.len(); i++) begin
+      job.pat[i]       = pattern[i];
+      job.pat_class[i] = pattern[i] == "%" ? OMQ_PAT_ANY_SEQ :
+                         pattern[i] == "_" ? OMQ_PAT_ANY_ONE : OMQ_PAT_LITERAL;
+    end
+    omq_ref_eval_leaf(job, 0, keys.size(), keys, nulls, offsets, strings, result);
+    foreach (result[r]) text = {text, result[r] == OMQ_T ? "T" : result[r] == OMQ_F ? "F" : "U"};
+    return text;
+  endfunction
+
   task automatic test_like();
     check(like_case("a%b", "020", "axxb", 0), "like a%b axxb");
     check(like_case("a%b", "020", "ab", 0), "like a%b ab");
@@ -358,6 +386,14 @@ module tb_model;
     check(like_case("Z@", "00", "z@", 1), "ilike Z folds, @ stays");
     check(!like_case("@", "0", "`", 1), "ilike 0x40 against 0x60");
     check(!like_case("z", "0", "Z", 0), "like z against Z");
+
+    // Rows abc, -, XYZ, de, -, -, fg: a row starts at the largest offset so far
+    check(like_rows("abc") == "TFFFFFF", {"offsets down abc: ", like_rows("abc")});
+    check(like_rows("XYZ") == "FFTFFFF", {"offsets down XYZ: ", like_rows("XYZ")});
+    check(like_rows("fg") == "FFFFFFT", {"offsets down fg: ", like_rows("fg")});
+    check(like_rows("") == "FTFFTTF", {"offsets down empty: ", like_rows("")});
+    check(like_rows("__") == "FFFTFFT", {"offsets down __: ", like_rows("__")});
+    check(like_rows("%") == "TTTTTTT", {"offsets down %: ", like_rows("%")});
   endtask
 
   // ==========================================================================
@@ -496,6 +532,62 @@ module tb_model;
     $fclose(fd);
     check(run_checker_with("dv/model/selftest/check_like.py", bad, {bad, ".log"}) == 1,
           "flipped verdict detected");
+  endtask
+
+  // Verdicts of the LIKE leaf of a job, as counts of T, F and U
+  function automatic void like_leaf_counts(ref run_t run, ref int unsigned counts[3]);
+    omq_desc_t       desc;
+    omq_job_t        job;
+    longint unsigned values[];
+    bit              valid[];
+    longint unsigned offsets[];
+    byte unsigned    strings[];
+    omq_ref_load(run.mem, DESC, desc, job);
+    omq_ref_read_columns(run.mem, job, desc.rows_a, values, valid, offsets, strings);
+    for (int l = 0; l < job.nleaves; l++) begin
+      longint       keys[];
+      bit           nulls[];
+      byte unsigned result[];
+      int unsigned  col = job.leaf_col[l];
+      if (!omq_ref_is_like(job.leaf_op[l])) continue;
+      keys  = new[desc.rows_a];
+      nulls = new[desc.rows_a];
+      foreach (nulls[r]) nulls[r] = omq_ref_nullable(job, col) && !valid[col*desc.rows_a+r];
+      omq_ref_eval_leaf(job, l, desc.rows_a, keys, nulls, offsets, strings, result);
+      foreach (result[r]) counts[result[r]]++;
+    end
+  endfunction
+
+  // Random LIKE jobs through the model and the NumPy filter checker
+  task automatic test_like_numpy();
+    int unsigned jobs = 200;
+    int unsigned dumped = 0;
+    int unsigned counts[3] = '{0, 0, 0};
+    run_t        run;
+    omq_mem_t    mem_out;
+    void'($value$plusargs("JOBS=%d", jobs));
+    void'($system({"rm -rf ", dump_dir, " && mkdir -p ", dump_dir}));
+    knobs.down_pct = 5;
+    for (int unsigned n = 0; n < jobs; n++) begin
+      fresh(run);
+      omq_gen_like_filter(run.mem, run.used, knobs, DESC, run.info);
+      run_job(run, OMQ_CAPS_ALL);
+      check(run.status == run.info.intended, $sformatf("job %0d: status %02h, intended %02h: %s", n,
+                                                       run.status, run.info.intended,
+                                                       run.info.text));
+      like_leaf_counts(run, counts);
+      mem_out = run.mem;
+      apply(mem_out, run.exp_data, run.exp_mask);
+      if (omq_dump_job($sformatf("%s/case%04d", dump_dir, n), run.mem, mem_out, DESC, 2, 3, CMPL,
+                       OMQ_CAPS_ALL))
+        dumped++;
+    end
+    $display("like numpy: %0d jobs, LIKE leaf %0d true, %0d false, %0d unknown", jobs, counts[1],
+             counts[0], counts[2]);
+    check(dumped == jobs, "every LIKE job dumped");
+    check(counts[1] > (counts[0] + counts[1]) / 10, "LIKE leaf true on over 10 percent of rows");
+    check(counts[0] > (counts[0] + counts[1]) / 10, "LIKE leaf false on over 10 percent of rows");
+    check(run_checker(dump_dir, "") == 0, "NumPy checker on the LIKE jobs");
   endtask
 
   // PATTERN_LONG on lengths above 64 only, and UNSUPPORTED ahead of it in
@@ -2555,6 +2647,7 @@ module tb_model;
       "perf":      test_perf();
       "like_oracle": test_like_oracle();
       "like_codes":  test_like_codes();
+      "like_numpy":  test_like_numpy();
       "join":        test_join();
       "join_random": test_join_random();
       "groupby":        test_groupby();
