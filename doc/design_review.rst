@@ -321,8 +321,8 @@ plan was changed.
 
 The plan of the LIKE matcher (Microarchitecture, section 5.3) was reviewed in
 the same way, and the cases below were found. Parts of omq_rd and omq_flt
-that the matcher needs are specified as rules for their later change and are
-not built yet.
+that the matcher needs were specified as rules for their change and are now
+built.
 
 .. list-table:: LIKE matcher
    :header-rows: 1
@@ -346,7 +346,8 @@ not built yet.
      - high
      - With no rows, omq_like pulses done in the cycle after the start
        (Microarchitecture, section 5.3.5).
-     - like zero_rows. Top-level like_zero_rows: not built yet.
+     - like zero_rows. Top-level like_zero_rows: not built yet (str_shapes in
+       the rd bench covers ROWS_A of 0 on omq_rd).
    * - 31
      - The plan latches only sections 27 to 29, which hold neither ILIKE (the
        leaf's OPER) nor whether the job has a LIKE leaf (NLEAVES).
@@ -370,8 +371,8 @@ not built yet.
      - Each row in a transfer has its own shift, and a transfer closes early
        only when the next row's bytes fall outside the two-beat window
        (Microarchitecture, section 5.3.6).
-     - omq_like: like empty_null_mix, like random_1 to random_4. omq_rd
-       str_pack_empty_null: not built yet.
+     - omq_like: like empty_null_mix, like random_1 to random_4. omq_rd:
+       rd str_pack_empty_null.
    * - 34
      - Sixteen empty rows in one transfer complete two batches, and the row
        counter closes a third, but P2 pushes at most two a cycle.
@@ -388,8 +389,9 @@ not built yet.
        and 100-byte strings without nulls. The cap is kept for the width of
        P1 and P2, and the expected loss for short strings and nulls is
        listed (Microarchitecture, section 5.3.6).
-     - like rate_8, like rate_100 (omq_like alone). Top-level like_rate_8,
-       like_rate_8_null25 and like_rate_100: not built yet.
+     - like rate_8, like rate_100 (omq_like alone), rd str_rate_8,
+       str_rate_100 and str_rate_geo, top like_rate_8 and like_rate_100.
+       Top-level like_rate_8_null25: not built yet.
    * - 36
      - A flat read-ahead of 32 tags starves the other columns: LIKE on
        8-byte strings with three int64 columns reaches about 79 percent of
@@ -402,7 +404,7 @@ not built yet.
      - Pattern class 3 is undefined.
      - medium
      - Class 3 is a literal byte (Interface Specification, section 5.5).
-     - like class3. Top-level like_class3: not built yet.
+     - like class3, top like_smoke (class 3 jobs) and model like_oracle.
    * - 38
      - The 128 x 24 mask queue of omq_flt is below the 4,096-bit limit of
        the RAM wrapper, so it stays in flops, and a registered read needs a
@@ -423,7 +425,8 @@ not built yet.
        stops the walk before the ack, and the omq_rd table changes are
        stated (Microarchitecture, sections 5.3.1 to 5.3.7).
      - like bubbles (random stalls in every test), like flush_mid_row, like
-       flush_mid_walk. omq_rd parts: not built yet.
+       flush_mid_walk. omq_rd parts: rd str_shapes and the read-ahead check
+       of the rd bench.
    * - 57
      - A GROUPBY with a LIKE leaf that restarts partitioned hangs. omq_rd
        sends the string stream in HISTOGRAM and SCATTER, which filter the
