@@ -81,13 +81,6 @@ target, with its reason.
      - These tests fail until LIKE is integrated at the top, because a LIKE
        job still ends with UNSUPPORTED and omq_like sees no string stream.
        They are listed as expected failures.
-   * - String offsets that go down (top like_offsets_down)
-     - The Interface Specification, section 6.1, gives row r the bytes
-       offset[r] to offset[r + 1] - 1, so a row after one whose offsets go
-       down starts at its own offset. The Microarchitecture, section 4.5,
-       starts it at the largest offset so far instead. The model and the
-       NumPy checker follow the Interface Specification, and the two
-       documents must be brought into line.
    * - Synthesis of omq_like alone
      - make synth reads its sources from the file list of omq_top, which
        does not hold omq_like yet, so make synth SYNTH_TOP=omq_like needs
