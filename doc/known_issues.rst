@@ -159,15 +159,6 @@ target, with its reason.
      - The hold rule of omq_wr's partition write port cannot catch a valid
        dropped without a transfer, because omq_wr does not see the phase
        flush that allows it. The scratch record port has the same limit.
-   * - Decreasing string offsets
-     - The Interface Specification gives an empty string for a row whose
-       offset[r + 1] is below offset[r] (section 5.3) and has row r + 1
-       hold bytes offset[r + 1] to offset[r + 2] - 1 (section 6.1), which
-       the reference model follows. omq_rd starts row r + 1 at the larger
-       of the two offsets instead (Microarchitecture, section 4.5), so a
-       LIKE leaf on such a row can differ from the model. One of the two
-       documents must change. None of the tests on this branch has
-       decreasing offsets.
    * - Header check of CAPS
      - dv/header/check_header.py compares the numeric defines of
        sw/omq_regs.h with the include files, but not OMQ_CAPS_VALUE, which
