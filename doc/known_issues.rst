@@ -119,16 +119,6 @@ target, with its reason.
        (Microarchitecture, section 5.3.6). It is not a target. The bytes of
        null rows are read through the reorder buffer, and the rest of the
        gap has not been traced.
-   * - Read errors drained by the group-by restart (top groupby_restart_err)
-     - The test aims read SLVERR responses at the reads that the restart
-       flush drains, but omq_rd reads so far ahead in the first AGGREGATE
-       that every error reaches omq_cmd either before the overflow (the job
-       ends with READ_SLVERR) or after the restart (in the partitioned
-       pass). All 16 jobs of the test end as the model says, but its own
-       check that some error fell into the drained window fails, so the
-       rule that responses drained by the restart are discarded (Interface
-       Specification, section 6.7) is not covered. Listed as an expected
-       failure.
    * - Partition size limit
      - A partition of a partitioned JOIN holds at most 16,384 build rows
        with a non-null key, and one of a partitioned GROUPBY at most 8,192
