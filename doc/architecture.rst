@@ -1032,6 +1032,13 @@ Every write of a phase has its B response before the phase ends, so the busy
 of omq_wr is low at every phase start. Its gate must stay closed in such a
 phase, because its idle state answers any start pulse.
 
+The partial output that cmd_phase_keep leaves in omq_wr between the
+partitions of a spilled job must still be dropped when a later phase of the
+job fails. omq_wr therefore takes the write flush even in a phase it takes
+no part in. omq_pwr opens its gate from cmd_phase_flush until
+cmd_wr_flush has been taken, and keeps it open one cycle longer for the
+flush to complete.
+
 Work to drain is work that a unit advances without a new input: an
 outstanding transaction, a valid pipeline stage, a FIFO that is not empty, a
 walk or a sweep. Data kept for a later phase, such as runs in the sort

@@ -668,3 +668,15 @@ named by the review are not built yet.
        ties SE low (Microarchitecture, section 7.1).
      - syn/omq_cg.v replaces the model in syn/config.mk. make synth has
        not been run with it, and make pnr is not built.
+   * - 58
+     - Found in test after the RTL, not by the review. A spilled JOIN whose
+       second-pass BUILD_A is aborted, or ends with a scratch read error,
+       leaves the partial output of the previous partition's PROBE in
+       omq_wr, because omq_wr takes no part in BUILD_A, its gate is closed
+       and it misses the write flush. The next job's row-id pairs then come
+       out shifted by one entry.
+     - high
+     - omq_pwr opens the gate of omq_wr from cmd_phase_flush until
+       cmd_wr_flush has been taken (Microarchitecture, section 7.2).
+     - top join_spill_errors and join_spill_abort, pwr cases and jobs
+       (the write-flush window is part of the bench's enable model).

@@ -211,6 +211,15 @@ module tb_pwr;
     return u;
   endfunction
 
+  // From a phase flush until the write flush, omq_wr is clocked
+  logic m_wr_flush_wait;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) m_wr_flush_wait <= 1'b0;
+    else if (wr_flush || !phase) m_wr_flush_wait <= 1'b0;
+    else if (flush) m_wr_flush_wait <= 1'b1;
+  end
+
   function automatic logic [GATES-1:0] reasons();
     logic [  GATES-1:0] r = '0;
     logic [OMQ_UNITS:0] used;
@@ -219,7 +228,7 @@ module tb_pwr;
     if (phase) r[OMQ_UNITS:0] |= takes_part(mode, spill) & used;
     r[OMQ_UNITS:0] |= busy;
     if (fetch) r[OMQ_UNIT_RD] = 1'b1;
-    if (record) r[OMQ_UNIT_WR] = 1'b1;
+    if (record || m_wr_flush_wait || wr_flush) r[OMQ_UNIT_WR] = 1'b1;
     r[GATE_CMD] = lite_awvalid | lite_wvalid | lite_arvalid | lite_busy | job | (work & run);
     return r;
   endfunction

@@ -272,13 +272,29 @@ module omq_pwr (
   reg  [ GATES-1:0] pwr_hold_q;
   reg  [ GATES-1:0] pwr_en_q;
   wire [BUSY_W-1:0] pwr_cfg_units;
+  reg               pwr_wr_flush_wait_q;
+
+  // omq_wr keeps partial output between the partitions of a spilled job
+  // while its gate is closed, so it must see the write flush that ends a
+  // failed phase even when it takes no part in that phase. Its gate opens
+  // from the phase flush until the write flush has been taken.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pwr_wr_flush_wait_q <= 1'b0;
+    end else if (cmd_wr_flush_i || !cmd_phase_i) begin
+      pwr_wr_flush_wait_q <= 1'b0;
+    end else if (cmd_phase_flush_i) begin
+      pwr_wr_flush_wait_q <= 1'b1;
+    end
+  end
 
   assign pwr_cfg_units = {1'b0, cmd_job_units_i} & {BUSY_W{cmd_cfg_open_i}};
 
   always @(*) begin
     pwr_reason[BUSY_W-1:0] = pwr_cfg_units | pwr_take_live | unit_busy_i;
     pwr_reason[OMQ_UNIT_RD] = pwr_reason[OMQ_UNIT_RD] || cmd_fetch_i;
-    pwr_reason[OMQ_UNIT_WR] = pwr_reason[OMQ_UNIT_WR] || cmd_record_i;
+    pwr_reason[OMQ_UNIT_WR] = pwr_reason[OMQ_UNIT_WR] || cmd_record_i || pwr_wr_flush_wait_q ||
+                              cmd_wr_flush_i;
     pwr_reason[GATE_CMD] = pwr_lite_valid || cmd_lite_busy_i || cmd_job_i ||
                            (cmd_work_i && cmd_run_i);
   end
