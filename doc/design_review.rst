@@ -678,5 +678,5 @@ named by the review are not built yet.
      - high
      - omq_pwr opens the gate of omq_wr from cmd_phase_flush until
        cmd_wr_flush has been taken (Microarchitecture, section 7.2).
-     - top join_spill_errors and join_spill_abort, pwr cases and jobs
-       (the write-flush window is part of the bench's enable model).
+     - top join_spill_errors and join_spill_abort. The enable model of the
+       pwr bench holds the same window.
