@@ -63,13 +63,19 @@ target, with its reason.
        59,000 cycles a round, 15 cycles a row. In top groupby_collide the
        round with the 3,908-row one-home job and a 3,608-row bank-pair job
        ends in 48,621 cycles against its limit of 250,320 (make test).
-   * - top groupby_restart_abort with the 24-context update engine
-     - The test, which sweeps aborts across the group-by overflow, had not
-       finished after 25 minutes of CPU time in one run on a loaded
-       machine and was stopped, while top groupby_abort, groupby_overflow,
-       groupby_spill_overflow and groupby_spill_uniform and every agg flush
-       and overflow test pass. A hang at an abort near the overflow is not
-       ruled out and has not been traced.
+   * - Abort at the group-by restart with the clock gates (top groupby_restart_abort)
+     - The test sweeps aborts across the overflow that restarts a GROUPBY
+       partitioned. With the clock gates of omq_pwr in place, the job of the
+       first abort offset never ends, and the test stops at its watchdog of
+       40,000,000 cycles after the undisturbed job and the overflow (make
+       test). The same test on a build whose enables are all held high
+       (CAPS bit 5 clear) got past that point, and so did a build without
+       omq_pwr, but neither run had ended after 8 and 19 minutes of CPU time,
+       so the whole sweep has not passed on any build and may also exceed
+       the 600 CPU-second test limit. The unit that misses a pulse while
+       gated has not been found. top groupby_abort, groupby_overflow,
+       groupby_spill_overflow and groupby_restart_scratch pass with the
+       gates. Listed as an expected failure.
    * - Lost join records in one omq_join unit-bench run
      - One run of a random test of the join unit bench reported 212 records
        missing. It was seen while RTL files were being rewritten during the
@@ -97,21 +103,11 @@ target, with its reason.
        not measured, because make pnr and its quiescent_ratio step are not
        built, and make synth has not been run with the clock gate cell. The
        accept and enable checkers (omq_qch_chk, omq_pwr_chk) are bound in
-       the top-level bench, but the top-level Q-channel tests named in the
-       Design Review, section 7, are not in the suite yet.
-   * - Top-level tests with the clock gates
-     - Only a subset of the top-level list has run with the gates in place
-       (make test). registers, filter_directed, filter_random, qchannel,
-       qchannel_sweep, reset, rw_errors, abort, sort_small and sort_topn
-       pass. join_directed, join_inner, join_epoch, join_reset,
-       join_spill_inner, groupby_one, groupby_random, groupby_reset and
-       groupby_spill_uniform fail in the bound
-       omq_pwr_chk rule that omq_tbl is enabled in every configuration beat
-       of a JOIN or GROUPBY. omq_tbl takes no configuration and
-       Microarchitecture, section 7.7, requires only the units of
-       cmd_job_units, so the rule was wrong. It has been corrected, and those
-       tests have not been rerun since. The rest of the list has not run
-       with the gates.
+       every top-level test. Of the tests and checks that the Design Review,
+       section 7, names, reset_qch_run, reset_qch_request, reset_qch_denied,
+       reset_first_cycle_b and groupby_restart_after_spill, and the
+       idle-on-close, stream-handshake and mode-edge checks of
+       Microarchitecture, section 7.7, are not written.
    * - String stream with short and null rows
      - rd str_rate_geo measures 0.824 of 16 string bytes a cycle on strings
        of geometric length with mean 8 and 25 percent null rows (make
