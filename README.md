@@ -123,7 +123,7 @@ selectivity, against the requirement of 90 percent of the read port.
 | Eight INT32 columns | 90 % | 99.7 % | top bw_eight_int32 |
 | Four INT16 columns | 90 % | 98.8 % | top bw_four_int16 |
 | Eight INT8 columns (projected) | 90 % | 98.7 % | top bw_eight_int8 |
-| One INT8 column alone, bounded by eight rows a cycle (25 %) | 22.5 % (90 % of the bound) | 27.0 % | top bw_one_int8 |
+| One INT8 column alone, bounded by eight rows a cycle (25 %) | 22.5 % (90 % of the bound) | 27.1 % | top bw_one_int8 |
 | omq_rd alone, eight INT32 columns, out-of-order and interleaved returns | 90 % | 94.3 % | rd bw_int32x8 |
 | omq_rd alone, eight nullable INT32 columns | 90 % | 92.4 % | rd bw_null_x8 |
 | omq_rd alone, string stream of one column, constant 8-byte strings (fraction of 16 bytes a cycle) | 0.90 | 0.978 | rd str_rate_8 |
@@ -135,8 +135,8 @@ selectivity, against the requirement of 90 percent of the read port.
 | The same build with half of the probe keys absent | 1.6 rows a cycle | 2.000 rows a cycle, 1.108 reads a row | top join_probe_half |
 | omq_tbl and omq_join alone, all probe keys present, two rows offered a cycle | 1.6 rows a cycle, 1.25 reads | 1.999 rows a cycle, 1.217 reads | join probe_rate |
 | Group-by, 65,536 rows of one group, INT64 key and SUM | 1 row a cycle | 1.000 | top groupby_rate_one |
-| The same with 1,000 groups | 1 row a cycle | 0.984 (known issue) | top groupby_rate_1k |
-| The same with 8,000 groups | 1 row a cycle | 0.958 (known issue) | top groupby_rate_8k |
+| The same with 1,000 groups | 1 row a cycle | 0.973 (known issue) | top groupby_rate_1k |
+| The same with 8,000 groups | 1 row a cycle | 0.947 (known issue) | top groupby_rate_8k |
 | omq_tbl and omq_agg alone, one, 1,000 and 8,000 groups, two rows offered a cycle | 1 row a cycle | 1.000, 1.000, 0.987 | agg rate |
 | Update context hold on the same 8,000-group run, from assignment to release (24 contexts) | none stated | 17.4 cycles on average, 17.1 contexts busy | agg rate |
 | Group-by, 46 groups on one home slot, 3,908 rows | none stated | about 15 cycles a row | agg one_home |
@@ -144,9 +144,11 @@ selectivity, against the requirement of 90 percent of the read port.
 | Sort final merge pass of 16 runs, random keys | 1 record a cycle | 0.919 (known issue) | top sort_rate_merge |
 | The same with all-equal keys | 1 record a cycle | 0.986 (known issue) | top sort_rate_equal |
 | omq_rd alone, merge of 16 runs, random and all-equal keys | 1 record a cycle | 0.961, 0.978 (known issue) | rd merge_rate, rd merge_rate_equal |
-| Spilled inner join, 65,536 build and 65,536 probe INT64 rows (four times the table), equal to the model as a multiset | none stated | 3.661 cycles a row, from the descriptor read to the completion record's response | top join_spill_rate |
+| Spilled inner join, 65,536 build and 65,536 probe INT64 rows (four times the table), equal to the model as a multiset | none stated | 3.673 cycles a row, from the descriptor read to the completion record's response | top join_spill_rate |
 | SCATTER of that join, build side and probe side | about 0.6 beats a cycle (32 bursts in flight) | 0.854 and 0.852 beats a cycle | top join_spill_rate |
-| Spilled group-by, 65,536 distinct INT64 keys (eight times the table's groups) | none stated | 7.414 cycles a row, SCATTER 0.901 beats a cycle | top groupby_spill_rate |
+| Spilled group-by, 65,536 distinct INT64 keys (eight times the table's groups) | none stated | 7.314 cycles a row, SCATTER 0.901 beats a cycle | top groupby_spill_rate |
+| LIKE scan of one string column, constant 8-byte strings, 200-cycle memory with stalls (fraction of 16 string bytes a cycle) | 0.90 | 0.994 | top like_rate_8 |
+| The same with constant 100-byte strings | 0.90 | 0.997 | top like_rate_100 |
 | Quiescent dynamic power after a Q-channel accept, against the busy filter job | 3 % | not measured (known issue) | make pnr step quiescent_ratio, not built |
 
 Probe rows a cycle are counted over the key-stream transfers into omq_join
