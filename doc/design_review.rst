@@ -680,3 +680,56 @@ named by the review are not built yet.
        cmd_wr_flush has been taken (Microarchitecture, section 7.2).
      - top join_spill_errors and join_spill_abort. The enable model of the
        pwr bench holds the same window.
+
+8. Group-by update engine
+=========================
+
+The redesign of the update engine (Microarchitecture, section 8.4.3, with
+24 contexts and a walk that releases the home lock) was reviewed in the same
+way before its RTL was written, by working the meeting cases of one group and
+one home, full queues, the overflow restart, flushes and resets through it
+and recomputing its rate bound (about 1.9 rows a cycle at 8,000 groups). A
+later change, in which a write with tbl_req_lock set leaves the bitmaps
+unchanged (Microarchitecture, sections 8.3.1 and 8.3.2), was reviewed after
+its RTL and gave no finding.
+
+.. list-table:: Group-by update engine
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 59
+     - The group limit did not say what is counted or when. With 8,191
+       groups and one free slot, two new keys taken in consecutive cycles
+       both see room, one takes the slot and the other waits in ALLOC for
+       an offer that never comes, so AGGREGATE hangs instead of ending with
+       PART_OVERFLOW.
+     - medium
+     - A group is counted when its creation is decided in LOOK, including a
+       creation at home, and a decision that would pass 8,192 groups ends
+       the phase with PART_OVERFLOW, so a context in ALLOC always gets a
+       slot.
+     - agg overflow_walk and overflow, top groupby_overflow and
+       groupby_spill_overflow. The case of two creations decided at 8,191
+       groups in consecutive cycles is not a directed test.
+   * - 60
+     - No done condition was given for AGGREGATE while a context is freed
+       as soon as its last write is loaded into a port register. A write
+       still held there when GROUP_OUT starts loses its bank to the
+       GROUP_OUT read, which returns the group without its last update.
+     - low
+     - AGGREGATE is done only when every context is idle and the port
+       registers and the allocator take are empty.
+     - The done_pending rule of omq_agg_chk, bound in the agg and top
+       benches.
+   * - 61
+     - The text no longer said what the merge computes, so the MIN and MAX
+       of a stored aggregate without a value and the SEEN bits were left
+       open.
+     - low
+     - The merge paragraph is restored with its three 32-bit steps.
+     - agg nulls, top groupby_nulls.
