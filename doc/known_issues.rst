@@ -185,36 +185,20 @@ target, with its reason.
        arrays of omq_srt_bnet stay in flops, because every leaf head, node
        and slot is read in every cycle.
    * - CI time
-     - CI aims at ten minutes. A clean-clone run of .ci/run on eight cores
-       took 1,687 s, with lint, elab, test and mutants side by side (92 s,
-       104 s, 1,110 s and 1,071 s) and about 9,900 CPU seconds in all,
-       which comes to about 85 minutes on two cores. Verilating the
-       top-level testbench took 635 CPU seconds, four fifths of them in
-       duplicate-logic elimination, which merged no signal. With
-       -fno-dedup it takes 89 CPU seconds and no bench's C++ changes,
-       which saves about 546 CPU seconds on the top-level bench build and
-       on each of its seven mutant copies. Mutant m08 runs on wr_part
-       instead of a top-level copy. On this branch make test and the
-       mutant table were run from an empty build folder with JOBS=4 and
-       BUILD_JOBS=2 (three mutant copies at a time for the unit-bench rows
-       and one for the top-level rows), at a load average of 22 to 32 on
-       eight cores shared with other builds. The 15 bench builds took
-       2,854 CPU seconds (the top-level bench 1,098, of which 88 in
-       verilation) and the 275 unit-bench tests 496. The mutant stage took
-       3,399 CPU seconds, 2,195 for the 46 unit-bench rows (m08 24) and
-       1,204 for the seven top-level rows (98 to 340 each), with every
-       row killed or waived as before. The same rows with the old
-       verilation and m08 on the top level come to about 7,900 CPU
-       seconds by these figures. Lint and elab are unchanged at 58 and 45
-       CPU seconds. The run was stopped with 51 of the 98 top-level tests
-       done (1,937 CPU seconds), so no total of the test stage and no wall
-       time of a whole CI run was measured on this branch, and the load
-       stretched wall times three to five times. Five long top-level tests
-       (acceptance, groupby_collide, join_directed, capacity_sweep,
-       groupby_overflow) ran into the 600 s wall-clock limit at 116 to 139
-       CPU seconds under that load, so the limit is now on CPU seconds.
-       Rerun that way, acceptance and groupby_collide passed in 227 and
-       185 CPU seconds.
+     - CI aims at ten minutes. The last clean-clone run of .ci/run on eight
+       cores took 1,792 s, with lint, elab, test and mutants side by side
+       (188 s, 163 s, 1,792 s and 765 s), and about 10,400 CPU seconds in
+       all (test 7,302, mutants 2,938), which comes to about 87 minutes on
+       two cores. The test stage ran 425 tests, and other simulations shared
+       the machine during its first minutes. Verilating the top-level bench
+       now takes about 89 CPU seconds instead of 635, because
+       duplicate-logic elimination (-fno-dedup), which merged no signal, is
+       turned off, and the mutant stage fell from about 7,900 to about
+       2,900 CPU seconds with that change and with mutant m08 on the wr_part
+       bench. Most of the rest is C++ compilation of the top-level bench,
+       whose tests are inlined into one initial block, and the long
+       top-level tests. The test time limit is on CPU seconds, because on a
+       loaded machine long top-level tests ran into a wall-clock limit.
    * - make coverage, make formal, make pnr
      - Not yet set up. make formal-mutants runs outside CI. It proves
        mutants m12 and m46 equivalent from reset with eqy, and mutants m21,

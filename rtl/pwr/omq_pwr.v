@@ -293,8 +293,8 @@ module omq_pwr (
   always @(*) begin
     pwr_reason[BUSY_W-1:0] = pwr_cfg_units | pwr_take_live | unit_busy_i;
     pwr_reason[OMQ_UNIT_RD] = pwr_reason[OMQ_UNIT_RD] || cmd_fetch_i;
-    pwr_reason[OMQ_UNIT_WR] = pwr_reason[OMQ_UNIT_WR] || cmd_record_i || pwr_wr_flush_wait_q ||
-                              cmd_wr_flush_i;
+    pwr_reason[OMQ_UNIT_WR] = pwr_reason[OMQ_UNIT_WR] || cmd_record_i;
+    pwr_reason[OMQ_UNIT_WR] = pwr_reason[OMQ_UNIT_WR] || pwr_wr_flush_wait_q || cmd_wr_flush_i;
     pwr_reason[GATE_CMD] = pwr_lite_valid || cmd_lite_busy_i || cmd_job_i ||
                            (cmd_work_i && cmd_run_i);
   end
