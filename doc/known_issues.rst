@@ -47,13 +47,14 @@ target, with its reason.
        status, was run on 16 of the top sort tests. It was not run on
        sort_reset, on the row ids of sort_small or on the rate tests.
    * - Group-by rate with many groups
-     - The target is one row a cycle while the groups are resident. With
-       the 24-context update engine and the clock gates, top groupby_rate_1k
-       measures 0.973 rows a cycle with 1,000 groups and top groupby_rate_8k
-       0.947 with 8,000 groups, against a pass bound of 0.99 (make test).
-       Before the clock gates were added the same tests measured 0.984 and
-       0.958, and before the update engine was changed 0.980 and 0.710, so
-       the 1,000-group figure is now below its earlier value. omq_tbl and
+     - The target is one row a cycle while the groups are resident. top
+       groupby_rate_1k measures 0.973 rows a cycle with 1,000 groups and top
+       groupby_rate_8k 0.947 with 8,000 groups, against a pass bound of 0.99
+       (make test). The 24-context update engine alone, without the string
+       stream, LIKE and clock-gate changes, measured 0.984 and 0.958, and
+       the earlier update engine 0.980 and 0.710, so the 1,000-group figure
+       is now below its earlier value and the change that lowered it has
+       not been found. omq_tbl and
        omq_agg alone reach 1.000 and 0.987 on the same group counts (agg
        rate), so most of the top-level loss lies ahead of omq_agg, and its
        cause has not been traced. Both tests are listed as expected
