@@ -183,20 +183,13 @@ module omq_qch_bfm (
 
   // Request quiescence and expect a deny, then withdraw the request
   task automatic request_deny(output bit denied);
+    qch_resp_t   resp;
     int unsigned n = 0;
     denied = 1'b0;
-    if (!qacceptn || qdeny) begin
-      tb_error("Q-channel request made outside the run state");
-      return;
-    end
-    qreqn <= 1'b0;
-    do begin
-      @(posedge clk);
-      n++;
-    end while (qacceptn && !qdeny && n < timeout);
-    if (!qacceptn) tb_error("Q-channel accepted a request that must be denied");
-    else if (!qdeny) tb_error("Q-channel request got neither accept nor deny");
-    else denied = 1'b1;
+    request(resp);
+    if (qreqn) return;
+    if (resp == QCH_ACCEPTED) tb_error("Q-channel accepted a request that must be denied");
+    else if (resp == QCH_DENIED) denied = 1'b1;
     repeat ($urandom_range(20)) @(posedge clk);
     qreqn <= 1'b1;
     n = 0;
@@ -211,19 +204,12 @@ module omq_qch_bfm (
   // Request quiescence and take either answer. An accepted request is held
   // stopped for hold cycles, then the exit handshake runs.
   task automatic request_any(output bit accepted, input int unsigned hold = 0);
+    qch_resp_t   resp;
     int unsigned n = 0;
     accepted = 1'b0;
-    if (!qacceptn || qdeny) begin
-      tb_error("Q-channel request made outside the run state");
-      return;
-    end
-    qreqn <= 1'b0;
-    do begin
-      @(posedge clk);
-      n++;
-    end while (qacceptn && !qdeny && n < timeout);
-    if (qacceptn && !qdeny) tb_error("Q-channel request got neither accept nor deny");
-    accepted = !qacceptn;
+    request(resp);
+    if (qreqn) return;
+    accepted = resp == QCH_ACCEPTED;
     repeat (accepted ? hold : $urandom_range(20)) @(posedge clk);
     qreqn <= 1'b1;
     n = 0;
