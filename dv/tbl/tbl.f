@@ -10,6 +10,7 @@ rtl/macros/fakeregfile_128x64.v
 rtl/common/omq_prio_enc.v
 rtl/common/omq_ram_1p.v
 rtl/common/omq_ram_1r1w.v
+rtl/tbl/omq_tbl_pack.v
 rtl/tbl/omq_tbl_lock.v
 rtl/tbl/omq_tbl_bmp.v
 rtl/tbl/omq_tbl_alloc.v

@@ -49,6 +49,7 @@ module omq_tbl_alloc (
   localparam integer SLOTS = 4;
   localparam integer SLOT_W = $clog2(SLOTS + 1);
   localparam integer CANDS = SLOTS + LANES;
+  localparam integer CAND_W = IDX_W + 1;
   localparam [BIT_W-1:0] PAIR_BIT = 4;
   localparam [IDX_W-1:0] PAIR_ENTRY = 4;
   localparam [WORD_W-1:0] FIRST_BITS = {(WORD_W / 8) {8'h0F}};
@@ -87,50 +88,53 @@ module omq_tbl_alloc (
   output wire [LANES*IDX_W-1:0] alc_entry_o;
 
   // Scan word
-  reg     [ WORD_W-1:0] alc_free_q;
-  reg     [WADDR_W-1:0] alc_word_q;
-  reg     [WADDR_W-1:0] alc_ptr_q;
-  reg     [ WORD_W-1:0] alc_load_mask;
-  reg     [ WORD_W-1:0] alc_s1_mask;
-  wire    [ WORD_W-1:0] alc_s1_block;
-  wire    [ WORD_W-1:0] alc_loaded;
-  wire    [ WORD_W-1:0] alc_avail;
-  reg     [ WORD_W-1:0] alc_avail_rev;
-  wire    [  WORDS-1:0] alc_upper;
-  wire    [WADDR_W-1:0] alc_upper_idx;
-  wire                  alc_upper_valid;
-  wire    [WADDR_W-1:0] alc_any_idx;
-  wire                  alc_any_valid;
-  wire    [  BIT_W-1:0] alc_low_idx;
-  wire                  alc_low_valid;
-  wire    [  BIT_W-1:0] alc_high_rev_idx;
-  wire                  alc_high_valid;
-  wire    [  BIT_W-1:0] alc_high_idx;
-  wire                  alc_pick_low;
-  wire                  alc_pick_high;
-  wire    [ WORD_W-1:0] alc_picked;
-  integer               load_src;
-  integer               s1_src;
-  integer               bit_idx;
+  reg     [      WORD_W-1:0] alc_free_q;
+  reg     [     WADDR_W-1:0] alc_word_q;
+  reg     [     WADDR_W-1:0] alc_ptr_q;
+  reg     [      WORD_W-1:0] alc_load_mask;
+  reg     [      WORD_W-1:0] alc_s1_mask;
+  wire    [      WORD_W-1:0] alc_s1_block;
+  wire    [      WORD_W-1:0] alc_loaded;
+  wire    [      WORD_W-1:0] alc_avail;
+  reg     [      WORD_W-1:0] alc_avail_rev;
+  wire    [       WORDS-1:0] alc_upper;
+  wire    [     WADDR_W-1:0] alc_upper_idx;
+  wire                       alc_upper_valid;
+  wire    [     WADDR_W-1:0] alc_any_idx;
+  wire                       alc_any_valid;
+  wire    [       BIT_W-1:0] alc_low_idx;
+  wire                       alc_low_valid;
+  wire    [       BIT_W-1:0] alc_high_rev_idx;
+  wire                       alc_high_valid;
+  wire    [       BIT_W-1:0] alc_high_idx;
+  wire                       alc_pick_low;
+  wire                       alc_pick_high;
+  wire    [      WORD_W-1:0] alc_picked;
+  integer                    load_src;
+  integer                    s1_src;
+  integer                    bit_idx;
 
   // Prefetch buffer
-  reg     [  SLOTS-1:0] alc_buf_valid_q;
-  reg     [  IDX_W-1:0] alc_buf_entry_q  [0:SLOTS-1];
-  reg     [  LANES-1:0] alc_buf_touch_q;
-  reg     [  CANDS-1:0] alc_cand_valid;
-  reg     [  CANDS-1:0] alc_cand_touch;
-  reg     [  IDX_W-1:0] alc_cand_entry   [0:CANDS-1];
-  reg     [ SLOT_W-1:0] alc_cand_rank    [0:CANDS-1];
-  reg     [  SLOTS-1:0] alc_buf_valid_d;
-  reg     [  LANES-1:0] alc_buf_touch_d;
-  reg     [  IDX_W-1:0] alc_buf_entry_d  [0:SLOTS-1];
-  reg     [ SLOT_W-1:0] alc_buf_count;
-  wire                  alc_room_two;
-  wire                  alc_room_one;
-  integer               count_slot;
-  integer               next_cand;
-  integer               next_slot;
-  integer               store_slot;
+  reg     [       SLOTS-1:0] alc_buf_valid_q;
+  reg     [       IDX_W-1:0] alc_buf_entry_q  [0:SLOTS-1];
+  reg     [       LANES-1:0] alc_buf_touch_q;
+  reg     [       CANDS-1:0] alc_cand_valid;
+  reg     [       CANDS-1:0] alc_cand_touch;
+  reg     [       IDX_W-1:0] alc_cand_entry   [0:CANDS-1];
+  wire    [       SLOTS-1:0] alc_buf_valid_d;
+  reg     [       LANES-1:0] alc_buf_touch_d;
+  reg     [       IDX_W-1:0] alc_buf_entry_d  [0:SLOTS-1];
+  reg     [      SLOT_W-1:0] alc_buf_count;
+  wire                       alc_room_two;
+  wire                       alc_room_one;
+  integer                    count_slot;
+  integer                    next_cand;
+  integer                    next_slot;
+  integer                    store_slot;
+
+  // Candidates and slots of the packing, touch flag above the entry
+  reg     [CANDS*CAND_W-1:0] alc_cand_flat;
+  wire    [SLOTS*CAND_W-1:0] alc_slot_flat;
 
   // Word bits an entry (or a pair) covers within its word
   function automatic [WORD_W-1:0] entry_bits;
@@ -262,9 +266,12 @@ module omq_tbl_alloc (
 
   // In AGGREGATE the held word keeps only the first entries of free slots
   assign alc_s1_block = pair_i ? slot_blocked(alc_s1_mask) : alc_s1_mask;
-  assign alc_loaded   = pair_i ? slot_free(~alc_rd_occ_i) & ~slot_blocked(alc_load_mask | alc_s1_mask) :
-                                 ~alc_rd_occ_i & ~alc_load_mask & ~alc_s1_mask;
-  assign alc_avail    = alc_free_q & ~alc_s1_block;
+  assign alc_loaded = pair_i ? slot_free(
+      ~alc_rd_occ_i
+  ) & ~slot_blocked(
+      alc_load_mask | alc_s1_mask
+  ) : ~alc_rd_occ_i & ~alc_load_mask & ~alc_s1_mask;
+  assign alc_avail = alc_free_q & ~alc_s1_block;
 
   always @(*) begin
     for (bit_idx = 0; bit_idx < WORD_W; bit_idx = bit_idx + 1) begin
@@ -349,33 +356,40 @@ module omq_tbl_alloc (
         alc_cand_entry[next_cand] = {alc_word_q, alc_high_idx};
         alc_cand_valid[next_cand] = alc_pick_high;
       end
-      if (touched(alc_cand_entry[next_cand], pair_i, alc_s1_touch_i, alc_s1_pair_i, alc_s1_entry_i)) begin
+      if (touched(
+              alc_cand_entry[next_cand], pair_i, alc_s1_touch_i, alc_s1_pair_i, alc_s1_entry_i
+          )) begin
         alc_cand_valid[next_cand] = 1'b0;
       end
       alc_cand_touch[next_cand] = touched(alc_cand_entry[next_cand], pair_i, alc_now_touch_i,
                                           alc_now_pair_i, alc_now_entry_i);
+      alc_cand_flat[next_cand*CAND_W+:CAND_W] = {
+        alc_cand_touch[next_cand], alc_cand_entry[next_cand]
+      };
     end
-    alc_cand_rank[0] = {SLOT_W{1'b0}};
-    for (next_cand = 1; next_cand < CANDS; next_cand = next_cand + 1) begin
-      alc_cand_rank[next_cand] = alc_cand_rank[next_cand-1] + {{(SLOT_W - 1) {1'b0}}, alc_cand_valid[next_cand-1]};
-    end
+  end
+
+  omq_tbl_pack #(
+    .CANDS(CANDS),
+    .SLOTS(SLOTS),
+    .WIDTH(CAND_W)
+  ) u_pack (
+    .pck_cand_valid_i(alc_cand_valid),
+    .pck_cand_data_i (alc_cand_flat),
+    .pck_slot_free_i ({SLOTS{1'b1}}),
+    .pck_slot_load_o (alc_buf_valid_d),
+    .pck_slot_data_o (alc_slot_flat)
+  );
+
+  always @(*) begin
     for (next_slot = 0; next_slot < SLOTS; next_slot = next_slot + 1) begin
-      alc_buf_valid_d[next_slot] = 1'b0;
-      alc_buf_entry_d[next_slot] = alc_buf_entry_q[next_slot];
-      for (next_cand = 0; next_cand < CANDS; next_cand = next_cand + 1) begin
-        if (alc_cand_valid[next_cand] && (alc_cand_rank[next_cand] == next_slot[SLOT_W-1:0])) begin
-          alc_buf_valid_d[next_slot] = 1'b1;
-          alc_buf_entry_d[next_slot] = alc_cand_entry[next_cand];
-        end
-      end
+      alc_buf_entry_d[next_slot] = alc_buf_valid_d[next_slot] ?
+                                   alc_slot_flat[next_slot*CAND_W+:IDX_W] :
+                                   alc_buf_entry_q[next_slot];
     end
     for (next_slot = 0; next_slot < LANES; next_slot = next_slot + 1) begin
-      alc_buf_touch_d[next_slot] = 1'b0;
-      for (next_cand = 0; next_cand < CANDS; next_cand = next_cand + 1) begin
-        if (alc_cand_valid[next_cand] && (alc_cand_rank[next_cand] == next_slot[SLOT_W-1:0])) begin
-          alc_buf_touch_d[next_slot] = alc_cand_touch[next_cand];
-        end
-      end
+      alc_buf_touch_d[next_slot] = alc_buf_valid_d[next_slot] &&
+                                   alc_slot_flat[next_slot*CAND_W+IDX_W];
     end
   end
 

@@ -59,9 +59,10 @@ module omq_tbl_lock (
   reg     [        LANES*IDX_W-1:0] lck_take_entry_s1;
   reg     [            INSERTS-1:0] lck_ins_valid;
   reg     [              IDX_W-1:0] lck_ins_entry     [0:INSERTS-1];
-  reg     [            COUNT_W-1:0] lck_ins_rank      [0:INSERTS-1];
+  reg     [      INSERTS*IDX_W-1:0] lck_ins_flat;
   reg     [             PLACES-1:0] lck_release;
-  reg     [            COUNT_W-1:0] lck_place_rank    [ 0:PLACES-1];
+  wire    [             PLACES-1:0] lck_place_load;
+  wire    [       PLACES*IDX_W-1:0] lck_place_entry;
   reg     [            COUNT_W-1:0] lck_open;
   reg     [             LEVELS-1:0] lck_level_d;
   reg     [            TALLY_W-1:0] lck_taken_d;
@@ -93,9 +94,7 @@ module omq_tbl_lock (
   integer                           rel_port;
   integer                           rel_place;
   integer                           rank_ins;
-  integer                           rank_place;
   integer                           next_place;
-  integer                           next_ins;
   integer                           store_place;
 
   // ==========================================================================
@@ -135,16 +134,7 @@ module omq_tbl_lock (
         lck_ins_valid[rank_ins] = lck_lock_s1[rank_ins-LANES];
         lck_ins_entry[rank_ins] = lck_port_entry_s1[(rank_ins-LANES)*IDX_W+:IDX_W];
       end
-    end
-    lck_ins_rank[0] = {COUNT_W{1'b0}};
-    for (rank_ins = 1; rank_ins < INSERTS; rank_ins = rank_ins + 1) begin
-      lck_ins_rank[rank_ins] = lck_ins_rank[rank_ins-1] +
-                               {{(COUNT_W - 1) {1'b0}}, lck_ins_valid[rank_ins-1]};
-    end
-    lck_place_rank[0] = {COUNT_W{1'b0}};
-    for (rank_place = 1; rank_place < PLACES; rank_place = rank_place + 1) begin
-      lck_place_rank[rank_place] = lck_place_rank[rank_place-1] +
-                                   {{(COUNT_W - 1) {1'b0}}, !lck_valid_q[rank_place-1]};
+      lck_ins_flat[rank_ins*IDX_W+:IDX_W] = lck_ins_entry[rank_ins];
     end
   end
 
@@ -282,19 +272,24 @@ module omq_tbl_lock (
 
   // The k-th insert goes to the k-th place that was free at the start of
   // the cycle. The free count leaves room for every insert.
+  omq_tbl_pack #(
+    .CANDS(INSERTS),
+    .SLOTS(PLACES),
+    .WIDTH(IDX_W)
+  ) u_pack (
+    .pck_cand_valid_i(lck_ins_valid),
+    .pck_cand_data_i (lck_ins_flat),
+    .pck_slot_free_i (~lck_valid_q),
+    .pck_slot_load_o (lck_place_load),
+    .pck_slot_data_o (lck_place_entry)
+  );
+
   always @(*) begin
-    next_ins = 0;
     for (next_place = 0; next_place < PLACES; next_place = next_place + 1) begin
-      lck_valid_d[next_place] = lck_valid_q[next_place] && !lck_release[next_place];
-      lck_entry_d[next_place] = lck_entry_q[next_place];
-      if (!lck_valid_q[next_place]) begin
-        for (next_ins = 0; next_ins < INSERTS; next_ins = next_ins + 1) begin
-          if (lck_ins_valid[next_ins] && (lck_ins_rank[next_ins] == lck_place_rank[next_place])) begin
-            lck_valid_d[next_place] = 1'b1;
-            lck_entry_d[next_place] = lck_ins_entry[next_ins];
-          end
-        end
-      end
+      lck_valid_d[next_place] = (lck_valid_q[next_place] && !lck_release[next_place]) ||
+                                lck_place_load[next_place];
+      lck_entry_d[next_place] = lck_place_load[next_place] ?
+                                lck_place_entry[next_place*IDX_W+:IDX_W] : lck_entry_q[next_place];
     end
   end
 
