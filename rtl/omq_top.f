@@ -7,6 +7,7 @@
 // Shared leaf modules
 rtl/common/omq_cg.v
 rtl/common/omq_fifo.v
+rtl/common/omq_fifo_rf.v
 rtl/common/omq_plan.v
 rtl/common/omq_prio_enc.v
 rtl/common/omq_qch.v
@@ -80,6 +81,7 @@ rtl/tbl/omq_tbl.v
 rtl/tbl/omq_tbl_alloc.v
 rtl/tbl/omq_tbl_bmp.v
 rtl/tbl/omq_tbl_lock.v
+rtl/tbl/omq_tbl_pack.v
 rtl/tbl/omq_tbl_walk.v
 
 // Join unit

@@ -6,6 +6,7 @@ module omq_fifo_chk #(
   parameter int WIDTH    = 8,
   parameter int DEPTH    = 4,
   parameter int LEVEL_W  = 3,
+  parameter int HEAD_LAT = 1,
   parameter bit SELFTEST = 1'b0
 ) (
   input logic               clk,
@@ -28,14 +29,17 @@ module omq_fifo_chk #(
     else chk_live_q <= 1'b1;
   end
 
-  int               fail_count;
-  int               caught      [string];
-  logic             push;
-  logic             pop;
-  int               level_model;
-  logic [WIDTH-1:0] entries     [$];
-  logic [WIDTH-1:0] head_data;
-  int               held;
+  int                 fail_count;
+  int                 caught      [string];
+  logic               push;
+  logic               pop;
+  int                 level_model;
+  logic   [WIDTH-1:0] entries     [$];
+  logic   [WIDTH-1:0] head_data;
+  int                 held;
+  longint             cycle;
+  longint             push_cycles [$];
+  longint             head_cycle;
 
   task automatic report(input string rule);
     fail_count++;
@@ -47,20 +51,32 @@ module omq_fifo_chk #(
   assign push = in_valid_i && in_ready_o;
   assign pop  = out_valid_o && out_ready_i;
 
-  // Reference occupancy and contents. The head and count are copied to
-  // static variables because assertions cannot read queue elements.
+  // Reference occupancy and contents. The head, its push cycle and the
+  // count are copied to static variables because assertions cannot read
+  // queue elements.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       level_model <= 0;
       entries.delete();
-      head_data <= '0;
-      held      <= 0;
+      push_cycles.delete();
+      head_data  <= '0;
+      held       <= 0;
+      cycle      <= 0;
+      head_cycle <= 0;
     end else begin
       level_model <= level_model + int'(push) - int'(pop);
-      if (pop && entries.size() > 0) void'(entries.pop_front());
-      if (push) entries.push_back(in_data_i);
-      head_data <= (entries.size() > 0) ? entries[0] : '0;
-      held      <= entries.size();
+      if (pop && entries.size() > 0) begin
+        void'(entries.pop_front());
+        void'(push_cycles.pop_front());
+      end
+      if (push) begin
+        entries.push_back(in_data_i);
+        push_cycles.push_back(cycle);
+      end
+      head_data  <= (entries.size() > 0) ? entries[0] : '0;
+      head_cycle <= (push_cycles.size() > 0) ? push_cycles[0] : cycle;
+      held       <= entries.size();
+      cycle      <= cycle + 1;
     end
   end
 
@@ -74,8 +90,10 @@ module omq_fifo_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) out_valid_o |-> level_o != '0)
   else report("no_pop_empty");
 
+  // The head shows HEAD_LAT cycles after its push at the latest
   a_head_shown :
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) level_o != '0 |-> out_valid_o)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
+    level_o != '0 && held > 0 && (cycle - head_cycle >= HEAD_LAT) |-> out_valid_o)
   else report("head_shown");
 
   a_level_tracks :

@@ -30,6 +30,9 @@ module omq_hsh_chk (
   input logic         hsh_key_last_o,
   input logic         hsh_key_ready_i,
   input logic         hsh_valid_s1,
+  input logic         hsh_issue,
+  input logic [720:0] hsh_issue_data,
+  input logic [255:0] hsh_key_s1,
   input logic         hsh_side_in_ready,
   input logic         hsh_hash_push,
   input logic         hsh_hash_in_ready,
@@ -156,6 +159,22 @@ module omq_hsh_chk (
   a_hash_room :
   assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) hsh_hash_push |-> hsh_hash_in_ready)
   else $error("omq_hsh_chk: hash pushed into a full FIFO");
+
+  // ==========================================================================
+  // Operand isolation
+  // ==========================================================================
+
+  // The issued pair carries its lane bits in bits 719:718
+  localparam int ISSUE_LANES_LO = 718;
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_iso
+    a_key_held :
+    assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
+      !(hsh_issue && hsh_issue_data[ISSUE_LANES_LO+lane]) |=> $stable(
+        hsh_key_s1[lane*128+:128]
+    ))
+    else $error("omq_hsh_chk: multiplier input of lane %0d changed without a row", lane);
+  end
 
   // ==========================================================================
   // Phase, flush and last transfer

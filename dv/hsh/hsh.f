@@ -10,7 +10,10 @@
 -fno-inline-funcs-eager
 
 // RTL
+rtl/macros/fakeregfile_128x64.v
 rtl/common/omq_fifo.v
+rtl/common/omq_fifo_rf.v
+rtl/common/omq_ram_1r1w.v
 rtl/common/omq_plan.v
 rtl/common/omq_prio_enc.v
 rtl/hsh/omq_hsh_cfg.v

@@ -3,9 +3,10 @@
 // ============================================================================
 
 module omq_ram_1r1w #(
-  parameter WIDTH  = 32,
-  parameter DEPTH  = 64,
-  parameter ADDR_W = 6
+  parameter WIDTH     = 32,
+  parameter DEPTH     = 64,
+  parameter ADDR_W    = 6,
+  parameter FLOP_BITS = 4096
 ) (
   input  wire              clk,
   input  wire              wr_en_i,
@@ -16,8 +17,7 @@ module omq_ram_1r1w #(
   output wire [ WIDTH-1:0] rd_data_o
 );
 
-  // Flop limit and macro tile
-  localparam integer FLOP_BITS = 4096;
+  // Macro tile
   localparam integer TILE_W = 64;
   localparam integer TILE_D = 128;
   localparam integer TILE_A = 7;

@@ -68,7 +68,8 @@ module omq_hsh (
   localparam integer SIDE_W = LAST_BIT + 1;
 
   // The side FIFO must cover the multiplier latency and the round trip of
-  // its level, or the pipeline leaves bubbles at full rate.
+  // its level, or the pipeline leaves bubbles at full rate. Its head shows
+  // two cycles after a push, within the multiplier latency.
   localparam integer MUL_LAT = 4;
   localparam integer FIFO_DEPTH = 10;
   localparam integer FIFO_LEVEL_W = 4;
@@ -168,6 +169,7 @@ module omq_hsh (
   // Hash pipeline
   reg                            hsh_valid_s1;
   reg  [             SIDE_W-1:0] hsh_pair_s1;
+  reg  [             SIDE_W-1:0] hsh_side_in;
   wire [       L2*OMQ_KEY_W-1:0] hsh_key_s1;
   reg  [            MUL_LAT-1:0] hsh_valid_mul;
   wire [     L2*2*OMQ_KEY_W-1:0] hsh_product;
@@ -188,6 +190,7 @@ module omq_hsh (
   wire                           hsh_hash_ready;
   wire [        HASH_PAIR_W-1:0] hsh_hash_data;
   wire [       FIFO_LEVEL_W-1:0] hsh_hash_level;
+  reg  [        HASH_PAIR_W-1:0] hsh_hash_out;
 
 
   // ==========================================================================
@@ -336,13 +339,32 @@ module omq_hsh (
     end
   end
 
-  always @(posedge clk) begin
+  // A lane without a row keeps its key, so its multipliers do not toggle.
+  // The side FIFO and the key stream see that key as zero.
+  always @(posedge clk) begin : pair_load
+    integer lane;
     if (hsh_issue) begin
-      hsh_pair_s1 <= hsh_issue_data;
+      hsh_pair_s1[SIDE_W-1:NULL_LO] <= hsh_issue_data[SIDE_W-1:NULL_LO];
+      for (lane = 0; lane < L2; lane = lane + 1) begin
+        if (hsh_issue_data[LANES_LO+lane]) begin
+          hsh_pair_s1[KEY_LO+lane*OMQ_KEY_W+:OMQ_KEY_W] <=
+              hsh_issue_data[KEY_LO+lane*OMQ_KEY_W+:OMQ_KEY_W];
+        end
+      end
     end
   end
 
   assign hsh_key_s1 = hsh_pair_s1[KEY_LO+:L2*OMQ_KEY_W];
+
+  always @(*) begin : side_mask
+    integer lane;
+    hsh_side_in = hsh_pair_s1;
+    for (lane = 0; lane < L2; lane = lane + 1) begin
+      if (!hsh_pair_s1[LANES_LO+lane]) begin
+        hsh_side_in[KEY_LO+lane*OMQ_KEY_W+:OMQ_KEY_W] = {OMQ_KEY_W{1'b0}};
+      end
+    end
+  end
 
   genvar key_lane;
   for (key_lane = 0; key_lane < L2; key_lane = key_lane + 1) begin : g_lane
@@ -380,7 +402,7 @@ module omq_hsh (
   // ==========================================================================
 
   // Entries left at a flush are popped here before the ack
-  omq_fifo #(
+  omq_fifo_rf #(
     .WIDTH  (SIDE_W),
     .DEPTH  (FIFO_DEPTH),
     .LEVEL_W(FIFO_LEVEL_W)
@@ -389,7 +411,7 @@ module omq_hsh (
     .rst_n      (rst_n),
     .in_valid_i (hsh_valid_s1),
     .in_ready_o (hsh_side_in_ready),
-    .in_data_i  (hsh_pair_s1),
+    .in_data_i  (hsh_side_in),
     .out_valid_o(hsh_side_valid),
     .out_ready_i(hsh_side_ready),
     .out_data_o (hsh_side_data),
@@ -574,7 +596,7 @@ module omq_hsh (
     end
   end
 
-  assign hsh_rec_pop_o = rec_pop_q;
+  assign hsh_rec_pop_o   = rec_pop_q;
 
   // ==========================================================================
   // Key stream
@@ -582,7 +604,17 @@ module omq_hsh (
 
   // The record lane is lane 0, and the hash pipeline is empty while it runs
   assign hsh_key_valid_o = ((hsh_hash_valid && hsh_side_valid) || rec_out_valid_q) && !hsh_purge_q;
-  assign hsh_key_hash_o = rec_out_valid_q ? {{OMQ_HASH_W{1'b0}}, rec_out_hash_q} : hsh_hash_data;
+  // The hash of a lane without a row comes from its held key
+  always @(*) begin : hash_mask
+    integer lane;
+    for (lane = 0; lane < L2; lane = lane + 1) begin
+      hsh_hash_out[lane*OMQ_HASH_W+:OMQ_HASH_W] =
+          hsh_hash_data[lane*OMQ_HASH_W+:OMQ_HASH_W] &
+          {OMQ_HASH_W{hsh_side_data[LANES_LO+lane]}};
+    end
+  end
+
+  assign hsh_key_hash_o = rec_out_valid_q ? {{OMQ_HASH_W{1'b0}}, rec_out_hash_q} : hsh_hash_out;
   assign hsh_key_data_o = rec_out_valid_q ? {{OMQ_KEY_W{1'b0}}, rec_out_key_q} :
                                             hsh_side_data[KEY_LO+:L2*OMQ_KEY_W];
   assign hsh_key_null_o = rec_out_valid_q ? {{OMQ_KEY_NULL_W{1'b0}}, rec_out_null_q} :
