@@ -64,19 +64,24 @@ module omq_flt_buf #(
   reg     [    DEPTH-1:0] buf_last_q;
   wire    [    PAY_W-1:0] buf_rd_data;
 
-  // Masks of finished batches, behind the head register
-  reg     [   MASK_W-1:0] buf_mask_mem_q   [0:DEPTH-1];
+  // Masks of finished batches: a register file behind a two-entry head
   reg     [   ADDR_W-1:0] buf_mask_wr_q;
   reg     [   ADDR_W-1:0] buf_mask_rd_q;
   reg     [  COUNT_W-1:0] buf_mask_count_q;
+  reg                     buf_mask_fetch_q;
   reg                     buf_head_valid_q;
   reg     [   MASK_W-1:0] buf_head_q;
+  reg                     buf_next_valid_q;
+  reg     [   MASK_W-1:0] buf_next_q;
+  wire    [   MASK_W-1:0] buf_mask_rd_data;
+  wire    [          1:0] buf_head_used;
   wire                    buf_mask_held;
   wire                    buf_mask_pop;
-  wire                    buf_head_load;
-  wire                    buf_head_refill;
-  wire                    buf_mask_stored;
+  wire                    buf_mask_fetch;
   wire                    buf_mask_bypass;
+  wire                    buf_mask_stored;
+  wire                    buf_head_push;
+  wire    [   MASK_W-1:0] buf_head_in;
 
   // LIKE result of the next batch
   reg                     buf_lk_valid_q;
@@ -160,53 +165,84 @@ module omq_flt_buf #(
   // Mask queue
   // ==========================================================================
 
-  // The head register is reloaded at the end of every pop cycle, from the
-  // store or straight from the tree, so the next batch can start at once.
-  // The store read mux is addressed by a register only.
-  assign buf_mask_held   = (buf_mask_count_q != {COUNT_W{1'b0}});
-  assign buf_mask_pop    = buf_issue && buf_start;
-  assign buf_head_load   = !buf_head_valid_q || buf_mask_pop;
-  assign buf_head_refill = buf_head_load && buf_mask_held;
-  assign buf_mask_bypass = buf_head_load && buf_mask_valid_i && !buf_mask_held;
-  assign buf_mask_stored = buf_mask_valid_i && !buf_mask_bypass;
+  // The register file has a cycle of read latency, so two masks are kept
+  // ahead of it. A read is started while the head registers, counting the
+  // read in flight, have room after this cycle's pop, which keeps one batch
+  // start a cycle. A mask goes straight to the head registers only when the
+  // file is empty and no read is in flight, to keep the order.
+  assign buf_mask_held = (buf_mask_count_q != {COUNT_W{1'b0}});
+  assign buf_mask_pop = buf_issue && buf_start;
+  assign buf_head_used   = {1'b0, buf_head_valid_q} + {1'b0, buf_next_valid_q} +
+                           {1'b0, buf_mask_fetch_q} - {1'b0, buf_mask_pop};
+  assign buf_mask_fetch = buf_mask_held && (buf_head_used < 2'd2) && !buf_flush_i;
+  assign buf_mask_bypass = buf_mask_valid_i && !buf_mask_held && !buf_mask_fetch_q &&
+                           (buf_head_used < 2'd2);
+  assign buf_mask_stored = buf_mask_valid_i && !buf_mask_bypass && !buf_flush_i;
+  assign buf_head_push = buf_mask_fetch_q || buf_mask_bypass;
+  assign buf_head_in = buf_mask_fetch_q ? buf_mask_rd_data : buf_mask_i;
 
-  always @(posedge clk) begin
-    if (buf_mask_stored) begin
-      buf_mask_mem_q[buf_mask_wr_q] <= buf_mask_i;
-    end
-  end
+  omq_ram_1r1w #(
+    .WIDTH    (MASK_W),
+    .DEPTH    (DEPTH),
+    .ADDR_W   (ADDR_W),
+    .FLOP_BITS(0)
+  ) u_mask_ram (
+    .clk      (clk),
+    .wr_en_i  (buf_mask_stored),
+    .wr_addr_i(buf_mask_wr_q),
+    .wr_data_i(buf_mask_i),
+    .rd_en_i  (buf_mask_fetch),
+    .rd_addr_i(buf_mask_rd_q),
+    .rd_data_o(buf_mask_rd_data)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       buf_mask_wr_q    <= {ADDR_W{1'b0}};
       buf_mask_rd_q    <= {ADDR_W{1'b0}};
       buf_mask_count_q <= {COUNT_W{1'b0}};
+      buf_mask_fetch_q <= 1'b0;
       buf_head_valid_q <= 1'b0;
+      buf_next_valid_q <= 1'b0;
     end else if (buf_flush_i) begin
       buf_mask_wr_q    <= {ADDR_W{1'b0}};
       buf_mask_rd_q    <= {ADDR_W{1'b0}};
       buf_mask_count_q <= {COUNT_W{1'b0}};
+      buf_mask_fetch_q <= 1'b0;
       buf_head_valid_q <= 1'b0;
+      buf_next_valid_q <= 1'b0;
     end else begin
       if (buf_mask_stored) begin
         buf_mask_wr_q <= buf_mask_wr_q + 1'b1;
       end
-      if (buf_head_refill) begin
+      if (buf_mask_fetch) begin
         buf_mask_rd_q <= buf_mask_rd_q + 1'b1;
       end
       buf_mask_count_q <= buf_mask_count_q + {{(COUNT_W - 1) {1'b0}}, buf_mask_stored} -
-                          {{(COUNT_W - 1) {1'b0}}, buf_head_refill};
-      if (buf_head_load) begin
-        buf_head_valid_q <= buf_mask_held || buf_mask_valid_i;
+                          {{(COUNT_W - 1) {1'b0}}, buf_mask_fetch};
+      buf_mask_fetch_q <= buf_mask_fetch;
+
+      // Head pair
+      if (buf_mask_pop) begin
+        buf_head_valid_q <= buf_next_valid_q || buf_head_push;
+        buf_next_valid_q <= buf_next_valid_q && buf_head_push;
+      end else if (buf_head_push) begin
+        buf_head_valid_q <= 1'b1;
+        buf_next_valid_q <= buf_head_valid_q;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (buf_head_refill) begin
-      buf_head_q <= buf_mask_mem_q[buf_mask_rd_q];
-    end else if (buf_mask_bypass) begin
-      buf_head_q <= buf_mask_i;
+    if (buf_mask_pop) begin
+      buf_head_q <= buf_next_valid_q ? buf_next_q : buf_head_in;
+      buf_next_q <= buf_head_in;
+    end else if (buf_head_push) begin
+      if (buf_head_valid_q) begin
+        buf_next_q <= buf_head_in;
+      end else begin
+        buf_head_q <= buf_head_in;
+      end
     end
   end
 
@@ -328,6 +364,7 @@ module omq_flt_buf #(
   assign buf_out_mask_o = buf_main_q[OUT_W-1:PAY_W];
 
   assign buf_busy_o = (buf_count_q != {COUNT_W{1'b0}}) || (buf_mask_count_q != {COUNT_W{1'b0}}) ||
-                      buf_rd_valid_q || buf_main_valid_q || buf_skid_valid_q || buf_lk_valid_q;
+                      buf_mask_fetch_q || buf_rd_valid_q || buf_main_valid_q || buf_skid_valid_q ||
+                      buf_lk_valid_q;
 
 endmodule

@@ -5,6 +5,7 @@
 module omq_flt_cmp (
   cmp_a_i,
   cmp_b_i,
+  cmp_bytes_i,
   cmp_lt_o,
   cmp_eq_o
 );
@@ -13,11 +14,13 @@ module omq_flt_cmp (
 
   input wire [OMQ_LANE_W-1:0] cmp_a_i;
   input wire [OMQ_LANE_W-1:0] cmp_b_i;
+  input wire [OMQ_SLOTS-1:0] cmp_bytes_i;
   output wire cmp_lt_o;
   output wire cmp_eq_o;
 
   localparam integer BITS = OMQ_LANE_W;
   localparam integer LEVELS = $clog2(BITS);
+  localparam integer BYTE_LEVEL = 3;
 
   // Level 0 holds one pair per bit, each level halves the count
   wire [2*BITS-2:0] cmp_lt_w;
@@ -42,7 +45,15 @@ module omq_flt_cmp (
     for (node = 0; node < COUNT; node = node + 1) begin : g_node
       assign cmp_lt_w[OUT_BASE+node] = cmp_lt_w[IN_BASE+2*node+1] ||
                                        (cmp_eq_w[IN_BASE+2*node+1] && cmp_lt_w[IN_BASE+2*node]);
-      assign cmp_eq_w[OUT_BASE+node] = cmp_eq_w[IN_BASE+2*node+1] && cmp_eq_w[IN_BASE+2*node];
+
+      // A byte outside the field compares equal. The constant is zero there,
+      // which already clears its less-than, and the lane is not masked.
+      if (level == BYTE_LEVEL) begin : g_byte
+        assign cmp_eq_w[OUT_BASE+node] = (cmp_eq_w[IN_BASE+2*node+1] && cmp_eq_w[IN_BASE+2*node]) ||
+                                         !cmp_bytes_i[node];
+      end else begin : g_word
+        assign cmp_eq_w[OUT_BASE+node] = cmp_eq_w[IN_BASE+2*node+1] && cmp_eq_w[IN_BASE+2*node];
+      end
     end
   end
 

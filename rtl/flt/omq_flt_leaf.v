@@ -35,7 +35,6 @@ module omq_flt_leaf (
   input wire [OMQ_LANE_W-1:0] leaf_const_b_i;
   output reg [OMQ_FLT_VAL_W-1:0] leaf_value_o;
 
-  wire    [63:0] leaf_field_mask;
   wire    [ 7:0] leaf_lt_a;
   wire    [ 7:0] leaf_eq_a;
   wire    [ 7:0] leaf_lt_b;
@@ -56,12 +55,7 @@ module omq_flt_leaf (
   wire    [15:0] leaf_beat_value;
   integer        lane;
 
-  genvar byte_idx;
   genvar lane_idx;
-
-  for (byte_idx = 0; byte_idx < 8; byte_idx = byte_idx + 1) begin : g_mask
-    assign leaf_field_mask[byte_idx*8+:8] = {8{leaf_bytes_i[byte_idx]}};
-  end
 
   // ==========================================================================
   // Stage 2: compare the field in place
@@ -71,22 +65,24 @@ module omq_flt_leaf (
     wire [63:0] lane_field;
     wire [ 7:0] lane_null;
 
-    assign lane_field          = leaf_data_s2_i[lane_idx*OMQ_LANE_W+:OMQ_LANE_W] & leaf_field_mask;
+    assign lane_field          = leaf_data_s2_i[lane_idx*OMQ_LANE_W+:OMQ_LANE_W];
     assign lane_null           = leaf_null_s2_i[lane_idx*OMQ_SLOTS+:OMQ_SLOTS];
     assign leaf_null[lane_idx] = lane_null[leaf_slot_i];
 
     omq_flt_cmp u_cmp_a (
-      .cmp_a_i (lane_field),
-      .cmp_b_i (leaf_const_a_i),
-      .cmp_lt_o(leaf_lt_a[lane_idx]),
-      .cmp_eq_o(leaf_eq_a[lane_idx])
+      .cmp_a_i    (lane_field),
+      .cmp_b_i    (leaf_const_a_i),
+      .cmp_bytes_i(leaf_bytes_i),
+      .cmp_lt_o   (leaf_lt_a[lane_idx]),
+      .cmp_eq_o   (leaf_eq_a[lane_idx])
     );
 
     omq_flt_cmp u_cmp_b (
-      .cmp_a_i (lane_field),
-      .cmp_b_i (leaf_const_b_i),
-      .cmp_lt_o(leaf_lt_b[lane_idx]),
-      .cmp_eq_o(leaf_eq_b[lane_idx])
+      .cmp_a_i    (lane_field),
+      .cmp_b_i    (leaf_const_b_i),
+      .cmp_bytes_i(leaf_bytes_i),
+      .cmp_lt_o   (leaf_lt_b[lane_idx]),
+      .cmp_eq_o   (leaf_eq_b[lane_idx])
     );
   end
 

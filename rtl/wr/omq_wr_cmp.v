@@ -431,7 +431,7 @@ module omq_wr_cmp (
   end
 
   // ==========================================================================
-  // Stage 5: fields per stream
+  // Fields per stream
   // ==========================================================================
 
   wire                     s4_first;
@@ -499,61 +499,25 @@ module omq_wr_cmp (
     end
   endgenerate
 
-  reg                            cmp_s5_sel_en_q;
-  reg [          OMQ_DATA_W-1:0] cmp_s5_sel_data_q;
-  reg [                     5:0] cmp_s5_sel_bytes_q;
-  reg [           OMQ_LANES-1:0] cmp_s5_val_en_q;
-  reg [OMQ_LANES*OMQ_DATA_W-1:0] cmp_s5_val_data_q;
-  reg [         OMQ_LANES*6-1:0] cmp_s5_val_bytes_q;
-  reg [           OMQ_LANES-1:0] cmp_s5_nul_en_q;
-  reg [         OMQ_LANES*8-1:0] cmp_s5_nul_bits_q;
-  reg [     OMQ_LANES*CNT_W-1:0] cmp_s5_nul_count_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cmp_s5_sel_en_q <= 1'b0;
-      cmp_s5_val_en_q <= {OMQ_LANES{1'b0}};
-      cmp_s5_nul_en_q <= {OMQ_LANES{1'b0}};
-    end else if (cmp_clear_i) begin
-      cmp_s5_sel_en_q <= 1'b0;
-      cmp_s5_val_en_q <= {OMQ_LANES{1'b0}};
-      cmp_s5_nul_en_q <= {OMQ_LANES{1'b0}};
-    end else if (cmp_adv) begin
-      cmp_s5_sel_en_q <= cmp_s4_valid_q && s4_first;
-      cmp_s5_val_en_q <= val_en;
-      cmp_s5_nul_en_q <= nul_en;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (cmp_adv) begin
-      cmp_s5_sel_data_q  <= sel_data;
-      cmp_s5_sel_bytes_q <= {cmp_s4_pop_q, 2'b00};
-      cmp_s5_val_data_q  <= val_data;
-      cmp_s5_val_bytes_q <= val_bytes;
-      cmp_s5_nul_bits_q  <= nul_bits;
-      cmp_s5_nul_count_q <= {OMQ_LANES{cmp_s4_pop_q}};
-    end
-  end
-
   // ==========================================================================
   // Outputs
   // ==========================================================================
 
-  assign cmp_sel_en_o = cmp_s5_sel_en_q;
-  assign cmp_sel_data_o = cmp_s5_sel_data_q;
-  assign cmp_sel_bytes_o = cmp_s5_sel_bytes_q;
-  assign cmp_val_en_o = cmp_s5_val_en_q;
-  assign cmp_val_data_o = cmp_s5_val_data_q;
-  assign cmp_val_bytes_o = cmp_s5_val_bytes_q;
-  assign cmp_nul_en_o = cmp_s5_nul_en_q;
-  assign cmp_nul_bits_o = cmp_s5_nul_bits_q;
-  assign cmp_nul_count_o = cmp_s5_nul_count_q;
+  // The fields leave straight from stage 4. A stall holds stage 4, so the
+  // packing registers see the same fields until they take them.
+  assign cmp_sel_en_o = cmp_s4_valid_q && s4_first;
+  assign cmp_sel_data_o = sel_data;
+  assign cmp_sel_bytes_o = {cmp_s4_pop_q, 2'b00};
+  assign cmp_val_en_o = val_en;
+  assign cmp_val_data_o = val_data;
+  assign cmp_val_bytes_o = val_bytes;
+  assign cmp_nul_en_o = nul_en;
+  assign cmp_nul_bits_o = nul_bits;
+  assign cmp_nul_count_o = {OMQ_LANES{cmp_s4_pop_q}};
   assign cmp_rows_o = cmp_rows_q;
   assign cmp_cap_err_o = cmp_cap_err_q;
   assign cmp_empty_o     = !skid_valid && !cmp_s1_valid_q && !cmp_s2_valid_q && !cmp_s3_valid_q &&
-                           !cmp_s4_valid_q && !cmp_s5_sel_en_q && !(|cmp_s5_val_en_q) &&
-                           !(|cmp_s5_nul_en_q);
+                           !cmp_s4_valid_q;
 
   // Batches start at a multiple of eight rows
   /* verilator lint_off UNUSEDSIGNAL */

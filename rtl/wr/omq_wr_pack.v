@@ -60,6 +60,7 @@ module omq_wr_pack (
   wire                     pk_flush_out;
   reg     [OMQ_DATA_W-1:0] pk_rot;
   reg     [OMQ_DATA_W-1:0] pk_merged;
+  integer                  step;
   integer                  pos;
 
   assign pk_sum       = {1'b0, pk_fill_q} + pk_bytes_i;
@@ -67,10 +68,16 @@ module omq_wr_pack (
   assign pk_take      = pk_adv_i && pk_en_i;
   assign pk_flush_out = pk_final_i && (pk_fill_q != {FILL_W{1'b0}}) && !pk_hold_valid_q;
 
-  // Append at the fill point
+  // Append at the fill point. The rotate is built as five shared byte
+  // steps, because an index per byte maps to 32 separate 32:1 muxes.
   always @(*) begin
+    pk_rot = pk_data_i;
+    for (step = 0; step < FILL_W; step = step + 1) begin
+      if (pk_fill_q[step]) begin
+        pk_rot = (pk_rot << (8 << step)) | (pk_rot >> (OMQ_DATA_W - (8 << step)));
+      end
+    end
     for (pos = 0; pos < OMQ_BEAT_BYTES; pos = pos + 1) begin
-      pk_rot[pos*8+:8]    = pk_data_i[{pos[4:0]-pk_fill_q, 3'b000}+:8];
       pk_merged[pos*8+:8] = (pos < pk_fill_q) ? pk_data_q[pos*8+:8] : pk_rot[pos*8+:8];
     end
   end
