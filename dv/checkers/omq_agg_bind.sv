@@ -1,5 +1,5 @@
 // ============================================================================
-// omq_agg_bind.sv : binds the group update checker to omq_agg
+// omq_agg_bind.sv : binds the group-by checkers
 // ============================================================================
 
 bind omq_agg omq_agg_chk u_omq_agg_chk (
@@ -25,4 +25,17 @@ bind omq_agg omq_agg_chk u_omq_agg_chk (
   .agg_req_entry_o   (agg_req_entry_o),
   .agg_req_wdata_o   (agg_req_wdata_o),
   .tbl_req_ready_i   (tbl_req_ready_i)
+);
+
+bind omq_agg_merge omq_agg_merge_chk u_omq_agg_merge_chk (
+  .clk       (clk),
+  .rst_n     (rst_n),
+  .in_valid_i(in_valid_i),
+  .cfg_used_i(cfg_used_i),
+  .base0_s1  (g_agg[0].base_s1),
+  .base1_s1  (g_agg[1].base_s1),
+  .base2_s1  (g_agg[2].base_s1),
+  .delta0_s1 (g_agg[0].delta_s1),
+  .delta1_s1 (g_agg[1].delta_s1),
+  .delta2_s1 (g_agg[2].delta_s1)
 );

@@ -1,5 +1,5 @@
 // ============================================================================
-// omq_join_bind.sv : binds the join checker to omq_join_prb
+// omq_join_bind.sv : binds the join checkers to omq_join_prb
 // ============================================================================
 
 bind omq_join_prb omq_join_chk u_omq_join_chk (
@@ -24,4 +24,18 @@ bind omq_join_prb omq_join_chk u_omq_join_chk (
   .join_mt_hit    (join_mt_hit),
   .join_mt_probe  (join_mt_probe),
   .join_mt_build  (join_mt_build)
+);
+
+bind omq_join_prb omq_join_prb_chk u_omq_join_prb_chk (
+  .clk       (clk),
+  .rst_n     (rst_n),
+  .rsp_take  (rsp_take),
+  .rsp_ctx0  (rsp_ctx_q[0]),
+  .rsp_ctx1  (rsp_ctx_q[1]),
+  .rsp_ctx2  (rsp_ctx_q[2]),
+  .rsp_ctx3  (rsp_ctx_q[3]),
+  .rsp_entry0(rsp_entry_q[0]),
+  .rsp_entry1(rsp_entry_q[1]),
+  .rsp_entry2(rsp_entry_q[2]),
+  .rsp_entry3(rsp_entry_q[3])
 );

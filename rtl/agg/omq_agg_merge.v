@@ -182,12 +182,16 @@ module omq_agg_merge #(
       assign is_max = func == OMQ_AGG_MAX;
       assign is_sum = !is_min && !is_max;
 
-      // A slot without a group merges as empty
+      // A slot without a group merges as empty. The operands load only for
+      // a response of an aggregate in use, so the adders and compares of
+      // an idle port or an unused aggregate keep still.
       always @(posedge clk) begin
-        base_s1  <= in_rec_i ? in_base_i[agg*ACC_W+:ACC_W] : {ACC_W{1'b0}};
-        bseen_s1 <= in_rec_i && in_base_seen_i[agg];
-        delta_s1 <= in_delta_i[agg*ACC_W+:ACC_W];
-        dseen_s1 <= in_delta_seen_i[agg];
+        if (in_valid_i && cfg_used_i[agg]) begin
+          base_s1  <= in_rec_i ? in_base_i[agg*ACC_W+:ACC_W] : {ACC_W{1'b0}};
+          bseen_s1 <= in_rec_i && in_base_seen_i[agg];
+          delta_s1 <= in_delta_i[agg*ACC_W+:ACC_W];
+          dseen_s1 <= in_delta_seen_i[agg];
+        end
       end
 
       // Low limb, half compares

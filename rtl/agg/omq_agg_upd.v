@@ -195,6 +195,7 @@ module omq_agg_upd (
   wire                          spare_seen;
   wire                          spare_any;
   wire    [          CTX_W-1:0] spare_pick;
+  wire    [          CTX_W-1:0] port3_pick;
   wire                          spare_load;
   wire    [           CTXS-1:0] ctx_wr_pair_clear;
   wire    [          CTX_W-1:0] alloc_pick;
@@ -578,7 +579,10 @@ module omq_agg_upd (
       grp_create ? ctx_new[grp_pick*SLOT_W+:SLOT_W] : ctx_held[grp_pick*SLOT_W+:SLOT_W]
   );
 
-  assign home_slot = ctx_slot[home_pick*PAIR_W+:PAIR_W];
+  // A merge write takes port 3 only without a home request, so both share
+  // one slot multiplexer
+  assign port3_pick = home_any ? home_pick : spare_pick;
+  assign home_slot = ctx_slot[port3_pick*PAIR_W+:PAIR_W];
   assign home_new = ctx_new[home_pick*SLOT_W+:SLOT_W];
   assign home_fp = ctx_fp[home_pick*FP_W+:FP_W];
   assign home_release = ctx_rel_req[home_pick];
@@ -669,7 +673,7 @@ module omq_agg_upd (
         rq_valid_q[P_HOME]              <= 1'b1;
         rq_write_q[P_HOME]              <= 1'b1;
         rq_entry_q[P_HOME*IDX_W+:IDX_W] <= slot_entry(ctx_held[spare_pick*SLOT_W+:SLOT_W]);
-        rq_home_data_q                  <= ctx_slot[spare_pick*PAIR_W+:PAIR_W];
+        rq_home_data_q                  <= home_slot;
         rq_home_keep_q                  <= ctx_wr_keep[spare_pick];
       end else if (rq_load[P_HOME]) begin
         rq_valid_q[P_HOME]              <= 1'b1;

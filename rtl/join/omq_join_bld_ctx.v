@@ -164,9 +164,6 @@ module omq_join_bld_ctx (
   reg  [DIR_W-1:0] ctx_own_dir_q;
   reg  [ENT_W-1:0] ctx_home_data_q;
   reg  [ENT_W-1:0] ctx_aux_data_q;
-  reg  [IDX_W-1:0] ctx_wr_entry_q;
-  reg  [ENT_W-1:0] ctx_wr_data_q;
-  reg              ctx_wr_unlock_q;
 
   // Response fields
   wire             rsp_rec;
@@ -184,8 +181,6 @@ module omq_join_bld_ctx (
   wire             read_home;
   wire             writing;
   wire [      1:0] next_step;
-  wire [      1:0] asm_step;
-  wire             wr_load_next;
 
   reg  [ENT_W-1:0] record_word;
   reg  [ENT_W-1:0] parked_word;
@@ -216,12 +211,6 @@ module omq_join_bld_ctx (
   assign read_holds_home = (ctx_read_q == RD_DIR0) || (ctx_read_q == RD_DIR1) ||
                            (ctx_read_q == RD_CHAIN);
 
-  // A write is assembled from registers, so the next one is ready when the
-  // allocator entry or the grant of the previous write arrives
-  assign wr_load_next = (ctx_state_q == ST_ALLOC && alloc_grant_i) ||
-                        (ctx_state_q == ST_WR_PORT && wr_grant_i && ctx_step_q != STEP_HOME);
-  assign asm_step     = (ctx_state_q == ST_WR_PORT) ? next_step : ctx_step_q;
-
   // ==========================================================================
   // Next write
   // ==========================================================================
@@ -243,13 +232,15 @@ module omq_join_bld_ctx (
     parked_word[F_PARK_FP+:FP_W]    = ctx_fp_q;
   end
 
+  // The write is built from context registers that hold still from
+  // WR_PREP to the grant, so it needs no register of its own
   always @(*) begin
     wr_data_d   = ctx_home_data_q;
     wr_entry_d  = ctx_home_q;
     wr_unlock_d = 1'b1;
-    case (asm_step)
+    case (ctx_step_q)
       STEP_REC: begin
-        wr_entry_d  = (ctx_state_q == ST_ALLOC) ? alloc_entry_i : ctx_entry_q;
+        wr_entry_d  = ctx_entry_q;
 
         // Allocator entries are locked until written, parked entries are not
         wr_unlock_d = !mode_b_i;
@@ -537,11 +528,6 @@ module omq_join_bld_ctx (
       endcase
     end
 
-    if (ctx_state_q == ST_WR_PREP || wr_load_next) begin
-      ctx_wr_entry_q  <= wr_entry_d;
-      ctx_wr_data_q   <= wr_data_d;
-      ctx_wr_unlock_q <= wr_unlock_d;
-    end
   end
 
   // ==========================================================================
@@ -569,8 +555,8 @@ module omq_join_bld_ctx (
   assign rd_entry_o   = ctx_rd_entry_q;
   assign alloc_req_o  = (ctx_state_q == ST_ALLOC);
   assign wr_req_o     = (ctx_state_q == ST_WR_REQ);
-  assign wr_entry_o   = ctx_wr_entry_q;
-  assign wr_data_o    = ctx_wr_data_q;
-  assign wr_unlock_o  = ctx_wr_unlock_q;
+  assign wr_entry_o   = wr_entry_d;
+  assign wr_data_o    = wr_data_d;
+  assign wr_unlock_o  = wr_unlock_d;
 
 endmodule

@@ -315,6 +315,7 @@ module omq_join_prb (
   // Table responses
   // --------------------------------------------------------------------------
 
+  wire [PORTS-1:0] rsp_take;
   reg  [PORTS-1:0] rsp_valid_q;
   reg  [CTX_W-1:0] rsp_ctx_q      [0:PORTS-1];
   reg  [ENT_W-1:0] rsp_entry_q    [0:PORTS-1];
@@ -332,19 +333,23 @@ module omq_join_prb (
   // Semi and anti joins only need to know whether a row matched
   assign dec_stop_first = prb_jtype_i[1];
 
+  assign rsp_take = tbl_rsp_valid_i &
+                    {PORTS{!prb_clear && (prb_state_q != ST_FLUSH) && (prb_state_q != ST_IDLE)}};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rsp_valid_q <= {PORTS{1'b0}};
     end else begin
-      rsp_valid_q <= tbl_rsp_valid_i &
-                     {PORTS{!prb_clear && (prb_state_q != ST_FLUSH) && (prb_state_q != ST_IDLE)}};
+      rsp_valid_q <= rsp_take;
     end
   end
 
+  // The key compare of a port keeps its inputs outside PROBE, where the
+  // build reads answer on the same ports
   generate
     for (g = 0; g < PORTS; g = g + 1) begin : g_rsp
       always @(posedge clk) begin
-        if (tbl_rsp_valid_i[g]) begin
+        if (rsp_take[g]) begin
           rsp_ctx_q[g]   <= tbl_rsp_tag_i[g*TAG_W+:CTX_W];
           rsp_entry_q[g] <= tbl_rsp_data_i[g*OMQ_TBL_PAIR_W+:ENT_W];
         end
