@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/checkers
 rtl/common/omq_fifo.v
 dv/checkers/omq_stream_chk.sv
 dv/checkers/omq_fifo_chk.sv
@@ -11,6 +12,8 @@ dv/checkers/omq_wr_cmp_chk.sv
 dv/checkers/omq_agg_chk.sv
 dv/checkers/omq_srt_chk.sv
 dv/checkers/omq_srt_bind.sv
+dv/checkers/omq_srt_bnet_chk.sv
+dv/checkers/omq_srt_bnet_bind.sv
 dv/checkers/omq_srt_rec_chk.sv
 dv/checkers/omq_srt_rec_bind.sv
 dv/checkers/selftest/tb_checkers.sv

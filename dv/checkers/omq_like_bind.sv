@@ -22,5 +22,6 @@ bind omq_like omq_like_chk u_omq_like_chk (
   .lk_rows_q        (lk_rows_q),
   .lk_run_q         (lk_run_q),
   .p2_push          (u_out.p2_push),
-  .fifo_level_q     (u_out.fifo_level_q)
+  .fifo_level_q     (u_out.fifo_level_q),
+  .in_data_q        (u_pipe.in_data_q)
 );

@@ -22,7 +22,8 @@ module omq_like_chk (
   input logic [ 31:0] lk_rows_q,
   input logic         lk_run_q,
   input logic         p2_push,
-  input logic [  5:0] fifo_level_q
+  input logic [  5:0] fifo_level_q,
+  input logic [127:0] in_data_q
 );
 
   // The unit is not clocked during reset, so an attempt started before it
@@ -234,6 +235,19 @@ module omq_like_chk (
   a_fifo_room :
   assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) p2_push |-> (int'(fifo_level_q) < FIFO_DEPTH))
   else $error("omq_like_chk: verdict batch pushed into a full FIFO");
+
+  // ==========================================================================
+  // Operand isolation
+  // ==========================================================================
+
+  for (genvar slot = 0; slot < 16; slot++) begin : g_hold
+    a_hold_byte :
+    assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
+                     !(chk_str_take && rd_str_byte_i[slot]) |=> $stable(
+        in_data_q[slot*8+:8]
+    ))
+    else $error("omq_like_chk: byte register of slot %0d changed without a byte", slot);
+  end
 
   // ==========================================================================
   // Phase and flush

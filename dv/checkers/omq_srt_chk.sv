@@ -148,6 +148,30 @@ module omq_srt_chk (
   assert property (@(posedge clk) disable iff (!rst_n) srt_sel_mrg_q |-> run_leaf_valid == '0)
   else report("merge_leaf_quiet", $sformatf("run leaves %h valid in MERGE", run_leaf_valid));
 
+  // Operand isolation: a leaf waiting for records keeps showing its last
+  // record, so once a leaf has shown a record it shows no end marker while
+  // it is not valid. The leaf FIFOs hold records only.
+  logic [WAYS-1:0] leaf_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      leaf_seen_q <= '0;
+    end else begin
+      for (int leaf = 0; leaf < WAYS; leaf++) begin
+        if (tree_leaf_valid[leaf] && !tree_leaf_data[leaf*OMQ_SRT_REC_W+OMQ_SRT_END_BIT])
+          leaf_seen_q[leaf] <= 1'b1;
+      end
+    end
+  end
+
+  for (genvar leaf = 0; leaf < WAYS; leaf++) begin : g_leaf_hold
+    a_leaf_hold :
+    assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
+      leaf_seen_q[leaf] && !tree_leaf_valid[leaf] |->
+        !tree_leaf_data[leaf*OMQ_SRT_REC_W+OMQ_SRT_END_BIT])
+    else report("leaf_hold", $sformatf("leaf %0d shows an end marker while it waits", leaf));
+  end
+
   // ==========================================================================
   // Run contexts
   // ==========================================================================

@@ -19,6 +19,8 @@ rtl/common/omq_skid.v
 dv/checkers/omq_stream_chk.sv
 dv/checkers/omq_srt_chk.sv
 dv/checkers/omq_srt_bind.sv
+dv/checkers/omq_srt_bnet_chk.sv
+dv/checkers/omq_srt_bnet_bind.sv
 
 // Bench
 dv/srt/tb_srt.sv

@@ -20,6 +20,8 @@ rtl/srt/omq_srt_bnet.v
 dv/checkers/omq_stream_chk.sv
 dv/checkers/omq_srt_rec_chk.sv
 dv/checkers/omq_srt_rec_bind.sv
+dv/checkers/omq_srt_bnet_chk.sv
+dv/checkers/omq_srt_bnet_bind.sv
 
 // Bench
 dv/srt_bnet/tb_srt_bnet.sv

@@ -143,10 +143,21 @@ module omq_like_pipe (
 
   always @(posedge clk) begin
     if (pipe_take_i) begin
-      in_data_q <= rd_str_data_i;
       in_byte_q <= rd_str_byte_i;
       in_end_q  <= rd_str_end_i;
       in_null_q <= rd_str_null_i & rd_str_end_i;
+    end
+  end
+
+  // Operand isolation: a slot without a byte keeps its last byte, so its
+  // fold and literal compares hold. The stale match bits are harmless
+  // because such a slot steps as the identity.
+  genvar held;
+  for (held = 0; held < SLOTS; held = held + 1) begin : g_hold
+    always @(posedge clk) begin
+      if (pipe_take_i && rd_str_byte_i[held]) begin
+        in_data_q[held*8+:8] <= rd_str_data_i[held*8+:8];
+      end
     end
   end
 

@@ -500,15 +500,17 @@ module omq_srt (
   // RUN_GEN feeds the leaves from the sort buffer and MERGE from omq_rd,
   // both through the leaf FIFOs of omq_srt_run. No run generation leaf
   // shows a separator in MERGE, so its data is the head record there. An
-  // empty merge leaf whose run has ended shows an end marker.
+  // empty merge leaf whose run has ended shows an end marker. One that
+  // still waits for records keeps its last record, so the compares hold.
   assign tree_leaf_valid = srt_sel_mrg_q ? mrg_leaf_valid : run_leaf_valid;
 
   genvar leaf;
 
   generate
     for (leaf = 0; leaf < WAYS; leaf = leaf + 1) begin : g_leaf
-      assign tree_leaf_data[leaf*REC_W+:REC_W] = (srt_sel_mrg_q && mrg_leaf_end[leaf]) ?
-                                                 END_MARKER : run_leaf_data[leaf*REC_W+:REC_W];
+      assign tree_leaf_data[leaf*REC_W+:REC_W] =
+          (srt_sel_mrg_q && mrg_leaf_end[leaf] && mrg_leaf_valid[leaf]) ?
+          END_MARKER : run_leaf_data[leaf*REC_W+:REC_W];
     end
   endgenerate
 

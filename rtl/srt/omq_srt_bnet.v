@@ -267,12 +267,17 @@ module omq_srt_bnet (
     end
   end
 
+  // Operand isolation: a slot loads data only when a record enters it. Pad
+  // slots and a slot that takes an end marker keep their stale data, which
+  // ranks below the marker bit and never leaves the network.
   always @(posedge clk) begin : sort_data
     integer slot;
     for (slot = 0; slot < BLOCK; slot = slot + 1) begin
       if (sort_copy) begin
-        sort_data_q[slot] <= fill_data_q[slot];
-      end else if (sort_run_q && net_swap[slot]) begin
+        if (slot < fill_count_q) begin
+          sort_data_q[slot] <= fill_data_q[slot];
+        end
+      end else if (sort_run_q && net_swap[slot] && !net_partner_end[slot]) begin
         sort_data_q[slot] <= net_partner[slot];
       end
     end

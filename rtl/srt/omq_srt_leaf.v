@@ -109,8 +109,10 @@ module omq_srt_leaf (
     end
   end
 
-  // An empty leaf whose source has finished shows an end marker
+  // An empty leaf whose source has finished shows an end marker. An empty
+  // leaf still waiting for records keeps showing its last head, so that the
+  // tree compares above it hold.
   assign leaf_valid_o = leaf_head_valid_q || leaf_done_q;
-  assign leaf_data_o  = leaf_head_valid_q ? leaf_head_q : END_MARKER;
+  assign leaf_data_o  = (leaf_head_valid_q || !leaf_done_q) ? leaf_head_q : END_MARKER;
 
 endmodule
