@@ -21,28 +21,10 @@ module omq_pwr_chk #(
   `include "omq_job.vh"
   `include "omq_cfg.vh"
 
-  // Gate order: the phase-interface unit numbers, then omq_tbl and omq_cmd
-  localparam int GATES = OMQ_UNITS + 2;
-  localparam int GATE_TBL = OMQ_UNITS;
-  localparam int GATE_CMD = OMQ_UNITS + 1;
+  `include "omq_pwr_gates.svh"
+
   localparam int LEAVES = 16;
 
-  localparam string GATE_NAMES[GATES] = '{
-      "rd",
-      "flt",
-      "wr",
-      "like",
-      "hsh",
-      "join",
-      "agg",
-      "srt",
-      "part",
-      "tbl",
-      "cmd"
-  };
-
-  int                          fail_count;
-  int                          caught          [string];
   int                          jobs_seen;
   int                          jobs_configured;
   longint unsigned             stopped_cycles;
@@ -57,20 +39,6 @@ module omq_pwr_chk #(
   logic            [     31:0] rows_a_q;
   logic            [      7:0] nleaves_q;
   logic            [      3:0] leaf_oper_q     [LEAVES];
-
-  task automatic report(input string rule, input string detail = "");
-    fail_count++;
-    caught[rule]++;
-    if (SELFTEST) $display("[%0t] %m caught %s %s", $time, rule, detail);
-    else $error("%m: %s %s", rule, detail);
-  endtask
-
-  function automatic string gate_list(input logic [GATES-1:0] gates);
-    string text = "";
-    for (int g = 0; g < GATES; g++)
-    if (gates[g]) text = {text, text == "" ? "" : " ", GATE_NAMES[g]};
-    return text;
-  endfunction
 
   // Units of a configured job, from its descriptor and job block
   function automatic logic [GATES-1:0] job_units();

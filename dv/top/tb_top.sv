@@ -566,6 +566,7 @@ module tb_top;
   `include "tb_top_sort_tests.svh"
   `include "tb_top_part_tests.svh"
   `include "tb_top_pwr_tests.svh"
+  `include "tb_top_pwr2_tests.svh"
   `include "tb_top_like_tests.svh"
   `include "tb_top_like_dir_tests.svh"
 
@@ -645,6 +646,7 @@ module tb_top;
       default:
       if (part_test_known(test_name)) test_part_named(test_name);
       else if (pwr_test_known(test_name)) test_pwr_named(test_name);
+      else if (pwr2_test_known(test_name)) test_pwr2_named(test_name);
       else if (like_test_known(test_name)) test_like_named(test_name);
       else test_sort_named(test_name);
     endcase

@@ -7,6 +7,9 @@
 // ==========================================================================
 
 longint unsigned part_hist_start;
+longint unsigned part_agg_rows;
+longint unsigned part_trig_cycle;
+longint unsigned part_trig_rows;
 longint unsigned part_scatter_start [2];
 longint unsigned part_scatter_end   [2];
 longint unsigned part_scatter_beats [2];
@@ -29,6 +32,8 @@ wire [OMQ_MODE_W-1:0] part_mode = u_dut.u_cmd.cmd_phase_mode_o;
 
 function automatic void part_watch(input longint unsigned desc_addr);
   part_hist_start   = 0;
+  part_agg_rows     = 0;
+  part_trig_cycle   = 0;
   part_in_scatter   = 1'b0;
   part_scatter_side = 1'b0;
   part_ovf_cycle    = 0;
@@ -60,6 +65,15 @@ always @(posedge clk) begin
       if (u_dut.u_cmd.cmd_phase_spill_o) part_spill_starts++;
     end
     if (part_in_scatter && m_axi_wvalid && m_axi_wready) part_scatter_beats[part_scatter_side]++;
+
+    // Rows into omq_agg in the first AGGREGATE, and the cycle in which they
+    // reach part_trig_rows
+    if (part_mode == OMQ_MODE_AGGREGATE && !u_dut.u_cmd.cmd_phase_spill_o &&
+        u_dut.u_agg.hsh_key_valid_i && u_dut.u_agg.agg_key_ready_o) begin
+      part_agg_rows += $countones(u_dut.u_agg.hsh_key_lanes_i);
+      if (part_trig_cycle == 0 && part_trig_rows != 0 && part_agg_rows >= part_trig_rows)
+        part_trig_cycle = cycle;
+    end
 
     // First errors seen by omq_cmd and the first flush after them
     if (u_dut.u_cmd.unit_err_i[OMQ_UNIT_AGG] && part_ovf_cycle == 0 &&
@@ -549,9 +563,9 @@ endfunction
 task automatic test_groupby_restart_abort();
   omq_gen_info_t   info;
   job_t            job;
-  longint unsigned t_tail;
   longint unsigned ovf_delay;
   longint unsigned hist_delay;
+  int unsigned     before_overflow = 0;
   int unsigned     at_overflow = 0;
   int unsigned     in_hist = 0;
   int unsigned     before_hist = 0;
@@ -561,25 +575,33 @@ task automatic test_groupby_restart_abort();
   memory_stress(0);
   u_host.max_delay = 0;
 
-  // Overflow and HISTOGRAM start of an undisturbed run
-  expect_clear();
-  mem_clear_data();
-  jobs.delete();
-  part_restart_job(0, 9000, info);
-  part_watch(next_desc(0));
-  expect_job(0, info.text, job);
-  t_tail = cycle;
-  u_host.write_tail(0);
-  grp_drain(test_name, 2_000_000);
-  void'(check_jobs("restart abort, undisturbed"));
-  ovf_delay  = part_ovf_cycle - t_tail;
-  hist_delay = part_hist_start - t_tail;
-  $display("restart abort: overflow %0d and HISTOGRAM %0d cycles after TAIL", ovf_delay,
-           hist_delay);
-  if (part_ovf_cycle == 0 || part_hist_start == 0) begin
-    tb_error("restart abort: no overflow or no HISTOGRAM in the undisturbed run");
+  // Overflow and HISTOGRAM start of an undisturbed run, counted from the
+  // cycle in which the rows into omq_agg reach 64 below the group limit.
+  // The time from TAIL or from the AGGREGATE start to the overflow varies by
+  // tens of cycles from job to job, and the first job after reset overflows
+  // about 1,800 cycles later into AGGREGATE, so the second job is measured.
+  part_trig_rows = OMQ_MAX_GROUPS - 64;
+  for (int n = 0; n < 2; n++) begin
+    expect_clear();
+    mem_clear_data();
+    jobs.delete();
+    part_restart_job(0, 9000, info);
+    part_watch(next_desc(0));
+    expect_job(0, info.text, job);
+    u_host.write_tail(0);
+    grp_drain(test_name, 2_000_000);
+    void'(check_jobs($sformatf("restart abort, undisturbed run %0d", n)));
+  end
+  if (part_trig_cycle == 0 || part_ovf_cycle <= part_trig_cycle || part_hist_start == 0) begin
+    tb_error("restart abort: no overflow after the trigger or no HISTOGRAM in the undisturbed run");
+    part_trig_rows = 0;
     return;
   end
+  ovf_delay  = part_ovf_cycle - part_trig_cycle;
+  hist_delay = part_hist_start - part_trig_cycle;
+  $display("restart abort: overflow %0d and HISTOGRAM %0d cycles after row %0d into omq_agg",
+           ovf_delay, hist_delay, part_trig_rows);
+
   // Every cycle near the overflow, then a few points up to HISTOGRAM, so the
   // sweep fits the time limit of one test
   for (int d = -4; d <= 4; d++) offsets.push_back(d);
@@ -589,6 +611,7 @@ task automatic test_groupby_restart_abort();
   foreach (offsets[k]) begin
     longint unsigned t_abort;
     longint          delta;
+    longint          target;
     byte unsigned    seen;
     int              ring;
     ring = k % 4;
@@ -598,27 +621,41 @@ task automatic test_groupby_restart_abort();
     part_restart_job(ring, 9000, info);
     part_watch(next_desc(ring));
     expect_job(ring, info.text, job);
-    t_tail = cycle;
     u_host.write_tail(ring);
 
-    // The abort write lands a few cycles after the call, so aim early
-    while (cycle < t_tail + ovf_delay + offsets[k] - 3) @(posedge clk);
+    // The abort write lands a few cycles after the call, so aim early. The
+    // target is computed signed, because a negative offset added to the
+    // unsigned cycle count is taken as 2^32 plus the offset.
+    while (part_trig_cycle == 0) @(posedge clk);
+    target = longint'(part_trig_cycle + ovf_delay) + offsets[k] - 3;
+    if (longint'(cycle) > target)
+      tb_error($sformatf("restart abort offset %0d: trigger seen after the aim", offsets[k]));
+    while (longint'(cycle) < target) @(posedge clk);
     u_host.ring_abort(ring);
     t_abort = part_lite_w;
     grp_drain(test_name, 2_000_000);
     seen  = part_status_seen(job);
     delta = longint'(t_abort) - longint'(part_ovf_cycle);
+    if (part_ovf_cycle == 0)
+      $display("restart abort offset %0d: abort ahead of any overflow, status %02h", offsets[k],
+               seen);
+    else
+      $display("restart abort offset %0d: abort %0d cycles from the overflow, status %02h",
+               offsets[k], delta, seen);
     if (seen != OMQ_ST_ABORTED)
       tb_error($sformatf("restart abort offset %0d: status %02h, abort %0d cycles from the overflow",
                          offsets[k], seen, delta));
-    if (part_ovf_cycle != 0 && delta >= -3 && delta <= 3) at_overflow++;
+    if (part_ovf_cycle == 0) before_overflow++;
+    else if (delta >= -3 && delta <= 3) at_overflow++;
     else if (part_ovf_cycle != 0 && delta > 3 && part_hist_start == 0) before_hist++;
     else if (part_ovf_cycle != 0 && delta > 3) in_hist++;
     part_settle(job, OMQ_ST_ABORTED);
     void'(check_jobs($sformatf("restart abort offset %0d", offsets[k])));
     u_host.ring_ctrl(ring, 0, 1'b1);
   end
-  $display("restart abort: %0d aborts within 3 cycles of the overflow", at_overflow);
+  part_trig_rows = 0;
+  $display("restart abort: %0d aborts ahead of any overflow, %0d within 3 cycles of it",
+           before_overflow, at_overflow);
   $display("restart abort: %0d later but before HISTOGRAM, %0d in HISTOGRAM", before_hist, in_hist);
   if (at_overflow == 0 || before_hist == 0)
     tb_error("restart abort: the sweep missed the overflow cycle or the time before HISTOGRAM");

@@ -4,6 +4,7 @@
 
 +incdir+rtl/include
 +incdir+dv/top
++incdir+dv/checkers
 
 // The block has omq_pwr and its clock gates
 +define+OMQ_PWR_BUILT
@@ -47,17 +48,27 @@ dv/checkers/omq_hsh_bind.sv
 dv/checkers/omq_tbl_chk.sv
 dv/checkers/omq_tbl_bind.sv
 dv/checkers/omq_join_chk.sv
+dv/checkers/omq_join_prb_chk.sv
 dv/checkers/omq_join_bind.sv
 dv/checkers/omq_agg_chk.sv
+dv/checkers/omq_agg_merge_chk.sv
 dv/checkers/omq_agg_bind.sv
 dv/checkers/omq_srt_chk.sv
 dv/checkers/omq_srt_bind.sv
+dv/checkers/omq_srt_bnet_chk.sv
+dv/checkers/omq_srt_bnet_bind.sv
 dv/checkers/omq_part_chk.sv
 dv/checkers/omq_part_bind.sv
 dv/checkers/omq_qch_chk.sv
 dv/checkers/omq_qch_bind.sv
 dv/checkers/omq_pwr_chk.sv
 dv/checkers/omq_pwr_bind.sv
+dv/checkers/omq_quiet_chk.sv
+dv/checkers/omq_quiet_bind.sv
+dv/checkers/omq_pwr_phase_chk.sv
+dv/checkers/omq_pwr_phase_bind.sv
+dv/checkers/omq_pwr_hs_chk.sv
+dv/checkers/omq_pwr_hs_bind.sv
 
 // Bus-functional models and bench
 dv/top/omq_tb_pkg.sv
