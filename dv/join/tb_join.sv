@@ -423,6 +423,7 @@ module tb_join;
   bit       key_taken = 1'b0;
   bit       key_full_rate = 1'b0;
   int       key_gap_pct = 20;
+  bit       stalls_forced = 1'b0;
   bit       key_last_sent;
   int       key_rows_sent;
   longint   key_first_cycle;
@@ -810,9 +811,11 @@ module tb_join;
            omq_join_chk_pkg::hit_rows - hit_rows_at_start,
            expect_hit_rows
            ));
-    $display("%s: type %0d, %0d build rows, %0d probe rows, %0d records, %0s", name, job_type,
-             build_rows.size(), probe_rows.size(), rec_seen,
-             errors == errors_at_start ? "ok" : "MISMATCH");
+    $display(
+        "%s: type %0d, %0d build rows, %0d probe rows, %0d records, key gaps %0d %%, record ready %0d %%, %0s",
+        name, job_type, build_rows.size(), probe_rows.size(), rec_seen,
+        key_full_rate ? 0 : key_gap_pct, snk_ready_pct,
+        errors == errors_at_start ? "ok" : "MISMATCH");
   endtask
 
   // ==========================================================================
@@ -874,7 +877,8 @@ module tb_join;
 
   initial begin
     string test;
-    test = test_plusargs();
+    test          = test_plusargs();
+    stalls_forced = $test$plusargs("STALLS");
     reset_pulse();
     wait_sweep("reset");
     run_test(test);

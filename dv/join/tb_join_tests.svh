@@ -69,11 +69,17 @@ task automatic random_rows(input int build_count, input int probe_count, input i
   end
 endtask
 
+// With +STALLS, a job that drew no key gap or no record-port stall draws
+// one again. The extra draws come last, so a seed without it keeps its data.
 task automatic random_knobs();
   int pick[4] = '{0, 10, 40, 75};
   key_full_rate = 1'b0;
   key_gap_pct   = pick[$urandom_range(3)];
   snk_ready_pct = chance(30) ? 100 : $urandom_range(15, 90);
+  if (stalls_forced) begin
+    if (key_gap_pct == 0) key_gap_pct = pick[$urandom_range(1, 3)];
+    if (snk_ready_pct == 100) snk_ready_pct = $urandom_range(15, 90);
+  end
 endtask
 
 task automatic full_rate_knobs();

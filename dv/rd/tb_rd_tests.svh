@@ -456,6 +456,33 @@ task automatic test_bw(input string name, input bit [3:0] code, input int ncols,
     fail($sformatf("%s: %0.1f percent of the read port, below %0.1f", name, percent, BW_TARGET));
 endtask
 
+// INT64 columns beside a column of constant short strings. The string bytes
+// may take pool tags only near the lowest row, so the other columns keep
+// their share of the port.
+task automatic test_bw_like(input string name, input int numeric, input int length,
+                            input int unsigned rows);
+  real percent;
+  real rate;
+  like_job(numeric + 1, numeric, rows, 1'b0, 4);
+  for (int c = 0; c < numeric; c++) begin
+    job_type[c]     = OMQ_TYPE_INT64;
+    job_nullable[c] = 1'b0;
+  end
+  str_const_len  = length;
+  job_like_oper  = OMQ_CMP_LIKE;
+  set_knobs(0);
+  ids_used       = '0;
+  str_bytes_base = str_bytes;
+  run_scan(name, 1'b0, 1'b1);
+  percent = u_mem.bw_percent();
+  rate = real'(str_bytes - str_bytes_base) / real'(str_last_cycle - str_first_cycle + 1) / 16.0;
+  $display("RD_BANDWIDTH %s %0.1f", name, percent);
+  $display("RD_STR_RATE %s %0.3f of 16 bytes a cycle, %0d tags used, most outstanding %0d", name,
+           rate, $countones(ids_used), max_outstanding);
+  if (percent < BW_TARGET)
+    fail($sformatf("%s: %0.1f percent of the read port, below %0.1f", name, percent, BW_TARGET));
+endtask
+
 // ============================================================================
 // Random jobs
 // ============================================================================
@@ -930,6 +957,7 @@ task automatic run_test(input string test);
     "bw_int64_null":   test_bw("int64_null", OMQ_TYPE_INT64, 1, 1'b1, 32768, 1'b1);
     "bw_int32x8":      test_bw("int32x8", OMQ_TYPE_INT32, 8, 1'b0, 8192, 1'b1);
     "bw_null_x8":      test_bw("int32x8_null", OMQ_TYPE_INT32, 8, 1'b1, 8192, 1'b1);
+    "bw_like_int64x3": test_bw_like("like_int64x3", 3, 4, 32768);
     "random":          test_random();
     "rungen":          test_rungen();
     "merge_x1":        test_merge_runs(1);

@@ -203,6 +203,7 @@ task automatic tree_merge(input int t, input int key_mode, input int max_len,
 endtask
 
 task automatic test_tree(input int t, input int key_mode, input int merges, input int groups = 0);
-  for (int m = 0; m < merges; m++) tree_merge(t, key_mode, m < 4 ? 3 : 60, groups);
+  // A merge that fails leaves the tree in an unknown state, so stop there
+  for (int m = 0; m < merges && errors == 0; m++) tree_merge(t, key_mode, m < 4 ? 3 : 60, groups);
   $display("tree %0d: %0d merges, key mode %0d, %0d groups a merge", t, merges, key_mode, groups);
 endtask
