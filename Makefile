@@ -21,7 +21,7 @@ ELAB_SCRIPT = \
   select -assert-none t:$$*latch* t:$$_DLATCH*; \
   check -assert
 
-.PHONY: all lint elab test mutants format clean
+.PHONY: all lint elab test mutants format clean join-sweep
 
 all: lint test elab
 
@@ -72,6 +72,15 @@ test:
 	CCACHE_DIR=$(CCACHE_DIR) SIM_DIR=$(SIM_DIR) TEST_FIRST="$(TEST_FIRST)" \
 	  QUICK_BENCHES="$(QUICK_BENCHES)" dv/run_tests.sh $(TEST_LIST)
 
+# Outside CI: the join bench's random tests over SWEEP_SEEDS seeds from
+# SWEEP_FIRST, with stalls forced on the key stream and the record port
+SWEEP_SEEDS ?= 200
+SWEEP_FIRST ?= 1000
+
+join-sweep:
+	CCACHE_DIR=$(CCACHE_DIR) SWEEP_DIR=$(BUILD)/join_sweep \
+	  dv/join/sweep.sh $(SWEEP_SEEDS) $(SWEEP_FIRST)
+
 # ----------------------------------------------------------------------------
 # Mutants
 # ----------------------------------------------------------------------------
@@ -86,25 +95,24 @@ mutants:
 	CCACHE_DIR=$(CCACHE_DIR) MUTANT_DIR=$(MUTANT_DIR) QUICK_BENCHES="$(QUICK_BENCHES)" \
 	  dv/mutants/run.sh $(MUTANT_UNITS)
 
-# Equivalence proofs of the mutant rows waived as equivalent, outside CI.
-# The eqy rows are proved from reset on the module alone, the sby rows on a
-# miter that assumes the configuration protocol. make formal-<id> runs one
-# of them. The proofs of m45 and m54 have not closed, so they run only on
-# their own.
-FORMAL_EQY  ?= m12 m46
-FORMAL_SBY  ?= m21 m42 m44
-FORMAL_OPEN ?= m45 m54
-FORMAL_MUTANTS = $(FORMAL_EQY) $(FORMAL_SBY)
+# Proofs of the rows marked proved, which make mutants runs beside the
+# simulations. make formal-<id> runs one of them: eqy from reset on the
+# module alone when dv/formal/<id>.eqy exists, otherwise sby on a miter under
+# the configuration protocol, with the Yosys lemma dv/formal/<id>.ys when it
+# exists. Each also runs its control fault, which must fail.
+FORMAL_DIR     ?= $(BUILD)/formal
+FORMAL_MUTANTS := $(shell awk -F'\t' '$$10 ~ /^proved:/ { print $$1 }' dv/mutants/mutants.tsv)
 
-.PHONY: formal-mutants $(addprefix formal-,$(FORMAL_MUTANTS) $(FORMAL_OPEN))
+.PHONY: formal-mutants
 
 formal-mutants: $(addprefix formal-,$(FORMAL_MUTANTS))
 
-$(addprefix formal-,$(FORMAL_EQY)): formal-%:
-	FORMAL_DIR=$(BUILD)/formal dv/formal/eqy_mutant.sh $*
-
-$(addprefix formal-,$(FORMAL_SBY) $(FORMAL_OPEN)): formal-%:
-	FORMAL_DIR=$(BUILD)/formal dv/formal/sby_mutant.sh $*
+formal-m%:
+	@if [ -f dv/formal/m$*.eqy ]; then \
+	  FORMAL_DIR=$(FORMAL_DIR) dv/formal/eqy_mutant.sh m$*; \
+	else \
+	  FORMAL_DIR=$(FORMAL_DIR) dv/formal/sby_mutant.sh m$*; \
+	fi
 
 # ----------------------------------------------------------------------------
 # Synthesis

@@ -6,7 +6,8 @@
 // the batch buffer reads the key and aggregate layout only for batches it
 // has taken, which needs hsh_open_q, set by a start. The outputs are
 // therefore compared in the start cycle and in every cycle after it. The
-// phase mode is left free, so the proof holds for every mode sequence.
+// phase mode, side and spill flag are left free, so the proof holds for
+// every sequence of them.
 
 module omq_hsh_cfg_miter (
   input logic         clk,
@@ -15,11 +16,13 @@ module omq_hsh_cfg_miter (
   input logic [  6:0] cmd_cfg_index_i,
   input logic [255:0] cmd_cfg_data_i,
   input logic [  3:0] cmd_phase_mode_i,
+  input logic         cmd_phase_side_i,
+  input logic         cmd_phase_spill_i,
   input logic         cmd_phase_start_i,
   input logic         phase_end_i
 );
 
-  localparam int OUT_W = 213;
+  localparam int OUT_W = 215;
 
   logic             started;
   logic [OUT_W-1:0] gold_out;
@@ -43,7 +46,11 @@ module omq_hsh_cfg_miter (
     .cmd_cfg_index_i   (cmd_cfg_index_i),
     .cmd_cfg_data_i    (cmd_cfg_data_i),
     .cmd_phase_mode_i  (cmd_phase_mode_i),
+    .cmd_phase_side_i  (cmd_phase_side_i),
+    .cmd_phase_spill_i (cmd_phase_spill_i),
     .cfg_part_o        (gold_out[0]),
+    .cfg_spill_o       (gold_out[213]),
+    .cfg_group_o       (gold_out[214]),
     .cfg_rows_zero_o   (gold_out[1]),
     .cfg_key_col_o     (gold_out[2+:32]),
     .cfg_key_beat_o    (gold_out[34+:48]),
@@ -67,7 +74,11 @@ module omq_hsh_cfg_miter (
     .cmd_cfg_index_i   (cmd_cfg_index_i),
     .cmd_cfg_data_i    (cmd_cfg_data_i),
     .cmd_phase_mode_i  (cmd_phase_mode_i),
+    .cmd_phase_side_i  (cmd_phase_side_i),
+    .cmd_phase_spill_i (cmd_phase_spill_i),
     .cfg_part_o        (gate_out[0]),
+    .cfg_spill_o       (gate_out[213]),
+    .cfg_group_o       (gate_out[214]),
     .cfg_rows_zero_o   (gate_out[1]),
     .cfg_key_col_o     (gate_out[2+:32]),
     .cfg_key_beat_o    (gate_out[34+:48]),

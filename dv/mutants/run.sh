@@ -1,20 +1,24 @@
 #!/usr/bin/env bash
 # ============================================================================
-# run.sh : apply each mutant to a copy and run the test named for it
+# run.sh : apply each mutant to a copy and run its test or proof
 # ============================================================================
 #
 # Usage: dv/mutants/run.sh [unit ...] (default: every unit in the table).
 # A mutant is killed when its test fails in simulation, including the cycle
 # watchdog. A build error or a time-out (CPU or wall clock) is reported as
-# such and counts as not killed. Exits non-zero if any selected mutant is not
-# killed, unless its waiver column gives the reason it is equivalent, or
-# starts with "known:" and the known-issues list names it. MUTANT_JOBS sets
-# how many copies build and run at once (default nproc over
-# MUTANT_BUILD_JOBS) and MUTANT_BUILD_JOBS the Verilator -j of each (default
-# 1, because most of a copy's time goes to verilation and one test, which use
-# one core). MUTANT_TIMEOUT sets the CPU seconds of each test run (default
-# 900). Rows on the benches in MUTANT_FIRST (default top) start first, in
-# table order. Every mutant reports its wall and CPU seconds.
+# such and counts as not killed. A row whose waiver column reads
+# "proved: <reason> (make formal-<id>)" runs that proof instead of its test
+# and counts only when the proof passes. A surviving row passes when its
+# waiver gives the reason it is equivalent ("equivalent: ..." or
+# "equivalent under ...: ...", at most two such rows), or starts with
+# "known:" and the known-issues list names it. Every other row fails the
+# run.
+# MUTANT_JOBS sets how many copies and proofs run at once (default nproc
+# over MUTANT_BUILD_JOBS) and MUTANT_BUILD_JOBS the Verilator -j of each
+# (default 1, because most of a copy's time goes to verilation and one test,
+# which use one core). MUTANT_TIMEOUT sets the CPU seconds of each test run
+# (default 900). Rows on the benches in MUTANT_FIRST (default top) start
+# first, then the proofs, then the rest in table order.
 
 set -u
 cd "$(dirname "$0")/../.."
@@ -52,10 +56,28 @@ cpu_seconds() {
     printf "%d", user[1] * 60 + user[2] + sys[1] * 60 + sys[2] }' "$1"
 }
 
+# Result of one proof, one word. The proof runs on the main tree, because
+# its scripts write the mutated copy of the module themselves.
+prove() {
+  local id=$1 waiver=$2
+  if [[ $waiver != *"(make formal-$id)" ]]; then
+    echo no-proof-named
+  elif make --no-print-directory formal-"$id" FORMAL_DIR="$work/formal" \
+    >"$work/$id.formal.log" 2>&1; then
+    echo proved
+  else
+    echo not-proved
+  fi
+}
+
 # Result of one mutant, one word
 apply_and_run() {
-  local id=$1 file=$2 line=$3 old=$4 new=$5 bench=$6 test=$7
+  local id=$1 file=$2 line=$3 old=$4 new=$5 bench=$6 test=$7 waiver=$8
   local copy=$work/$id
+  if [[ $waiver == proved:* ]]; then
+    prove "$id" "$waiver"
+    return
+  fi
   rm -rf "$copy"
   mkdir -p "$copy"
   tar --exclude=./build --exclude=./.git -cf - . | tar -xf - -C "$copy"
@@ -113,12 +135,16 @@ order=()
 for bench in $first; do
   for row in "${rows[@]}"; do
     IFS=$'\t' read -r id file line old new row_bench test waiver <<<"$row"
-    [[ $row_bench == "$bench" ]] && order+=("$row")
+    [[ $row_bench == "$bench" && $waiver != proved:* ]] && order+=("$row")
   done
 done
 for row in "${rows[@]}"; do
   IFS=$'\t' read -r id file line old new row_bench test waiver <<<"$row"
-  [[ " $first " == *" $row_bench "* ]] || order+=("$row")
+  [[ $waiver == proved:* ]] && order+=("$row")
+done
+for row in "${rows[@]}"; do
+  IFS=$'\t' read -r id file line old new row_bench test waiver <<<"$row"
+  [[ " $first " == *" $row_bench "* || $waiver == proved:* ]] || order+=("$row")
 done
 
 results=$work/results.txt
@@ -126,7 +152,7 @@ results=$work/results.txt
 running=0
 for row in "${order[@]}"; do
   IFS=$'\t' read -r id file line old new bench test waiver <<<"$row"
-  run_one "$id" "$file" "$line" "$old" "$new" "$bench" "$test" >>"$results" &
+  run_one "$id" "$file" "$line" "$old" "$new" "$bench" "$test" "$waiver" >>"$results" &
   running=$((running + 1))
   if [[ $running -ge $jobs ]]; then
     wait -n
@@ -135,29 +161,50 @@ for row in "${order[@]}"; do
 done
 wait
 
-failed=0
+# Outcome of each row
+declare -A count=([killed]=0 [proved]=0 [waived]=0 [known]=0 [failed]=0)
+reasons=()
 total_wall=0
 total_cpu=0
 printf '%-6s %-40s %7s %7s  %s\n' Mutant Line Wall CPU Result
 for row in "${rows[@]}"; do
   IFS=$'\t' read -r id file line old new bench test waiver <<<"$row"
   read -r result wall cpu <<<"$(awk -v id="$id" '$1 == id { print $2, $3, $4 }' "$results")"
+  result=${result:-no-result}
   total_wall=$((total_wall + ${wall:-0}))
   total_cpu=$((total_cpu + ${cpu:-0}))
-  if [[ $result != killed && $waiver == known:* ]]; then
-    if grep -qw -- "mutant $id" doc/known_issues.rst; then
-      result="$result (known issue)"
-    else
-      result="$result (not in the known-issues list)"
-      failed=1
+  if [[ $result == killed || $result == proved ]]; then
+    outcome=$result
+  elif [[ $result == survived && $waiver =~ ^equivalent[^:]*: ]]; then
+    outcome=waived
+    reasons+=("$id $waiver")
+    result="$result (waived)"
+  elif [[ $result == survived && $waiver == known:* ]] &&
+    grep -qw -- "mutant $id" doc/known_issues.rst; then
+    outcome=known
+    result="$result (known issue)"
+  else
+    outcome=failed
+    if [[ $result == survived && $waiver == known:* ]]; then
+      result="$result (known, not in the known-issues list)"
+    elif [[ $waiver == proved:* ]]; then
+      result="$result, see $work/$id.formal.log"
     fi
-  elif [[ $result != killed && -n $waiver ]]; then
-    result="$result (waived: $waiver)"
-  elif [[ $result != killed ]]; then
-    failed=1
   fi
-  printf '%-6s %-40s %6ss %6ss  %s\n' "$id" "$file:$line" "${wall:-0}" "${cpu:-0}" \
-    "${result:-no-result}"
+  count[$outcome]=$((count[$outcome] + 1))
+  printf '%-6s %-40s %6ss %6ss  %s\n' "$id" "$file:$line" "${wall:-0}" "${cpu:-0}" "$result"
 done
-echo "${#rows[@]} mutants: $total_wall s of builds and runs, $total_cpu CPU-s"
-exit $failed
+
+echo "${#rows[@]} rows: ${count[killed]} killed, ${count[proved]} proved," \
+  "${count[waived]} waived, ${count[known]} known issues, ${count[failed]} failed"
+for reason in "${reasons[@]}"; do
+  echo "waived ${reason%% *}: ${reason#* }"
+done
+echo "$total_wall s of builds, runs and proofs, $total_cpu CPU-s"
+
+# The requirements allow two waived rows in the whole table
+if [[ ${count[waived]} -gt 2 ]]; then
+  echo "mutants: ${count[waived]} rows waived, at most two are allowed"
+  exit 1
+fi
+[[ ${count[failed]} -eq 0 ]]

@@ -1,14 +1,12 @@
 // ============================================================================
-// omq_like_miter.sv : omq_like against a mutated copy
+// omq_like_rows_miter.sv : row count of omq_like against a mutated copy
 // ============================================================================
 
-// omq_like is the whole unit, so its outputs are compared in every cycle,
-// reset included. The verdicts are compared while lk_valid_o is asserted,
-// because the FIFO and pipeline data have no reset and start at different
-// values in the two copies. The string stream, the verdict ready, the phase
-// mode, the spill flag and the flush are left free.
+// Only lk_rows_q is compared, in the cycles of a phase start, because the
+// unit reads it nowhere else (dv/formal/m54.ys shows that). Every other
+// input is free.
 
-module omq_like_miter (
+module omq_like_rows_miter (
   input logic         clk,
   input logic         rst_n,
   input logic         cmd_cfg_valid_i,
@@ -27,11 +25,7 @@ module omq_like_miter (
   input logic         lk_ready_i
 );
 
-  localparam int OUT_W = 20;
-
-  logic             started;
-  logic [OUT_W-1:0] gold_out;
-  logic [OUT_W-1:0] gate_out;
+  logic started;
 
   omq_cfg_protocol u_protocol (
     .clk            (clk),
@@ -54,18 +48,19 @@ module omq_like_miter (
     .cmd_phase_mode_i (cmd_phase_mode_i),
     .cmd_phase_spill_i(cmd_phase_spill_i),
     .cmd_phase_flush_i(cmd_phase_flush_i),
-    .lk_done_o        (gold_out[0]),
-    .lk_ack_o         (gold_out[1]),
+    .lk_done_o        (),
+    .lk_ack_o         (),
+    .lk_busy_o        (),
     .rd_str_valid_i   (rd_str_valid_i),
-    .rd_str_ready_o   (gold_out[2]),
+    .rd_str_ready_o   (),
     .rd_str_data_i    (rd_str_data_i),
     .rd_str_byte_i    (rd_str_byte_i),
     .rd_str_end_i     (rd_str_end_i),
     .rd_str_null_i    (rd_str_null_i),
-    .lk_valid_o       (gold_out[3]),
+    .lk_valid_o       (),
     .lk_ready_i       (lk_ready_i),
-    .lk_true_o        (gold_out[4+:8]),
-    .lk_null_o        (gold_out[12+:8])
+    .lk_true_o        (),
+    .lk_null_o        ()
   );
 
   omq_like_gate u_gate (
@@ -78,28 +73,28 @@ module omq_like_miter (
     .cmd_phase_mode_i (cmd_phase_mode_i),
     .cmd_phase_spill_i(cmd_phase_spill_i),
     .cmd_phase_flush_i(cmd_phase_flush_i),
-    .lk_done_o        (gate_out[0]),
-    .lk_ack_o         (gate_out[1]),
+    .lk_done_o        (),
+    .lk_ack_o         (),
+    .lk_busy_o        (),
     .rd_str_valid_i   (rd_str_valid_i),
-    .rd_str_ready_o   (gate_out[2]),
+    .rd_str_ready_o   (),
     .rd_str_data_i    (rd_str_data_i),
     .rd_str_byte_i    (rd_str_byte_i),
     .rd_str_end_i     (rd_str_end_i),
     .rd_str_null_i    (rd_str_null_i),
-    .lk_valid_o       (gate_out[3]),
+    .lk_valid_o       (),
     .lk_ready_i       (lk_ready_i),
-    .lk_true_o        (gate_out[4+:8]),
-    .lk_null_o        (gate_out[12+:8])
+    .lk_true_o        (),
+    .lk_null_o        ()
   );
 
   // Checks
   always @(*) begin
-    assert (gold_out[3:0] == gate_out[3:0]);
-    if (gold_out[3]) begin
-      assert (gold_out[19:4] == gate_out[19:4]);
+    if (cmd_phase_start_i) begin
+      assert (u_gold.lk_rows_q == u_gate.lk_rows_q);
     end
     cover (cmd_phase_start_i);
-    cover (started && gold_out[2]);
+    cover (!started && (u_gold.lk_rows_q != u_gate.lk_rows_q));
   end
 
 endmodule
