@@ -672,13 +672,16 @@ leaf may sit in any leaf position and under any node or NOT.
 
 The batch buffer holds 128 beats in ten 128 x 64 register-file macros, the
 same macros that a 32-beat buffer takes. The mask queue holds 128 x 24 bits
-(3,072), below the 4,096-bit limit of the RAM wrapper, so it stays in flops
-with a 128:1 read mux addressed by a register. The mask of the next batch
-waits in a head register, which is loaded at the end of every pop cycle from
-the queue, or straight from the tree when the queue is empty, so one-beat
-batches issue back to back. The LIKE verdict of the next batch is held in
-one register beside it. A mask is queued only for a batch whose beats are
-all in the buffer and not yet issued, so the queue cannot overflow.
+in an eleventh macro. At 3,072 bits it is below the 4,096-bit limit of the
+RAM wrapper, which would keep it in flops, and its instance sets the limit
+to zero. The masks of the next two batches wait in a pair of head
+registers in front of the macro. A read is started whenever the pair,
+counting a read in flight, has room after the cycle's pop, which covers the
+cycle of read latency and lets one-beat batches issue back to back. A mask
+goes straight to the pair only while the macro is empty and no read is in
+flight, to keep the order. The LIKE verdict of the next batch is held in
+one register beside the pair. A mask is queued only for a batch whose beats
+are all in the buffer and not yet issued, so the queue cannot overflow.
 
 128 beats cover a LIKE result that lags its batch by 128 cycles at one row a
 cycle, or by 512 cycles at two rows a cycle with one-beat batches. The
@@ -806,7 +809,8 @@ Pipeline I to S5      4,620      1,024 byte comparators, about 8,500 AND-OR
 Loop                  115        65 AND-OR trees of up to 17 terms
 Verdicts, FIFO        630        32 x 17 FIFO in flops
 omq_like total        6,770
-omq_flt mask queue    2,300      128:1 read mux of 24 bits, head register
+omq_flt mask queue    70         One 128 x 64 register-file macro, two head
+                                 registers of 24 bits
 omq_rd string side    7,189      Prefix maximum of eight offsets, 16-entry
                                  row queue with 13:1 entry muxes, 16 slot
                                  muxes of 64:1 bytes (synthesized)
@@ -873,7 +877,7 @@ omq_pwr brings four changes to other sections: the mode is held five cycles
 before a start (3.2), the table sweep waits for the first BUILD_A or
 AGGREGATE after reset (8.3), RREADY and BREADY are driven from flops (7.4),
 and the Q-channel accepts (Interface Specification, section 9.2). Operand
-isolation (7.3) is built in omq_flt only.
+isolation (7.3) is built in omq_flt, omq_like and omq_srt.
 
 7.1 Clock gates
 ---------------
@@ -1187,20 +1191,79 @@ join   Key compare inputs of each       A table response belongs to an
        probe context                    active context
 agg    Adder and MIN/MAX compare        An update is valid, and per
        inputs of each aggregate         aggregate below the job's count
-srt    Compare inputs of the bitonic    A record or an end marker enters
-       network and of the merge tree    the stage
-       nodes
+srt    Compare inputs of the bitonic    A record enters the network slot
+       network, of the merge tree       or the leaf head, or a record or
+       nodes and of their leaves        an end marker enters the node
 ====== ================================ ====================================
 
 A bound checker asserts for each held register that it keeps its value in
 every cycle in which its load condition is false.
 
-In this release only omq_flt holds its operands. Its encoder inputs
-(flt_data_s1) and the compare inputs shared by the 16 leaves (flt_data_s2)
-load per lane when the lane carries a row, and omq_flt_chk checks both. The
-leaves have no operand registers of their own, so the comparators of leaves
-at or above NLEAVES still follow the shared registers. The held registers
-of the other units in the table are not built.
+In this release omq_flt, omq_like, omq_hsh, omq_join, omq_agg and omq_srt
+hold their operands. Each unit uses a pipeline register it already had, so
+no flop is added. The registers and their checks are listed below.
+
+====== ============================== ===================== ==================
+Unit   Register                       Loads when            Checked by
+====== ============================== ===================== ==================
+flt    flt_data_s1, flt_data_s2,      The lane carries a    omq_flt_chk
+       per lane                       row
+like   Each byte of in_data_q         Its slot holds a      omq_like_chk
+                                      byte
+hsh    Key half of hsh_pair_s1, per   The issued pair has   omq_hsh_chk
+       lane                           a row in the lane
+join   rsp_ctx_q and rsp_entry_q of   A response arrives    omq_join_prb_chk
+       each response port             during PROBE
+agg    base_s1 and delta_s1 of each   A read response is    omq_agg_merge_chk
+       aggregate in the merge         valid and the
+       pipeline of a read port        aggregate is used
+srt    Each slot of sort_data_q in    A record enters the   omq_srt_bnet_chk
+       the bitonic network            slot
+====== ============================== ===================== ==================
+
+The leaves of omq_flt have no operand registers of their own, so the
+comparators of leaves at or above NLEAVES still follow the shared
+registers. omq_hsh writes the key of a lane without a row into the side
+FIFO as zero and masks its hash on the key stream, so the stream still
+shows zero in such a lane. The probe compare of omq_join takes the context
+key through a multiplexer selected by rsp_ctx_q, so it still changes when
+a new row is written into the context that the port last answered. The
+build key compare of omq_join (omq_join_bld_rsp) loads on every response,
+and the partial aggregates of the omq_agg group cache are updated from the
+key stream without a held register.
+
+In omq_like each byte of the input register (in_data_q) loads only when its
+slot holds a byte. The fold of S1 and the literal compares of all four
+groups take the byte from that register and from the S1 to S3 data
+registers behind it, which only delay it, so they hold as well. The match
+bits of a slot without a byte are stale, which is harmless because such a
+slot steps as the identity (5.3.3). omq_like_chk checks every byte register.
+
+In omq_srt the bitonic network loads a slot of sort_data_q only when a
+record enters it, from the fill array or by a swap. Pad slots and a slot
+that takes an end marker keep their stale data, which the marker bit
+outranks in every compare and which never leaves the network. The merge
+tree nodes load only when a record or marker moves up. At the leaves, a
+leaf FIFO that runs empty before its source has ended keeps its last head on
+the tree input instead of an end marker, and a merge leaf shows the end
+marker only once its run has ended and its stage is empty. omq_srt_bnet_chk
+checks that the data of a slot changes only as a record enters it.
+omq_srt_chk checks that a leaf of the shared 16-way tree shows no end marker
+while it is not valid, once it has shown a record. The tree of the sub-run
+writer (omq_srt_sub) takes the same leaf FIFOs but has no check of its own.
+
+The synthesis figures of `make synth SYNTH_TOP=omq_like` and `make synth
+SYNTH_TOP=omq_srt` before and after the change are listed below. The
+toggle saving itself is not measured, because no power flow exists yet
+(7.8).
+
+========= ======= ======= ====== ====== ============ ===========
+Unit      Cells   Cells   Flops  Flops  Slack before Slack after
+          before  after   before after
+========= ======= ======= ====== ====== ============ ===========
+omq_like  49,839  49,867  6,751  6,751  +1,381 ps    +1,381 ps
+omq_srt   437,606 438,175 59,915 59,915 +605 ps      +639 ps
+========= ======= ======= ====== ====== ============ ===========
 
 7.4 Q-channel
 -------------
@@ -2584,6 +2647,7 @@ Memory             Organization            Macros
 Read ROB           256 x 256, 1R1W         8 x fakeregfile_128x64
 Write combining    364 x 256, 1R1W         12 x fakeregfile_128x64
 Filter batches     32 x 621, 1R1W          10 x fakeregfile_128x64
+Key side FIFO      16 x 721, 1R1W          12 x fakeregfile_128x64
 Job-block staging  32 x 256, single port   fakeram7_256x256
 Hash table         8 banks of 2,048 x 256  64 x fakeram7_256x256
 Occupancy, parked  2 x 16,384 bits, 1R1W   4 x fakeregfile_128x64

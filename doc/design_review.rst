@@ -73,7 +73,9 @@ the finding in this repository, or states that the part is not built yet.
        present), top join_inner, join_left, join_semi, join_anti (random
        null keys), join nulls_empty. GROUPBY: top groupby_nulls and
        groupby_keys (null keys in one to four key columns), agg nulls.
-       Spilled joins are not built yet.
+       Spilled: top join_spill_inner to join_spill_anti (nulls on one to
+       three key columns), part null_inner, null_left, null_semi and
+       null_anti.
    * - 7
      - Rows in flight on one home slot (both lanes, or consecutive cycles)
        lose rows, links or directory pointers.
@@ -145,8 +147,8 @@ A second reading of the plan and the requirements gave the cases below.
      - Each key half multiplied by its own odd constant to a full product,
        both folded and XORed (Microarchitecture, section 8.2).
      - top join_directed (a two-column key with a constant low column and
-       int64 keys that are multiples of 16,384, each under a cycle bound).
-       Partitions are not built yet.
+       int64 keys that are multiples of 16,384, each under a cycle bound),
+       and top join_spill_strided for the partitioned join.
    * - 12
      - Null sort keys ordered by the value stored under the null, so two
        nulls do not tie and the next key is ignored.
@@ -559,9 +561,11 @@ named by the review are not built yet.
        with the other units. Its gate opens in phases only after a restart.
        No configuration is sent again (Microarchitecture, section 7.2).
      - pwr jobs (omq_part enabled in the configuration window of every
-       GROUPBY). top groupby_restart_scratch and groupby_restart_abort have
-       not run with the gates yet. top groupby_restart_after_spill: not
-       built.
+       GROUPBY), top groupby_restart_scratch and groupby_restart_abort, and
+       top groupby_restart_after_spill (a restarting GROUPBY after a
+       partitioned JOIN, after another restarting GROUPBY and after a GROUPBY
+       that fits, every burst of each job inside its own areas), all with the
+       gates.
    * - 47
      - Reset in Run, Request or Denied breaks the Q-channel protocol.
        qacceptn falls with qreqn high, qdeny and qacceptn fall together, and
@@ -572,8 +576,11 @@ named by the review are not built yet.
        Q-channel controller and the memory system are reset with the block.
        The reset rows that read a low qacceptn as an accept are removed
        (Interface Specification, section 9.1).
-     - pwr reset (reset in RUN and with QREQn low), top reset. top
-       reset_qch_run, reset_qch_request and reset_qch_denied: not built.
+     - pwr reset (reset in RUN and with QREQn low), top reset, and top
+       reset_qch_run, reset_qch_request and reset_qch_denied (reset with
+       the controller and the memory model in RUN, in REQUEST, held by an
+       AXI4-Lite read or not, and in DENIED, each followed by reset
+       values, a job and a stop).
    * - 48
      - A build with CAPS bit 5 clear and no omq_pwr has no source for the
        done and ack of units that are absent.
@@ -595,8 +602,10 @@ named by the review are not built yet.
        combining data whose AW has been issued. Kept data is not work
        (Microarchitecture, section 7.2).
      - pwr jobs (omq_wr gated in every second-pass BUILD_A and AGGREGATE).
-       The join_spill_* and groupby_spill_* top tests have not passed with
-       the gates yet. Idle-on-close and job-units checkers: not built.
+       The idle_on_close rule of omq_pwr_phase_chk and the job_units rule
+       of omq_pwr_chk, both bound in every top-level test. Every
+       join_spill_* and groupby_spill_* top test passes with the
+       idle_on_close rule.
    * - 50
      - BREADY is tied high, so a B is taken during reset and while omq_wr is
        gated or the block is stopped.
@@ -605,8 +614,13 @@ named by the review are not built yet.
        flop, and RREADY likewise with the rd enable. The quiet checker
        also requires every AXI4 valid and ready of the block low in STOPPED
        (Microarchitecture, section 7.4).
-     - pwr cases (bursts counted only on handshakes). top
-       reset_first_cycle_b and the quiet checker: not built.
+     - pwr cases (bursts counted only on handshakes), top
+       reset_first_cycle_b (B and R presented by force in reset, in the
+       first cycle after it, in STOPPED, on the idle engine and in
+       AGGREGATE with omq_wr gated), and omq_quiet_chk (AXI4 valids and
+       readies low in STOPPED, RREADY and BREADY low in reset, in the first
+       cycle after it and while their unit is gated), bound in every
+       top-level test.
    * - 51
      - The 3 percent quiescent target named no netlist, activity window or
        way of reading the activity.
@@ -634,8 +648,8 @@ named by the review are not built yet.
      - The enables are decoded from the live mode and spill, and the latched
        choice serves only done and ack (Microarchitecture, section 7.2).
      - pwr jobs (every unit of a phase enabled from the second S_MODE
-       cycle, MODE_HOLD of three in omq_cmd_seq). The mode_edges checker:
-       not built.
+       cycle, MODE_HOLD of three in omq_cmd_seq), and the mode_edges and
+       mode_start rules of omq_pwr_phase_chk in every top-level test.
    * - 54
      - The handshake checker spoke of a configuration beat involving a unit,
        but the bus is broadcast. The job-units checker needed cmd_job_units
@@ -646,7 +660,8 @@ named by the review are not built yet.
        a job, as row 46 gives (Microarchitecture, section 7.7).
      - The job_units and cfg_enabled rules of omq_pwr_chk, which take the
        job's units from the descriptor and the job block, with the checker
-       self-test pwr_chk. The stream handshake part is not built.
+       self-test pwr_chk, and omq_pwr_hs_chk (a transfer at a stream or
+       table port of a unit needs its enable) in every top-level test.
    * - 55
      - REQUEST waits without a bound while an AXI4-Lite transfer is in
        progress, so a host that holds s_axil_rready low keeps the

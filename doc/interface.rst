@@ -97,7 +97,9 @@ Writes are issued as bursts of one to four beats inside one aligned 128-byte
 block. At most 32 write bursts are outstanding. W beats follow the order of
 AW, and the beats of a burst can be sent as soon as its AW is valid, before
 the AW handshake. The engine accepts B responses in any order and keeps
-BREADY high.
+BREADY high while any write is outstanding. BREADY and RREADY are low during
+reset, in the first cycle after it and while the block is stopped (section
+9.1).
 
 2.3 AXI4-Lite slave
 -------------------

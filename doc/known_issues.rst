@@ -35,13 +35,6 @@ target, with its reason.
        which covers a 200-cycle memory with little margin. The top-level
        figure for random keys is below the omq_rd figure for a reason not
        yet found.
-   * - Surviving mutant m45 (omq_srt_cfg key column reset value)
-     - The fault changes the reset value of cfg_key_col_q, which the
-       operator section of every job loads before any phase reads it, so no
-       test can kill it under the configuration protocol (mutant m45). make
-       formal-m45 uses the miter that proves m42 and m44, but PDR had not
-       closed after 27 minutes on a loaded machine, and the proof is not
-       part of make formal-mutants.
    * - Expected-value mutation of the sort tests
      - The bench's +MUTATE option, which corrupts one expected row id or
        status, was run on 16 of the top sort tests. It was not run on
@@ -68,51 +61,36 @@ target, with its reason.
        59,000 cycles a round, 15 cycles a row. In top groupby_collide the
        round with the 3,908-row one-home job and a 3,608-row bank-pair job
        ends in 48,621 cycles against its limit of 250,320 (make test).
-   * - Abort at the group-by restart with the clock gates (top groupby_restart_abort)
-     - The test sweeps aborts across the overflow that restarts a GROUPBY
-       partitioned. With the clock gates of omq_pwr in place, the job of the
-       first abort offset never ends, and the test stops at its watchdog of
-       40,000,000 cycles after the undisturbed job and the overflow (make
-       test). The same test on a build whose enables are all held high
-       (CAPS bit 5 clear) got past that point, and so did a build without
-       omq_pwr, but neither run had ended after 8 and 19 minutes of CPU time,
-       so the whole sweep has not passed on any build and may also exceed
-       the 600 CPU-second test limit. The unit that misses a pulse while
-       gated has not been found. top groupby_abort, groupby_overflow,
-       groupby_spill_overflow and groupby_restart_scratch pass with the
-       gates. Listed as an expected failure.
    * - Lost join records in one omq_join unit-bench run
      - One run of a random test of the join unit bench reported 212 records
-       missing. It was seen while RTL files were being rewritten during the
-       run, and which of them the bench had read is not known. More than 350 seeded runs since then have not reproduced it. A
-       further sweep outside CI ran rand_inner, rand_left, rand_semi and
-       rand_anti on 100 new seeds each (400 runs of three jobs, with random
-       key-stream gaps and record-port stalls), and all 400 passed. The
-       loss is kept here until its cause is found or ruled out.
-   * - Surviving mutant m54 (omq_like row count reset value)
-     - The fault changes the reset value of lk_rows_q, which the descriptor
-       half 64 of every job loads and which is read only with a phase
-       start, so no test can kill it under the configuration protocol
-       (mutant m54). make formal-m54 compares omq_like with the mutated
-       copy under that protocol, but PDR had not closed after 19 minutes
-       (frame 45), and the proof is not part of make formal-mutants. The
-       pipeline and FIFO data of omq_like have no reset, so the two copies
-       start from different data, which makes the miter much harder than
-       the configuration modules.
+       missing. Its test and seed were not recorded. It ran while RTL files
+       were being rewritten, and which versions of omq_tbl and omq_join the
+       bench had read is not known. More than 350 seeded runs since then,
+       and a sweep of rand_inner, rand_left, rand_semi and rand_anti on 100
+       new seeds each (400 runs), passed on earlier versions of omq_tbl.
+       make join-sweep runs the same four tests with a key-stream gap and a
+       record-port stall drawn for every job (+STALLS). On seeds 1,000 to
+       1,199 all 800 runs passed, 2,400 jobs and 7,371,493 records in all,
+       with key gaps of 10 to 75 percent and record-port ready of 15 to 90
+       percent. The loss is kept here until its cause is found or ruled
+       out.
    * - Q-channel power control
      - omq_pwr, one clock gate per unit and the accepting Q-channel are
-       built (CAPS bit 5 reads one). Operand isolation is built in omq_flt
-       only, without registers of its own per leaf, so the held operands of
-       omq_like, omq_hsh, omq_join, omq_agg and omq_srt are missing
-       (Microarchitecture, section 7.3). The 3 percent quiescent target is
+       built (CAPS bit 5 reads one). Operand isolation is built in omq_flt,
+       omq_like, omq_hsh, omq_join, omq_agg and omq_srt on pipeline
+       registers they already had (Microarchitecture, section 7.3). The
+       leaves of omq_flt, the build key compare of omq_join and the group
+       cache of omq_agg hold no operands, and the toggle saving of the
+       isolation is not measured. The 3 percent quiescent target is
        not measured, because make pnr and its quiescent_ratio step are not
        built, and make synth has not been run with the clock gate cell. The
-       accept and enable checkers (omq_qch_chk, omq_pwr_chk) are bound in
-       every top-level test. Of the tests and checks that the Design Review,
-       section 7, names, reset_qch_run, reset_qch_request, reset_qch_denied,
-       reset_first_cycle_b and groupby_restart_after_spill, and the
-       idle-on-close, stream-handshake and mode-edge checks of
-       Microarchitecture, section 7.7, are not written.
+       accept, enable, quiet, close and mode-edge, and gated-transfer
+       checkers (omq_qch_chk, omq_pwr_chk, omq_quiet_chk, omq_pwr_phase_chk,
+       omq_pwr_hs_chk) are bound in every top-level test. The AXI4
+       master checker requires BREADY under every B, which holds while a
+       write is outstanding (Interface Specification, section 2.2). top
+       reset_first_cycle_b presents B responses with no write outstanding,
+       which no memory sends, and turns assertions off while it does.
    * - String stream with short and null rows
      - rd str_rate_geo measures 0.824 of 16 string bytes a cycle on strings
        of geometric length with mean 8 and 25 percent null rows (make
@@ -150,16 +128,15 @@ target, with its reason.
      - The hold rule of omq_wr's partition write port cannot catch a valid
        dropped without a transfer, because omq_wr does not see the phase
        flush that allows it. The scratch record port has the same limit.
+   * - Mutant m02 not in the table
+     - m02 left the table with its line, the set of a first-error flag of
+       omq_cmd_seq that was removed with its register. The present
+       sequencer holds no phase error flag, so the row has no line to
+       return to and is neither killed nor proved (Test Plan, section 5.2).
    * - Header check of CAPS
      - dv/header/check_header.py compares the numeric defines of
        sw/omq_regs.h with the include files, but not OMQ_CAPS_VALUE, which
        is an expression of other defines. Its value was corrected by hand.
-   * - Mutant waivers
-     - The requirements allow at most two waived mutants. Four rows are
-       waived without a proof: m04 and m09 (equivalent by reasoning), m45
-       and m54 (configuration reset values whose sby proofs, make formal-m45
-       and make formal-m54, did not close within about 20 minutes each).
-       m12, m21, m42, m44 and m46 are proved by make formal-mutants.
    * - Layout and size
      - Before placement, make synth meets 2.5 ns on the internal paths of
        every unit but not every budget of the table feed-through ports
@@ -169,44 +146,65 @@ target, with its reason.
        tbl_alloc_valid leaves at 406 ps against its budget of 350 ps
        (-56 ps), because the room flag of the bitmap update queue is still a
        select of registers ahead of the offer. Timed against the same
-       budgets, omq_join and omq_agg fail them at their take (-427 ps and
-       -378 ps), because the take also depends on cmd_phase_flush, which
+       budgets, omq_join and omq_agg fail them at their take (-430 ps and
+       -399 ps), because the take also depends on cmd_phase_flush, which
        keeps the 500 ps port delay. From tbl_alloc_valid alone the take
        leaves at 626 ps and 528 ps against 450 ps, and omq_join needs
-       tbl_req_ready by 1,795 ps (-105 ps at its probe request queue). The
+       tbl_req_ready by 1,744 ps (-156 ps at its probe request queue). A
+       port stage of two requests per table port with a registered ready
+       and grant, and the bank access a cycle after the grant, was designed
+       and reviewed and put omq_tbl at +325 ps (make synth
+       SYNTH_TOP=omq_tbl) and omq_join at +57 ps. It is not in this release,
+       because each table access held a group-by update context one cycle
+       longer and agg rate with 8,000 groups fell from 0.986 to 0.973 rows a
+       cycle. The
        block is synthesized unit by unit, because one run of the whole block
-       takes over 100 minutes, and its units add up to about 1.96 million
-       cells and 238,000 flops. omq_srt is the largest at 434,000 cells, of
-       which run generation takes 282,000 cells and 41,000 flops.
+       takes over 100 minutes, and its units add up to about 2.16 million
+       cells and 248,000 flops. omq_agg is the largest at 514,000 cells, and
+       omq_srt follows at 434,000 cells, of which run generation takes
+       282,000 cells and 41,000 flops.
    * - Block area
-     - The units add up to about 1.96 million cells and 238,000 flops
-       (make synth, unit by unit), which sets the leakage of an idle
-       instance. omq_join, omq_hsh and omq_wr have not been reduced. In
-       omq_srt the leaf FIFOs of both merge trees, the tree nodes and the two
-       arrays of omq_srt_bnet stay in flops, because every leaf head, node
-       and slot is read in every cycle.
+     - The aim is below 1.4 million cells. The rows of the README unit
+       table add up to about 2.16 million cells and 248,000 flops (make
+       synth, unit by unit), which sets the leakage of an idle instance.
+       omq_agg is the largest unit at 514,000 cells and 42,600 flops in the
+       first run of its 24-context update engine, against 340,000 cells
+       with 16 contexts. omq_hsh went from 212,000 to 174,000 cells. The
+       runs of omq_join and omq_agg after their changes did not finish on
+       the loaded machine, so their figures after are not measured. The
+       read-port context multiplexers of omq_agg (u_upd/u_rsp, 124,000
+       cells) and the whole-entry registers of the omq_agg update contexts
+       and the omq_join build contexts have not been reduced. omq_flt went
+       from 180,000 to 139,000 cells and omq_wr from 192,000 to 174,000.
+       omq_rd (286,000 cells) is not reduced, because its staging registers
+       are read two beats a column a cycle and a shallower bitmap stage lost
+       the bw_null_x8 target (README, Synthesis). In omq_srt the leaf FIFOs of both merge trees,
+       the tree nodes and the two arrays of omq_srt_bnet stay in flops,
+       because every leaf head, node and slot is read in every cycle.
    * - CI time
      - CI aims at ten minutes. The last clean-clone run of .ci/run on eight
-       cores took 1,792 s, with lint, elab, test and mutants side by side
-       (188 s, 163 s, 1,792 s and 765 s), and about 10,400 CPU seconds in
-       all (test 7,302, mutants 2,938), which comes to about 87 minutes on
-       two cores. The test stage ran 425 tests, and other simulations shared
-       the machine during its first minutes. Verilating the top-level bench
-       now takes about 89 CPU seconds instead of 635, because
-       duplicate-logic elimination (-fno-dedup), which merged no signal, is
-       turned off, and the mutant stage fell from about 7,900 to about
-       2,900 CPU seconds with that change and with mutant m08 on the wr_part
-       bench. Most of the rest is C++ compilation of the top-level bench,
-       whose tests are inlined into one initial block, and the long
-       top-level tests. The test time limit is on CPU seconds, because on a
-       loaded machine long top-level tests ran into a wall-clock limit.
+       cores took 1,596 s, with lint, elab, test and mutants side by side
+       (123 s, 105 s, 1,311 s and 1,075 s), and about 8,900 CPU seconds in
+       all (test 4,769, mutants 4,083), which comes to about 75 minutes on
+       two cores. The test stage ran 431 tests, and the mutant stage 58
+       rows, 7 of them as proofs (about 1,850 CPU seconds). Most of the
+       rest is C++ compilation of the top-level bench, whose tests are
+       inlined into one initial block, the long top-level tests and the
+       mutant rows on the top-level bench. The test time limit is on CPU
+       seconds, because on a loaded machine long top-level tests ran into a
+       wall-clock limit.
    * - make coverage, make formal, make pnr
-     - Not yet set up. make formal-mutants runs outside CI. It proves
-       mutants m12 and m46 equivalent from reset with eqy, and mutants m21,
-       m42 and m44 with sby on a miter that assumes the configuration
-       protocol (Microarchitecture, sections 3.1 and 3.2). Of that
-       protocol, the bound checker of omq_cmd checks only that no
-       configuration is sent while a phase runs. The index order and the
-       rule that a phase starts only after the descriptor half 65 are
-       assumed and not checked on omq_cmd. CI runs make lint, make test,
-       make elab and make mutants.
+     - Not yet set up. make mutants runs the mutant proofs, which make
+       formal-mutants also runs alone. They prove mutants m12 and m46
+       equivalent from reset with eqy, and mutants m21, m42, m44, m45 and
+       m54 with sby on a miter that assumes the configuration protocol
+       (Microarchitecture, sections 3.1 and 3.2). The proofs of m12, m46
+       and m54 hold from any initial state that the original and the
+       mutated copy share. eqy takes the registers it matches as equal, and
+       m54 is proved through a one-cycle lemma on the unit. These proofs do
+       not show that an output is independent of the power-up contents of
+       registers without reset. Of that protocol, the
+       bound checker of omq_cmd checks only that no configuration is sent
+       while a phase runs. The index order and the rule that a phase starts
+       only after the descriptor half 65 are assumed and not checked on
+       omq_cmd. CI runs make lint, make test, make elab and make mutants.

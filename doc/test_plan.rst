@@ -61,7 +61,9 @@ rd        omq_rd unit bench: contexts, reorder buffer, tags, flush,
           1, 5 in one transfer (str_pack_empty_null). The read of the
           block of offset[ROWS_A] ahead of the walk is checked, and
           str_rate_8, str_rate_100 and str_rate_geo measure the stream
-          rate
+          rate. bw_like_int64x3 measures the port with three INT64
+          columns beside constant 4-byte strings (32,768 rows, 200-cycle
+          memory) and fails below 90 percent
 hsh       omq_hsh unit bench: keys, hash and aggregate inputs of random
           batches against a plain 128-bit multiply, backpressure, flush,
           zero rows and the two-rows-a-cycle rate
@@ -110,11 +112,58 @@ like      omq_like driven directly with jobs and rows from a Python
           mid-traffic, a full verdict FIFO, random jobs with stalls and
           backpressure, and the rate of one transfer a cycle for 8-byte
           and 100-byte strings, with the LIKE checker bound
-top       omq_top with the AXI4 memory, host and Q-channel models.
-          In every test a bound checker requires every read to have
-          its last R beat and every data write its B response when
-          the AW of a completion record is issued
+top       omq_top with the AXI4 memory, host and Q-channel models
 ========= =============================================================
+
+The table checker (omq_tbl_chk) is bound in the tbl, join, agg and top
+benches. A table request must stay asserted with unchanged fields until its
+grant. A request still waiting in the cycle of a phase flush may be
+withdrawn in the next cycle and in no other, because omq_agg and the build
+engine of omq_join drop an ungranted request one cycle after a flush.
+omq_tbl does not see the flush, so each bind takes it from the parent of
+u_tbl. In the tbl bench, which has no flush, no request may be withdrawn.
+
+The request rule was seen to fail on a copy of the tree with the fault
+below, and the unchanged design passes the same tests. No switch for the
+fault is kept in the design.
+
+============================ ================ ===========================
+Fault on the copy            Tests            Result
+============================ ================ ===========================
+omq_agg_upd clears its lock  agg bursts,      a_req_hold of omq_tbl_chk
+request one cycle after it   one_home, random fails on port 0 in each
+is loaded, granted or not                     test
+============================ ================ ===========================
+
+The completion record checker (omq_cmpl_chk) is bound to omq_top in every
+top-level test. When the AW of a completion record is issued, every data
+AW must have its B and every AR its last R beat, whatever the status of the
+job (Interface Specification, sections 3.3 and 8). The record must go to
+the address that omq_cmd hands to omq_wr, and omq_cmd must hand over one
+record at a time. The checkers bench tests each of these rules alone.
+
+Both rules on outstanding transfers were seen to fail in top-level tests on
+one copy of the tree that holds the two faults below. The unit checkers of
+omq_wr and omq_cmd stop those tests first, so they were run with
++verilator+error+limit+50 to reach the record AW.
+
+============================ ================ ===========================
+Fault on the copy            Test             Result
+============================ ================ ===========================
+omq_wr_axi lets the record   top rings        record_writes of
+and the end of a phase                        omq_cmpl_chk fails at every
+through with data B                           record, after a_done_quiet
+responses outstanding                         of omq_wr_chk
+omq_cmd_seq leaves the       top abort        record_reads fails at the
+flush acknowledgement wait                    records of 10 of the first
+without the acknowledgements                  11 aborted jobs, after
+of omq_rd and the other                       a_wr_flush_after_acks of
+units                                         omq_cmd_chk
+============================ ================ ===========================
+
+Outside CI, make join-sweep runs rand_inner, rand_left, rand_semi and
+rand_anti of the join bench on 200 seeds from 1,000. Its +STALLS option
+draws a key-stream gap and a record-port stall for every job.
 
 3. Top-level tests
 ==================
@@ -236,7 +285,7 @@ like_lag         2,000 rows of 40 to 129-byte strings with an INT32 column,
                  that take several transfers a row. How full the buffer
                  gets is not measured. The expected rows follow from the
                  construction of the strings
-like_groupby_    A GROUPBY over 12,000 distinct keys with a LIKE leaf that
+like_groupby\_   A GROUPBY over 12,000 distinct keys with a LIKE leaf that
 restart          selects about 8,860 rows, so it restarts partitioned and
                  filters again in HISTOGRAM and SCATTER, against the model
 like_rings       Random FILTER jobs with LIKE and ILIKE leaves on the four
@@ -249,102 +298,211 @@ and the clock gates of omq_pwr (Microarchitecture, section 7). Each is checked a
 model for its job results. Requests are answered within 1,000 cycles, and a
 stop is left with the exit handshake.
 
-=============== ==========================================================
-Test            Content
-=============== ==========================================================
-qch_quiet       A job, an accept on the idle engine, 10,000 stopped cycles
-                with an ID read and an INT_ENABLE write posted at cycles
-                3,000 and 5,000 (qactive high the cycle after, irq held,
-                neither taken), the exit, both transfers completed, then
-                a job
-qch_write_sweep One FILTER job run from reset with a request at each
-                cycle offset from 30 cycles before its fourth-last data AW
-                to 24 cycles after the B of its completion record, with
-                40-cycle write responses. A request before the record's
-                AW must be denied, one more than 16 cycles after its B
-                accepted, and an accept must follow that B
-qch_read_flight Requests with at least 16 reads outstanding against a
-                200-cycle memory (denied), one while an aborted job drains
-                its reads (denied), and a stop after each job
-qch_job_start   A TAIL write that starts a job at each offset from 8
-                cycles before to 12 cycles after the request. A request
-                8 cycles after the write must be denied and one 12 cycles
-                before it accepted, and an accepted request leaves the
-                write waiting until the exit
-qch_tail_write  The same offsets with CTRL.RUN clear, after which a second
-                request is denied, and with the ring disabled, where every
-                request is accepted
-qch_reg_read    An ID read and an INT_ENABLE write at each offset from 6
-                cycles before to 12 cycles after a request on the idle
-                engine, always accepted, with the data intact
-qch_abort       An ABORT write at each offset from 8 cycles before to 8
-                cycles after a request while the ring's job runs with a
-                second descriptor behind it. The request is denied, and
-                once the record is written the aborted ring holds only
-                disabled work and a request is accepted
-qch_ring_work   Descriptors on an enabled ring with RUN clear (denied), on
-                a disabled and on an aborted ring, a ring of LOG2 0 with
-                TAIL 5, and a ring whose TAIL differs from HEAD only above
-                LOG2 (accepted), then the enabled ring's job
-qch_reset_low,  Reset in the stopped state with QREQn held low, where the
-qch_reset_high  block stays stopped and takes no access, or raised inside
-                the reset, where it runs. An access is made in the first
-                cycle after release, registers read their reset values,
-                and a job follows
-qch_half_write  An INT_ENABLE write whose AW comes at each offset from 6
-                cycles before to 6 cycles after the request and whose W
-                follows 1 to 5 cycles later, and the same with W first.
-                Every request is accepted, and the value lands
-qch_lite_stall  A register read whose R the host holds off for 5,000
-                cycles. The request is denied, no earlier than 4,095
-                cycles after it was made, and the read then completes
-pwr_filter,     Three jobs of the type, one at a time from an idle engine,
-pwr_join,       with the gate checker bound, every enable low and qactive
-pwr_groupby,    low on the idle engine after each, and an accepted stop
-pwr_sort,
+=========================== ==================================================
+Test                        Content
+=========================== ==================================================
+qch_quiet                   A job, an accept on the idle engine, 10,000
+                            stopped cycles with an ID read and an INT_ENABLE
+                            write posted at cycles 3,000 and 5,000 (qactive
+                            high the cycle after, irq held, neither taken),
+                            the exit, both transfers completed, then a job
+qch_write_sweep             One FILTER job run from reset with a request at
+                            each cycle offset from 30 cycles before its
+                            fourth-last data AW to 24 cycles after the B of
+                            its completion record, with 40-cycle write
+                            responses. A request before the record's AW must
+                            be denied, one more than 16 cycles after its B
+                            accepted, and an accept must follow that B
+qch_read_flight             Requests with at least 16 reads outstanding
+                            against a 200-cycle memory (denied), one while an
+                            aborted job drains its reads (denied), and a stop
+                            after each job
+qch_job_start               A TAIL write that starts a job at each offset from
+                            8 cycles before to 12 cycles after the request. A
+                            request 8 cycles after the write must be denied
+                            and one 12 cycles before it accepted, and an
+                            accepted request leaves the write waiting until
+                            the exit
+qch_tail_write              The same offsets with CTRL.RUN clear, after which
+                            a second request is denied, and with the ring
+                            disabled, where every request is accepted
+qch_reg_read                An ID read and an INT_ENABLE write at each offset
+                            from 6 cycles before to 12 cycles after a request
+                            on the idle engine, always accepted, with the data
+                            intact
+qch_abort                   An ABORT write at each offset from 8 cycles before
+                            to 8 cycles after a request while the ring's job
+                            runs with a second descriptor behind it. The
+                            request is denied, and once the record is written
+                            the aborted ring holds only disabled work and a
+                            request is accepted
+qch_ring_work               Descriptors on an enabled ring with RUN clear
+                            (denied), on a disabled and on an aborted ring, a
+                            ring of LOG2 0 with TAIL 5, and a ring whose TAIL
+                            differs from HEAD only above LOG2 (accepted), then
+                            the enabled ring's job
+qch_reset_low,              Reset in the stopped state with QREQn held low,
+qch_reset_high              where the block stays stopped and takes no access,
+                            or raised inside the reset, where it runs. An
+                            access is made in the first cycle after release,
+                            registers read their reset values, and a job
+                            follows
+qch_half_write              An INT_ENABLE write whose AW comes at each offset
+                            from 6 cycles before to 6 cycles after the request
+                            and whose W follows 1 to 5 cycles later, and the
+                            same with W first. Every request is accepted, and
+                            the value lands
+qch_lite_stall              A register read whose R the host holds off for
+                            5,000 cycles. The request is denied, no earlier
+                            than 4,095 cycles after it was made, and the read
+                            then completes
+pwr_filter,                 Three jobs of the type, one at a time from an idle
+pwr_join,                   engine, with the gate checker bound, every enable
+pwr_groupby,                low and qactive low on the idle engine after each,
+pwr_sort,                   and an accepted stop
 pwr_join_part
-=============== ==========================================================
+reset_qch_run               Reset in RUN during a FILTER job with reads in
+                            flight, one with writes in flight, one at a random
+                            point, and on an idle engine. The controller
+                            drives QREQn low inside the reset and raises it
+                            again there on half of the passes. After each
+                            reset the block stays stopped while QREQn is low,
+                            issues no burst, reads its reset values, runs a
+                            job and accepts a stop
+reset_qch_request           The same reset 0 to 7 cycles after QREQn falls on
+                            an idle engine, and 10 to 4,000 cycles into a
+                            REQUEST that an AXI4-Lite read of ID holds, its R
+                            pending with RREADY low. The read is driven by
+                            force past the host model
+reset_qch_denied            The same reset while a deny is held, with the job
+                            still running or, on odd passes, ended under the
+                            deny
+reset_first_cycle_b         B and R responses (OKAY, RLAST) presented by force
+                            with no burst outstanding: from inside a reset to
+                            20 cycles into RUN, in the first cycle after reset
+                            alone, in STOPPED, on the idle engine and in the
+                            AGGREGATE phase of a GROUPBY, where omq_wr is
+                            gated. BREADY and RREADY must stay low, and a job
+                            and a stop follow each case
+groupby_restart_after_spill A GROUPBY that restarts partitioned after a
+                            partitioned JOIN, after another restarting
+                            GROUPBY, and after a JOIN and a GROUPBY that fits,
+                            each job with a scratch area of its own and run
+                            alone. Every write burst of a job lies in its
+                            output or scratch area or its completion record,
+                            no burst touches another job's scratch area, the
+                            restarting jobs have second-pass phases and the
+                            one that fits has none
+=========================== ==================================================
 
-Two bound checkers cover power control. omq_qch_chk is bound in every
-top-level test. omq_pwr_chk is bound to the gate instances u_cg_cmd,
-u_cg_rd and so on (Microarchitecture, section 7.1) only when the top-level
-file list defines OMQ_PWR_BUILT, which the build with omq_pwr sets. Their
-rules are listed below. The decision cycle is the last cycle with qacceptn
-high, and the stopped state is every cycle with qacceptn low out of reset.
+Five bound checkers cover power control. omq_qch_chk is bound in every
+top-level test. omq_pwr_chk, omq_quiet_chk, omq_pwr_phase_chk and
+omq_pwr_hs_chk are bound to omq_top only when the top-level file list
+defines OMQ_PWR_BUILT, which the build with omq_pwr sets. They read the
+ports of the gate instances u_cg_cmd, u_cg_rd and so on (Microarchitecture,
+section 7.1), of u_pwr and of the unit instances, and never a unit's
+internal signals. Their rules are listed below. The decision cycle is the
+last cycle with qacceptn high, and the stopped state is every cycle with
+qacceptn low out of reset. A gate's enable is the en_i of its gate
+instance, which equals its bit of pwr_en.
 
-================ ============ ===============================================
-Rule             Checker      Property
-================ ============ ===============================================
-accept_bursts    omq_qch_chk  In the decision cycle no AR is without its last
-                              R, no AW without its B, and no ARVALID,
-                              AWVALID or WVALID is high
-accept_lite      omq_qch_chk  In the decision cycle no AXI4-Lite transfer is
-                              taken, owed a response or answered
-stopped_bursts,  omq_qch_chk  While stopped the same holds, no AXI4-Lite
-stopped_lite                  ready or response valid is high, and neither
-                              is RREADY or BREADY
-stopped_active,  omq_qch_chk  While stopped qactive is high exactly in the
-stopped_wake                  cycle after an AXI4-Lite valid
-stopped_closed,  omq_pwr_chk  While stopped and in reset every en_i is low
-stopped_edge                  and no gclk_o rises. test_en_i is always low
-job_units        omq_pwr_chk  From job start to S_END, a unit outside the
-                              job's units raises no enable. An enable high
-                              at the job start may stay high until it falls
-cfg_enabled      omq_pwr_chk  Every unit of the job except omq_tbl, which
-                              takes no configuration, has its enable high
-                              in each configuration beat
-================ ============ ===============================================
+================ ================= ============================================
+Rule             Checker           Property
+================ ================= ============================================
+accept_bursts    omq_qch_chk       In the decision cycle no AR is without its
+                                   last R, no AW without its B, and no ARVALID,
+                                   AWVALID or WVALID is high
+accept_lite      omq_qch_chk       In the decision cycle no AXI4-Lite transfer
+                                   is taken, owed a response or answered
+stopped_bursts,  omq_qch_chk       While stopped the same holds, no AXI4-Lite
+stopped_lite                       ready or response valid is high, and neither
+                                   is RREADY or BREADY
+stopped_active,  omq_qch_chk       While stopped qactive is high exactly in the
+stopped_wake                       cycle after an AXI4-Lite valid
+stopped_closed,  omq_pwr_chk       While stopped and in reset every en_i is low
+stopped_edge                       and no gclk_o rises. test_en_i is always low
+job_units        omq_pwr_chk       From job start to S_END, a unit outside the
+                                   job's units raises no enable. An enable high
+                                   at the job start may stay high until it
+                                   falls
+cfg_enabled      omq_pwr_chk       Every unit of the job except omq_tbl, which
+                                   takes no configuration, has its enable high
+                                   in each configuration beat
+stopped_quiet    omq_quiet_chk     While qacceptn is low, in reset and in the
+                                   cycles after it included, AWVALID, WVALID,
+                                   ARVALID, RREADY and BREADY are low
+reset_readies    omq_quiet_chk     RREADY and BREADY are low in reset and in
+                                   the first cycle after rst_n rises
+rready_gated,    omq_quiet_chk     RREADY is high only with the rd enable high,
+bready_gated                       BREADY only with the wr enable high
+idle_on_close    omq_pwr_phase_chk The busy bit of a unit on unit_busy of u_pwr
+                                   (tbl_work for omq_tbl) is low in the cycle
+                                   its enable falls, unless qacceptn falls in
+                                   the same cycle
+mode_edges       omq_pwr_phase_chk At a cmd_phase_start pulse, every unit that
+                                   takes part in the phase has its enable high
+                                   in each of the four cycles before it, with
+                                   cmd_phase_mode and cmd_phase_spill equal to
+                                   their values at the pulse
+mode_start       omq_pwr_phase_chk The same units have their enables high in
+                                   the cycle of the pulse
+mode_listed      omq_pwr_phase_chk A phase starts only with a pair of mode and
+                                   spill that the participation table lists
+stream_gated     omq_pwr_hs_chk    A transfer at one of 47 stream and table
+                                   ports of a unit happens only with the unit's
+                                   enable high. A transfer is valid and ready,
+                                   a take or a pop, or a table response. A
+                                   response counts at a client only while the
+                                   client is in cmd_job_units, because both
+                                   clients see every response
+cfg_units        omq_pwr_hs_chk    In each cmd_cfg_valid cycle omq_cmd and
+                                   every unit in cmd_job_units have their
+                                   enables high
+================ ================= ============================================
 
-The job's units are decoded by the checker from the descriptor and the job
-block on the configuration bus (OPCODE, FLAGS bit 2, ROWS_A above 16,384,
-and a LIKE or ILIKE leaf below NLEAVES), as the table of Microarchitecture,
+omq_pwr_chk decodes the job's units from the descriptor and the job block
+on the configuration bus (OPCODE, FLAGS bit 2, ROWS_A above 16,384, and a
+LIKE or ILIKE leaf below NLEAVES), as the table of Microarchitecture,
 section 7.2 gives them, and never from cmd_job_units. A job without
-configuration may use only omq_rd and omq_wr. The handshake rules of the
-Q-channel (one of QREQn, QACCEPTn and QDENY changing at an edge, in the
-order of the AMBA states, and their values in reset and for two cycles
-after it) are assertions of the controller model. The idle-on-close,
-stream-handshake and mode-edge checks of Microarchitecture, section 7.7,
-are not written yet.
+configuration may use only omq_rd and omq_wr. cfg_units and stream_gated
+take the job's units from cmd_job_units, and mode_edges takes only its
+omq_like bit from there, the rest of the participation table being fixed.
+The handshake rules of the Q-channel (one of QREQn, QACCEPTn and QDENY
+changing at an edge, in the order of the AMBA states, and their values in
+reset and for two cycles after it) are assertions of the controller model.
+
+The rules of omq_quiet_chk, omq_pwr_phase_chk and omq_pwr_hs_chk are
+procedural checks rather than concurrent assertions. reset_first_cycle_b
+turns every assertion off while it presents a response that no memory would
+send, because the AXI4 master checker requires BREADY high under every B
+and Verilator applies $assertoff to the whole design, and these three
+checkers stay on through it.
+
+Each rule of the three checkers was shown to fire on a planted violation.
+The violations were planted in a copy of the repository outside it, whose
+top-level bench gains one test per rule that forces the signal below for
+about one cycle, released at the falling edge after the checker samples it,
+and each test ended with the rule's error. The planted tests are not part
+of the repository or of make test.
+
+============== =============================================================
+Rule           Planted violation
+============== =============================================================
+stopped_quiet  m_axi_arvalid of omq_top high in STOPPED after an accept
+reset_readies  m_axi_bready of omq_top high in the first cycle after reset
+rready_gated   m_axi_rready of omq_top high on the idle engine in RUN
+bready_gated   m_axi_bready of omq_top high on the idle engine in RUN
+idle_on_close  unit_busy of u_pwr all high in the cycle the flt enable falls
+mode_edges     cmd_phase_mode_o of u_cmd back at the previous phase's mode
+               for one cycle, two cycles after the mode of the next JOIN
+               phase is set
+mode_start     pwr_en of u_pwr all low in the cycle of a start pulse
+mode_listed    cmd_phase_spill of u_pwr high in the cycle of a SCAN start
+stream_gated   en_i of u_cg_flt low in a cycle with a batch transfer into
+               omq_flt
+cfg_units      en_i of u_cg_hsh low in the first configuration beat of a
+               JOIN
+============== =============================================================
 
 The tests of partitioned jobs are listed below. They run with a 200-cycle
 memory, random stalls and out-of-order returns unless a rate is measured.
@@ -381,7 +539,11 @@ groupby_restart_err     A one-time read SLVERR on the key column at 16 row
                         restart flush
 groupby_restart_abort   Aborts swept cycle by cycle across the overflow,
                         then through the restart flush to HISTOGRAM, each
-                        ending ABORTED, then a clean restarted group-by
+                        ending ABORTED, then a clean restarted group-by.
+                        Each abort is timed from the cycle in which the rows
+                        into omq_agg reach 8,128, with the delay to the
+                        overflow measured on a second undisturbed job,
+                        because the first job after reset overflows later
 groupby_restart_scratch SCRATCH_SMALL, BAD_JOB and their order at the
                         restart (one byte short, misaligned, both, the area
                         ending past 2^48 and exactly at it), and the same
@@ -506,3 +668,111 @@ columns (bw_like_three_int64)
 A LIKE result one beat behind its batch     omq_flt mask queue
 (like_lag_one_beat)
 =========================================== ================================
+
+5. Mutants
+==========
+
+The mutant table (dv/mutants/mutants.tsv) contains one-line RTL faults.
+They are deliberate test bugs and are never part of the design. Each row
+gives the file and line, the old and the new text, and the bench and test
+expected to fail on it. ``make mutants`` applies each fault to a copy of the
+tree and runs that test there. A row is killed when its test fails in
+simulation, by a check or by the cycle watchdog, and a build error or a
+time-out is not a kill. A row that no test kills carries its reason in the
+waiver column.
+
+Rows were drawn with dv/mutants/draw.sh, which picks lines of one unit with
+shuf, half of them in control logic, and takes the fault from a fixed list
+of operators. The table is committed before its rows run. Later draws only
+add rows, and a row leaves only when its mutated copy does not build or its
+line is gone. dv/mutants/run.sh applies a fault to the line nearest the
+given number that holds the old text, so a line that moves within its file
+keeps its row.
+
+5.1 Runs and proofs
+-------------------
+
+``make mutants`` runs every row of the table, side by side. A row whose
+waiver column starts with ``proved:`` runs its own make formal target
+instead of its test, and the rows that run so are listed below. Every proof
+also runs a control fault, which must fail, and every sby proof a cover
+task. A proof that fails, is undecided or cannot run fails the stage. A row
+marked ``equivalent:`` counts as waived only when its test passes, and at
+most two rows may be waived (m04 and m09, equivalent by reasoning). The
+stage ends with the counts of rows, killed, proved, waived (with their
+reasons), known issues and failed rows.
+
+===== ==================================================================
+Row   Proof
+===== ==================================================================
+m12   eqy, from reset, against the unmutated module
+m46   eqy, from reset, against the unmutated module
+m21   sby (PDR) on a miter under the configuration protocol, whose
+      phase side and spill inputs are shared by both copies
+m42   sby (PDR) on a miter under the configuration protocol
+m44   sby (k-induction at depth 2) on the same miter as m42, with lemmas
+      asserted in the same run
+m45   sby (k-induction at depth 2) on the same miter, with lemmas asserted
+      in the same run
+m54   sby on a miter under the configuration protocol, and a Yosys lemma
+      that no output or other register of omq_like depends on the row
+      count in a cycle without a phase start
+===== ==================================================================
+
+5.2 Changes to the table
+------------------------
+
+The rows below left the table, came back or changed after they were drawn.
+Rows whose lines only moved are not listed.
+
+===== =====================================================================
+Row   Change
+===== =====================================================================
+m02   Drawn on the set of the first-error flag of omq_cmd_seq
+      (``ph_err_q <= 1'b1``, fault ``1'b0``) for top rw_errors. The flag
+      and its register were removed from the sequencer, and the row left
+      the table with its line. No run of the row is recorded. The
+      sequencer leaves S_RUN in the cycle that sets the flag and writes
+      the status only in S_RUN, so the fault was equivalent when it was
+      drawn (by reasoning, not proved). The present sequencer holds no
+      phase error flag, and its status write behaves as it did with the
+      mutated flag, so the row has no line to return to and is not in the
+      table.
+m07   The test moved from top filter_directed to top capacity_sweep,
+      which kills it.
+m08   Moved from top filter_random to wr_part part_interleave, where the W
+      beat count assertion kills it.
+m10   Drawn on the first-offset test of the old string row setup
+      (``setup_take_first``, ``==`` to ``!=``). It left when the full-rate
+      string stream replaced that setup, and returned with the same fault
+      on ``setup_first_beat``, the first-beat test of the new setup.
+m15   Drawn on the pool eligibility of the string-bytes walker, which was
+      that of the column walker of the LIKE column
+      (``rd_elig_q[{1'b0, rd_like_col_i}]``). The fault took the
+      eligibility of the bitmap walker of that column. It left with the
+      same rewrite, in which the string walker got a key and a bound of
+      its own (two blocks of 8-byte values). It returned on that bound with
+      the bound of the bitmap walkers (128 blocks), the nearest form of the
+      same fault. It changes only when the string bytes may take pool
+      tags, so rd str_like and the string rate tests pass with it. It now
+      runs against rd bw_like_int64x3, in which the port falls to about 50
+      percent with the fault.
+m17   The test moved from tbl tbl_claim to tbl tbl_take_race, which takes
+      an entry against a locking read of it in the same cycle.
+m22   Old and new text follow a realigned assignment, with the same fault.
+m26   Old and new text follow the realigned body read select of
+      omq_srt_mrg, with the same fault.
+m33   The test moved from srt_run buf_arb to srt_run buf_reset, which
+      reads in the first cycle after a reset.
+m40   Left because the mutated omq_srt_tree did not build (slang reported
+      node indices out of range, and the Verilator model did not settle).
+      The srt_run bench now builds the mutated copy with a SELRANGE
+      warning, which bench builds do not treat as fatal, so the row
+      returned with its first fault. It was built on a copy before it
+      returned, because its return depended on that build. srt_run tree16
+      kills it, because no merge ends.
+m46   The test moved from srt runs_17 to srt flush_merge.
+m58   The write-flush reasons of omq_wr were first added to the row's line
+      and later moved to a line of their own, so the line is again as
+      drawn.
+===== =====================================================================

@@ -57,7 +57,7 @@ The table below lists what this release contains.
 | Partitioned JOIN (more than 16,384 build rows, or forced by FLAGS bit 2): every join type, up to 16,384 non-null build rows per partition, scratch of 32 x (ROWS_A + ROWS_B) + 16,384 bytes | built |
 | GROUPBY with more than 8,192 groups: restart after the table overflows, up to 8,192 groups per partition, scratch of 64 x ROWS_A + 8,192 bytes | built |
 | LIKE and ILIKE: one leaf per job in any position of the tree, patterns of up to 64 bytes with % and _, ASCII case folding for ILIKE, 16 string bytes a cycle in omq_like and on the string stream of omq_rd, a 128-beat filter buffer that holds each batch until its verdicts arrive | built |
-| Q-channel power control: one clock gate per unit with enables from the job and the phase, accept only with no job, no ring work and no AXI4 or AXI4-Lite transaction outstanding, operand isolation in omq_flt | built (quiescent power not measured) |
+| Q-channel power control: one clock gate per unit with enables from the job and the phase, accept only with no job, no ring work and no AXI4 or AXI4-Lite transaction outstanding, operand isolation in omq_flt, omq_like, omq_hsh, omq_join, omq_agg and omq_srt | built (quiescent power not measured) |
 
 The open items are listed in the known-issues document
 (doc/known_issues.rst).
@@ -74,8 +74,9 @@ The open items are listed in the known-issues document
 
 ## Building and testing
 
-The tools are Verilator 5.052, slang, Yosys 0.69 with read_slang, Verible and
-Python 3 with NumPy. The test command, which CI runs through `.ci/run`, is:
+The tools are Verilator 5.052, slang, Yosys 0.69 with read_slang, SymbiYosys
+and eqy with Yices, Verible and Python 3 with NumPy. The test command, which
+CI runs through `.ci/run`, is:
 
 ```
 make lint test elab mutants
@@ -86,9 +87,10 @@ make lint test elab mutants
 | `make lint` | Verilator -Wall and slang on the shipped build (rtl/omq_top.f) |
 | `make test` | Header check, checker self-tests, leaf-module, reference-model, omq_rd, omq_hsh, omq_tbl, omq_join, omq_agg, omq_srt, omq_like and omq_part unit tests and top-level tests with assertions on |
 | `make elab` | Yosys reads the whole design and fails on a latch, multiple drivers, an undriven net or a combinational loop |
-| `make mutants` | Deliberate test bugs: one-line RTL faults from dv/mutants/mutants.tsv, each applied to a copy and run against its test |
+| `make mutants` | Deliberate test bugs: one-line RTL faults from dv/mutants/mutants.tsv, each applied to a copy and run against its test, or proved equivalent by the proof its row names, with the counts of the outcomes at the end |
 | `make synth` | Outside CI: synthesis in the OpenROAD flow scripts for ASAP7 and OpenSTA at the slow corner before placement (syn/) |
-| `make formal-mutants` | Outside CI: proofs that the mutants waived as equivalent are equivalent (eqy, or sby under the configuration protocol) |
+| `make formal-mutants` | The proofs of the rows marked proved on their own (eqy from reset, or sby under the configuration protocol), each with a control fault that must fail |
+| `make join-sweep` | Outside CI: the join bench's random tests on `SWEEP_SEEDS` seeds (200) from `SWEEP_FIRST` (1,000), with key-stream gaps and record-port stalls in every job |
 
 `.ci/run` starts lint, test and elab side by side, and the mutants once every
 bench is built, so that each mutant copy finds the C++ objects its edit leaves
@@ -100,14 +102,15 @@ run.
 | `TESTS` | Regular expression on the lines of dv/tests.list (e.g. `TESTS='^top (join_spill\|groupby_spill)'`) |
 | `JOBS`, `BUILD_JOBS` | Builds and tests run at once (default nproc), and compile jobs of each bench build |
 | `TEST_TIMEOUT`, `MUTANT_TIMEOUT` | CPU seconds of each test (600) and of each mutant's test (900), with four times as many wall seconds for a test that hangs idle |
-| `MUTANT_JOBS`, `MUTANT_BUILD_JOBS` | Mutant copies built and run at once, and compile jobs of each copy |
+| `MUTANT_JOBS`, `MUTANT_BUILD_JOBS` | Mutant copies and proofs run at once, and compile jobs of each copy |
 | `MUTANT_UNITS` | Units whose rows of the mutant table run |
 
 Each mutant runs against the smallest bench that holds a test killing it. A
 row is moved to another bench only after the new test has been seen to kill
 the mutant by a failing check or the cycle watchdog and passes on the
 unchanged design, and its test column then names the bench and test it moved
-from.
+from. The rows that left the table, came back or changed are listed in the
+Test Plan, section 5.2.
 
 ## Measured results
 
@@ -126,6 +129,7 @@ selectivity, against the requirement of 90 percent of the read port.
 | One INT8 column alone, bounded by eight rows a cycle (25 %) | 22.5 % (90 % of the bound) | 27.1 % | top bw_one_int8 |
 | omq_rd alone, eight INT32 columns, out-of-order and interleaved returns | 90 % | 94.3 % | rd bw_int32x8 |
 | omq_rd alone, eight nullable INT32 columns | 90 % | 92.4 % | rd bw_null_x8 |
+| omq_rd alone, three INT64 columns beside constant 4-byte strings | 90 % | 98.4 % | rd bw_like_int64x3 |
 | omq_rd alone, string stream of one column, constant 8-byte strings (fraction of 16 bytes a cycle) | 0.90 | 0.978 | rd str_rate_8 |
 | The same with constant 100-byte strings | 0.90 | 0.990 | rd str_rate_100 |
 | The same with geometric lengths of mean 8 and 25 % null rows | none (0.89 expected) | 0.824 (known issue) | rd str_rate_geo |
@@ -137,8 +141,8 @@ selectivity, against the requirement of 90 percent of the read port.
 | Group-by, 65,536 rows of one group, INT64 key and SUM | 1 row a cycle | 1.000 | top groupby_rate_one |
 | The same with 1,000 groups | 1 row a cycle | 0.973 (known issue) | top groupby_rate_1k |
 | The same with 8,000 groups | 1 row a cycle | 0.947 (known issue) | top groupby_rate_8k |
-| omq_tbl and omq_agg alone, one, 1,000 and 8,000 groups, two rows offered a cycle | 1 row a cycle | 1.000, 1.000, 0.987 | agg rate |
-| Update context hold on the same 8,000-group run, from assignment to release (24 contexts) | none stated | 17.4 cycles on average, 17.1 contexts busy | agg rate |
+| omq_tbl and omq_agg alone, one, 1,000 and 8,000 groups, two rows offered a cycle | 1 row a cycle | 1.000, 0.999, 0.986 | agg rate |
+| Update context hold on the same 8,000-group run, from assignment to release (24 contexts) | none stated | 17.5 cycles on average, 17.2 contexts busy | agg rate |
 | Group-by, 46 groups on one home slot, 3,908 rows | none stated | about 15 cycles a row | agg one_home |
 | Sort run generation, 32,768 rows of one INT64 key | 1 record a cycle | 0.985 (known issue) | top sort_rate_runs |
 | Sort final merge pass of 16 runs, random keys | 1 record a cycle | 0.919 (known issue) | top sort_rate_merge |
@@ -173,29 +177,28 @@ take 500 ps, except the table's feed-through ports between omq_tbl and its
 clients (tbl_alloc_valid must leave omq_tbl by 350 ps, the clients' takes by
 450 ps, tbl_req_ready by 1,900 ps) and the phase start into omq_tbl
 (syn/constraints.sdc). The table below gives the figures of one run of the
-whole block, except the rows of omq_cmd, omq_rd, omq_flt, omq_hsh, omq_tbl,
-omq_join, omq_agg, omq_srt, omq_wr and omq_part, which come from `make synth
-SYNTH_TOP=<unit>` after the last change of the unit. The omq_rd row predates
-its string stream at full rate, whose string side alone (`make synth
-SYNTH_TOP=omq_rd_str`) takes 75,876 cells and 7,189 flops at +757 ps, and
-the omq_flt row predates its operand isolation. Since the feed-through budgets were added, omq_tbl,
-omq_join and omq_agg miss 2.5 ns on them (known issue), and no layout exists
-yet. The omq_like row comes from a run of omq_like alone before it joined
-omq_top.
+whole block, except the rows of omq_cmd, omq_rd, omq_flt, omq_like, omq_hsh,
+omq_tbl, omq_join, omq_agg, omq_srt, omq_wr and omq_part, which come from
+`make synth SYNTH_TOP=<unit>` after the last change of the unit. The omq_rd
+row includes its string stream at full rate. The omq_join and omq_agg rows
+come from runs of the sources before their latest area changes, because the
+runs after them had not finished (below). Since the feed-through budgets
+were added, omq_tbl, omq_join and omq_agg miss 2.5 ns on them (known issue),
+and no layout exists yet.
 
 | Unit | Cells | Flops | Macros | Worst slack at 2.5 ns |
 |---|---|---|---|---|
 | omq_cmd | 16,083 | 2,844 | 1 | +1,361 ps |
-| omq_rd | 231,647 | 33,963 | 8 | +881 ps |
-| omq_flt | 184,910 | 14,483 | 10 | +1,173 ps |
-| omq_hsh | 212,219 | 24,255 | 0 | +1,108 ps |
+| omq_rd | 285,853 | 38,042 | 8 | +653 ps |
+| omq_flt | 139,204 | 11,437 | 11 | +1,064 ps |
+| omq_hsh | 174,076 | 17,041 | 12 | +1,133 ps |
 | omq_tbl | 96,190 | 9,000 | 68 | -56 ps (tbl_alloc_valid budget; +428 ps inside) |
-| omq_join | 229,860 | 29,262 | 0 | -427 ps (the take into omq_tbl) |
-| omq_agg | 339,687 | 34,083 | 0 | -378 ps (the take into omq_tbl) |
-| omq_srt | 434,313 | 59,915 | 24 | +637 ps |
-| omq_wr | 191,425 | 25,354 | 12 | +503 ps |
+| omq_join | 227,715 | 29,262 | 0 | -430 ps (the take into omq_tbl) |
+| omq_agg | 513,999 | 42,561 | 0 | -399 ps (the take into omq_tbl) |
+| omq_srt | 438,175 | 59,915 | 24 | +639 ps |
+| omq_wr | 173,542 | 23,121 | 12 | +528 ps |
 | omq_part | 40,030 | 7,266 | 2 | +1,407 ps |
-| omq_like | 49,952 | 6,751 | 0 | +1,298 ps |
+| omq_like | 49,867 | 6,751 | 0 | +1,381 ps |
 | Top-level glue | 2,524 | 7 | 0 | +1,890 ps |
 
 The table below compares omq_srt before and after its area changes. The
@@ -214,3 +217,178 @@ and rate_merge, srt_run run_rate and run_rate_full) measure as before.
 | omq_srt | 554,901 | 434,313 | 80,401 | 59,915 |
 | omq_srt run generation (u_run) | about 284,000 | 282,244 | about 42,000 | 41,432 |
 | omq_srt_rec (u_rec) | about 73,000 | 48,222 | not reported | 5,423 |
+
+### Read, filter and write units
+
+The table below names the largest instances of omq_rd, omq_flt and omq_wr
+in `make synth SYNTH_TOP=<unit>` on the sources before their area changes.
+The own logic of an instance excludes the kept blocks listed under it.
+
+| Unit | Instance | Cells | Flops | Content |
+|---|---|---|---|---|
+| omq_rd | u_unpack, own logic | 112,188 | 19,482 | Staging registers of the 16 batch-side contexts (five 256-bit beats per values context, four per bitmap context), their walkers and the read port |
+| omq_rd | u_unpack/u_str | 75,781 | 7,188 | String side: offsets, bitmap and byte stages, row setup, row queue and emitter |
+| omq_rd | u_unpack/u_bat | 30,055 | 1,312 | Batch assembly from the staged beats and its output register slice |
+| omq_rd | u_eng/u_req | 29,657 | 3,079 | Walkers, merge bounds, tag pool and AR queue |
+| omq_rd | u_eng/u_tags | 16,184 | 2,618 | Tag states, R pipeline and walker lists |
+| omq_flt | g_leaf[0] to g_leaf[15] | 90,870 | 1,168 | Two 64-bit comparators on each of eight lanes per leaf (5,665 cells a leaf, 5,895 for leaf 0) |
+| omq_flt | u_tree | 47,437 | 4,568 | Three copies of the tree (LIKE true, false and unknown) in seven stages of two nodes, which carry the leaf and node values |
+| omq_flt | own logic | 28,785 | 5,759 | Mask queue of 128 x 24 flops, output register and skid entry of the batch buffer, operand registers of two stages, order encoders |
+| omq_flt | u_cfg | 12,952 | 2,988 | Two 64-bit constants per leaf, their preparation and the beat tables |
+| omq_flt | u_buf.u_ram | 12 | 0 | The ten 128 x 64 macros of the batch buffer |
+| omq_wr | g_byte_pack[0] to g_byte_pack[8] | 58,130 | 4,725 | Packing and holding registers of the selection vector and the eight value columns |
+| omq_wr | u_buf | 56,050 | 8,461 | 81 stream addresses, 99 slot states, grant of 17 sources, W buffer of 10 x 289 flops, AW queue, combining buffer in 12 macros |
+| omq_wr | u_cmp | 50,337 | 6,071 | Input skid, stages of the 576-bit beat, lane crossbar, eight column extractors and output registers |
+| omq_wr | own logic | 27,801 | 6,098 | Eight bitmap packing registers, configuration, sink and AXI4 channels |
+
+Four changes were made, two in omq_flt and two in omq_wr:
+
+- The mask queue of omq_flt moved from 3,072 flops and a 128:1 read mux
+  into one 128 x 64 register-file macro. omq_ram_1r1w takes its flop limit
+  as a parameter (FLOP_BITS, 4,096 by default), and the queue's instance
+  sets it to zero. Two head registers in front of the macro cover its cycle
+  of read latency.
+- Each leaf of omq_flt masked its lanes to the field bytes before the
+  compares (64 AND gates per lane). The compare tree now forces a byte
+  outside the field equal at its byte level. The leaf constant is zero
+  outside the field, which already clears its less-than there, and the
+  results are unchanged.
+- Each byte packing register of omq_wr built its rotate from an index per
+  output byte. It now rotates in five shared steps of 1, 2, 4, 8 and 16
+  bytes. An equivalence check in Yosys (equiv_make, equiv_simple and
+  equiv_induct) proved the new omq_wr_pack equal to the old one.
+- The output registers of omq_wr_cmp (2,234 flops) are removed. The packing
+  registers take the fields from its lane crossbar stage, which a stall
+  holds, so each field reaches its stream one cycle earlier.
+
+The table below compares the units before and after these changes, both
+from `make synth SYNTH_TOP=<unit>`. After the change the byte packing
+registers of omq_wr fall below the size at which the flow keeps a block, so
+they are counted in its own logic. omq_rd is unchanged.
+
+| Unit | Cells before | Cells after | Flops before | Flops after | Macros | Worst slack after |
+|---|---|---|---|---|---|---|
+| omq_flt | 180,056 | 139,204 | 14,483 | 11,437 | 10, then 11 | +1,064 ps (+987 ps before) |
+| omq_flt leaves (16) | 90,870 | 66,827 | 1,168 | 1,168 | 0 | +1,841 ps |
+| omq_flt own logic | 28,785 | 11,863 | 5,759 | 2,713 | 0, then 1 | +1,224 ps |
+| omq_wr | 192,318 | 173,542 | 25,355 | 23,121 | 12 | +528 ps (+427 ps before) |
+| omq_wr own logic and byte packing registers | 85,931 | 74,899 | 10,823 | 10,823 | 0 | +1,276 ps |
+| omq_wr u_cmp | 50,337 | 42,489 | 6,071 | 3,837 | 0 | +914 ps |
+| omq_rd | 285,853 | unchanged | 38,042 | unchanged | 8 | +653 ps |
+
+The rate figures are unchanged by these changes. On the block with both
+units changed, top bw_int64_null, bw_eight_null and bw_four_int16 measure
+98.8 %, bw_eight_int32 99.7 %, bw_eight_int8 98.7 % and bw_one_int8 27.1 %,
+like_rate_8 and like_rate_100 0.994 and 0.997, join_spill_rate 3.673 cycles
+a row with SCATTER at 0.854 and 0.852 beats a cycle, groupby_spill_rate
+7.314 cycles a row with SCATTER at 0.901, and sort_rate_runs,
+sort_rate_merge and sort_rate_equal 0.985, 0.919 and 0.986 (known
+issues). wr_part part_interleave
+measures 0.842 and 0.629 beats a cycle, and top acceptance has no mismatch.
+omq_rd itself is unchanged. The rd bench measures bw_int32x8 94.3 %,
+bw_null_x8 92.5 %, str_rate_8 0.978 and str_rate_100 0.990 both before and
+after the changes, and merge_rate and merge_rate_equal 0.961 and 0.978
+after them (known issue), as in the results table.
+
+The following were not cut:
+
+- The comparators of omq_flt. Every leaf must compare the eight rows of a
+  one-beat batch in each cycle to keep one beat a cycle, and BETWEEN is one
+  leaf, so its second comparator cannot be dropped or shared without a
+  change of the interface.
+- The three copies of the omq_flt tree. A node may reference any leaf and
+  any lower node, so the LIKE leaf can be reached more than once, and the
+  copy for an unknown LIKE value cannot be derived from the other two.
+- The staging registers of omq_rd. The batch assembly reads the two head
+  beats of every column in the same cycle, which a one-read RAM cannot
+  serve. A bitmap depth of two beats instead of four was tried on the
+  omq_rd bench: rd bw_null_x8 fell from 92.5 % to 86.1 %, below its target
+  of 90 %, and rd random_1, a LIKE job on a nullable string column, stopped
+  making progress.
+- The row queue of the omq_rd string side, which shifts up to four rows out
+  and takes up to eight in each cycle.
+- The W buffer (10 x 289 bits) and the stream address table (81 x 41 bits)
+  of omq_wr. The only 1R1W macro of the flow is 128 x 64, so the W buffer
+  would take five macros for ten entries, and the address table takes
+  several writes in one cycle (the two stream loads of a phase, the
+  increment after a burst, and the first beat of a scratch run or a
+  partition block).
+- The packing and holding registers of omq_wr and the stages of
+  omq_wr_cmp that carry the beat. Every stream can take a field in the same
+  cycle, and the stages hold three beats of 576 bits.
+
+### Hash, join and group-by units
+
+The table below compares omq_hsh, omq_join and omq_agg before and after
+their area changes. Every figure comes from `make synth SYNTH_TOP=<unit>`.
+The omq_hsh figures before come from the earlier run that the unit table
+gave until this change, which predates the busy output of the clock gates.
+The omq_join and omq_agg figures before come from runs of the sources these
+changes start from, and the omq_agg run is the first one of its 24-context
+update engine. The runs of omq_join and omq_agg after the changes were
+stopped before they finished, because the machine was shared with other
+runs and each took over 90 minutes. omq_hsh keeps the key side FIFO (16 x 721) in
+register-file macros (omq_fifo_rf) instead of 7,210 flops. The build contexts of omq_join
+assemble their table write from the registers they already hold instead of
+a 256-bit write register each, and port 3 of the omq_agg update engine
+reads the slot of its home write and of its merge write through one
+multiplexer instead of two. top join_probe_rate, join_probe_half,
+groupby_rate_one, groupby_rate_1k, groupby_rate_8k, join_spill_rate and
+groupby_spill_rate give the figures of the table above after these
+changes. agg rate gives 1.000, 0.999 and 0.986 rows a cycle and the same
+context hold on the sources before and after them, slightly below the
+figures of an earlier build (1.000, 1.000 and 0.987).
+
+| Unit | Cells before | Cells after | Flops before | Flops after |
+|---|---|---|---|---|
+| omq_hsh | 212,219 | 174,076 | 24,255 | 17,041 |
+| omq_join | 227,715 | not measured | 29,262 | not measured |
+| omq_agg | 513,999 | not measured | 42,561 | not measured |
+
+The five largest contributors of each unit are listed below, by instance
+from the Units and Kept blocks sections of the report and, inside an
+instance, by the flops of its registers in the netlist. The omq_hsh rows
+come from the run after, the others from the runs before.
+
+| Unit | Contributor | Cells | Flops |
+|---|---|---|---|
+| omq_hsh | Batch buffer and compaction (u_buf), of which buf_data_q holds 5,232 flops | 63,242 | 5,972 |
+| omq_hsh | Unit logic, of which the partition record FIFO holds 3,420 flops and the hash FIFO 1,280 | 36,053 | 6,873 |
+| omq_hsh | Multipliers u_mul_lo and u_mul_hi of lane 0 | 37,759 | 2,098 |
+| omq_hsh | Multipliers u_mul_lo and u_mul_hi of lane 1 | 37,008 | 2,098 |
+| omq_hsh | Key side FIFO (u_side_fifo), 7,210 flops before | 14 | 0 |
+| omq_join | Build engine (u_bld) | 126,410 | 19,115 |
+| omq_join | Build contexts, home and matched entries (ctx_home_data_q, ctx_aux_data_q) | in u_bld | 8,192 |
+| omq_join | Build contexts, write registers (ctx_wr_data_q, now removed) | in u_bld | 4,096 |
+| omq_join | Probe engine (u_prb without u_out) | 96,674 | 9,617 |
+| omq_join | Probe contexts, keys (ctx_key_q) | in u_prb | 4,096 |
+| omq_agg | Update engine (u_upd without u_rsp) | 314,186 | 25,804 |
+| omq_agg | Update contexts, slot registers (ctx_slot_q) | in u_upd | 12,288 |
+| omq_agg | Read responses and merge pipelines (u_upd/u_rsp) | 124,143 | 4,166 |
+| omq_agg | Group cache partial aggregates (u_cache/u_ent) | 32,162 | 4,752 |
+| omq_agg | Group cache without u_ent (u_cache) | 32,111 | 5,771 |
+
+The larger items below were not cut.
+
+* The slot register of each omq_agg update context (24 x 512 bits) and the
+  home and matched entries of each omq_join build context (16 x 512 bits)
+  hold whole table entries, because a home write rewrites its whole entry
+  or pair with the new directory and the table port has no write mask.
+* The context multiplexers of the two read ports in u_upd/u_rsp select
+  423 bits (key, null bits and partial aggregates) of 24 contexts for the
+  key compare and the merge. Register-file copies of these fields would
+  replace them, but a read returns one cycle after the tag, so the key
+  compare and the LOOK decision would move into the first merge stage.
+* The key check of every omq_agg context against the eviction (24 x 132
+  bits) was tried on the home slot and fingerprint instead. It added 12
+  cycles of eviction wait on agg rate with 8,000 groups (0.986 to 0.985
+  rows a cycle), so it was taken back.
+* The batch buffer of omq_hsh is written eight lanes a beat under field
+  masks and read two rows a cycle, so it does not fit a 1R1W register
+  file. The hash FIFO of omq_hsh (1,280 bits) and its partition record FIFO
+  (3,420 bits) are below the 4,096 bits at which omq_ram_1r1w maps to a
+  macro.
+* The probe context keys of omq_join are read by four response ports a
+  cycle, and the group cache entries of omq_agg are read and updated in a
+  one-cycle loop, which a register file with a registered read cannot
+  close.
