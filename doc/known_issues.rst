@@ -128,6 +128,12 @@ target, with its reason.
      - The hold rule of omq_wr's partition write port cannot catch a valid
        dropped without a transfer, because omq_wr does not see the phase
        flush that allows it. The scratch record port has the same limit.
+   * - Unknown-value rules
+     - Verilator simulates two-state values, so $isunknown is always zero
+       and the unknown-value rules of omq_flt_chk, omq_hsh_chk,
+       omq_like_chk, omq_part_chk, omq_stream_chk and omq_tbl_chk cannot
+       fail. The checkers test tbl_chk_known drives an X onto the busy
+       output seen by omq_tbl_chk and is listed as an expected failure.
    * - Mutant m02 not in the table
      - m02 left the table with its line, the set of a first-error flag of
        omq_cmd_seq that was removed with its register. The present

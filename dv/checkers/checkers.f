@@ -6,6 +6,8 @@ dv/checkers/omq_fifo_chk.sv
 dv/checkers/omq_axil_slave_chk.sv
 dv/checkers/omq_axi4_master_chk.sv
 dv/checkers/omq_cmpl_chk.sv
+dv/checkers/omq_cfg_chk.sv
+dv/checkers/omq_tbl_chk.sv
 dv/checkers/omq_qch_chk.sv
 dv/checkers/omq_pwr_chk.sv
 dv/checkers/omq_wr_cmp_chk.sv

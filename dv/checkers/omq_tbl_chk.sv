@@ -3,14 +3,15 @@
 // ============================================================================
 
 module omq_tbl_chk #(
-  parameter int PORTS  = 4,
-  parameter int LANES  = 2,
-  parameter int IDX_W  = 14,
-  parameter int PAIR_W = 512,
-  parameter int TAG_W  = 6,
-  parameter int PLACES = 16,
-  parameter int RD_LAT = 3,
-  parameter int MODE_W = 4
+  parameter int PORTS    = 4,
+  parameter int LANES    = 2,
+  parameter int IDX_W    = 14,
+  parameter int PAIR_W   = 512,
+  parameter int TAG_W    = 6,
+  parameter int PLACES   = 16,
+  parameter int RD_LAT   = 3,
+  parameter int MODE_W   = 4,
+  parameter bit SELFTEST = 1'b0
 ) (
   input logic                    clk,
   input logic                    rst_n,
@@ -35,6 +36,16 @@ module omq_tbl_chk #(
   input logic [      PLACES-1:0] lock_valid_i,
   input logic [PLACES*IDX_W-1:0] lock_entry_i
 );
+
+  int fail_count;
+  int caught     [string];
+
+  task automatic report(input string rule, input string detail);
+    fail_count++;
+    caught[rule]++;
+    if (SELFTEST) $display("[%0t] %m caught %s: %s", $time, rule, detail);
+    else $error("%m: %s: %s", rule, detail);
+  endtask
 
   // The unit is not clocked during reset, so an attempt started before it
   // ends at the first edge after it, where it is disabled
@@ -106,10 +117,10 @@ module omq_tbl_chk #(
       if (rst_n && held_q) begin
         a_req_hold :
         assert (tbl_req_valid_i[port] || flush_q)
-        else $error("omq_tbl_chk: port %0d request withdrawn before its grant", port);
+        else report("req_hold", $sformatf("port %0d request withdrawn before its grant", port));
         a_req_stable :
         assert (!tbl_req_valid_i[port] || fields == fields_q)
-        else $error("omq_tbl_chk: port %0d request changed before its grant", port);
+        else report("req_stable", $sformatf("port %0d request changed before its grant", port));
       end
     end
   end
@@ -137,32 +148,44 @@ module omq_tbl_chk #(
       a_rsp_latency :
       assert (tbl_rsp_valid_o == chk_read_pipe[RD_LAT-1])
       else
-        $error(
-            "omq_tbl_chk: response valid %b, reads granted %0d cycles ago %b",
-            tbl_rsp_valid_o,
-            RD_LAT,
-            chk_read_pipe[RD_LAT-1]
-        );
+        report("rsp_latency", $sformatf(
+               "response valid %b, reads granted %0d cycles ago %b",
+               tbl_rsp_valid_o,
+               RD_LAT,
+               chk_read_pipe[RD_LAT-1]
+               ));
       for (int port = 0; port < PORTS; port++) begin
         a_rsp_tag :
         assert (!tbl_rsp_valid_o[port] ||
                 tbl_rsp_tag_o[port*TAG_W+:TAG_W] == chk_tag_pipe[RD_LAT-1][port*TAG_W+:TAG_W])
-        else $error("omq_tbl_chk: port %0d response tag differs from its read", port);
+        else report("rsp_tag", $sformatf("port %0d response tag differs from its read", port));
       end
     end
   end
 
   a_no_grant_in_sweep :
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) tbl_busy_o |-> (tbl_req_ready_o == '0));
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) tbl_busy_o |-> (tbl_req_ready_o == '0))
+  else report("no_grant_in_sweep", $sformatf("ready %b", tbl_req_ready_o));
 
   a_no_grant_at_start :
   assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
-    chk_job_start |-> (tbl_req_ready_o == '0) && (tbl_alloc_valid_o == '0));
+    chk_job_start |-> (tbl_req_ready_o == '0) && (tbl_alloc_valid_o == '0))
+  else
+    report("no_grant_at_start", $sformatf("ready %b, offers %b", tbl_req_ready_o, tbl_alloc_valid_o
+           ));
 
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) !$isunknown(
       {tbl_busy_o, tbl_req_ready_o, tbl_rsp_valid_o, tbl_alloc_valid_o}
-  ));
+  ))
+  else
+    report("known", $sformatf(
+           "busy %b, ready %b, response %b, offers %b",
+           tbl_busy_o,
+           tbl_req_ready_o,
+           tbl_rsp_valid_o,
+           tbl_alloc_valid_o
+           ));
 
   // ==========================================================================
   // Allocator lanes
@@ -170,19 +193,23 @@ module omq_tbl_chk #(
 
   a_lane_offer :
   assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
-    tbl_alloc_valid_o[1] |-> tbl_alloc_valid_o[0]);
+    tbl_alloc_valid_o[1] |-> tbl_alloc_valid_o[0])
+  else report("lane_offer", "lane 1 offered without lane 0");
 
   a_lane_take :
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) tbl_alloc_take_i[1] |-> tbl_alloc_take_i[0]);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) tbl_alloc_take_i[1] |-> tbl_alloc_take_i[0])
+  else report("lane_take", "lane 1 taken without lane 0");
 
   a_take_offered :
   assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
-    ((tbl_alloc_take_i & ~tbl_alloc_valid_o) == '0));
+    ((tbl_alloc_take_i & ~tbl_alloc_valid_o) == '0))
+  else report("take_offered", $sformatf("take %b, offers %b", tbl_alloc_take_i, tbl_alloc_valid_o));
 
   a_lanes_differ :
   assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     tbl_alloc_valid_o[1] |->
-      (tbl_alloc_entry_o[IDX_W+:IDX_W] != tbl_alloc_entry_o[0+:IDX_W]));
+      (tbl_alloc_entry_o[IDX_W+:IDX_W] != tbl_alloc_entry_o[0+:IDX_W]))
+  else report("lanes_differ", $sformatf("both lanes offer entry %0d", tbl_alloc_entry_o[0+:IDX_W]));
 
   // ==========================================================================
   // Lock table
@@ -195,7 +222,9 @@ module omq_tbl_chk #(
           a_locked_once :
           assert (!(lock_valid_i[first] && lock_valid_i[second] &&
                     lock_entry_i[first*IDX_W+:IDX_W] == lock_entry_i[second*IDX_W+:IDX_W]))
-          else $error("omq_tbl_chk: entry %0d locked twice", lock_entry_i[first*IDX_W+:IDX_W]);
+          else
+            report("locked_once", $sformatf(
+                   "entry %0d locked twice", lock_entry_i[first*IDX_W+:IDX_W]));
         end
       end
     end
@@ -230,15 +259,12 @@ module omq_tbl_chk #(
           a_offer_free :
           assert (!shadow_occ[entry] && !shadow_lock[entry])
           else
-            $error(
-                "omq_tbl_chk: entry %0d offered while %s",
-                entry,
-                shadow_occ[entry] ? "occupied" : "locked"
-            );
+            report("offer_free", $sformatf(
+                   "entry %0d offered while %s", entry, shadow_occ[entry] ? "occupied" : "locked"));
           if (chk_group_q) begin
             a_offer_slot :
             assert ((entry & 4) == 0 && !shadow_occ[entry+4] && !shadow_lock[entry+4])
-            else $error("omq_tbl_chk: entry %0d offered as a free group slot", entry);
+            else report("offer_slot", $sformatf("entry %0d offered as a free group slot", entry));
           end
         end
         if (tbl_alloc_take_i[lane] && tbl_alloc_valid_o[lane]) begin
@@ -259,7 +285,8 @@ module omq_tbl_chk #(
         if (chk_read[port] && tbl_req_lock_i[port]) begin
           a_lock_free_entry :
           assert (!shadow_lock[entry])
-          else $error("omq_tbl_chk: locking read of locked entry %0d granted", entry);
+          else
+            report("lock_free_entry", $sformatf("locking read of locked entry %0d granted", entry));
           shadow_lock[entry] <= 1'b1;
         end
       end

@@ -31,6 +31,8 @@ dv/checkers/omq_cmpl_chk.sv
 dv/checkers/omq_cmpl_bind.sv
 dv/checkers/omq_cmd_chk.sv
 dv/checkers/omq_cmd_bind.sv
+dv/checkers/omq_cfg_chk.sv
+dv/checkers/omq_cfg_bind.sv
 dv/checkers/omq_rd_chk.sv
 dv/checkers/omq_rd_bind.sv
 dv/checkers/omq_rd_unpack_chk.sv

@@ -398,6 +398,128 @@ module tb_checkers;
   );
 
   // ==========================================================================
+  // Configuration bus checker
+  // ==========================================================================
+
+  logic       cf_cfg_valid = 1'b0;
+  logic [6:0] cf_cfg_index = '0;
+  logic       cf_start = 1'b0;
+  logic       cf_drain = 1'b0;
+  logic       cf_flush = 1'b0;
+  logic       cf_wr_flush = 1'b0;
+  logic [8:0] cf_done = '0;
+  logic [8:0] cf_ack = '0;
+
+  omq_cfg_chk #(
+    .SELFTEST(1'b1)
+  ) u_cfg_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .cmd_cfg_valid_o  (cf_cfg_valid),
+    .cmd_cfg_index_o  (cf_cfg_index),
+    .cmd_phase_start_o(cf_start),
+    .cmd_phase_drain_o(cf_drain),
+    .cmd_phase_flush_o(cf_flush),
+    .cmd_wr_flush_o   (cf_wr_flush),
+    .unit_done_i      (cf_done),
+    .unit_ack_i       (cf_ack)
+  );
+
+  // ==========================================================================
+  // Hash table checker, with responses from a model of the read latency
+  // ==========================================================================
+
+  localparam int TT_PORTS = 4;
+  localparam int TT_IDX_W = 6;
+  localparam int TT_PAIR_W = 8;
+  localparam int TT_TAG_W = 3;
+  localparam int TT_PLACES = 4;
+  localparam int TT_RD_LAT = 3;
+  localparam logic [3:0] TT_BUILD_A = 4'd1;
+  localparam logic [3:0] TT_PROBE = 4'd3;
+  localparam logic [3:0] TT_AGGREGATE = 4'd6;
+
+  logic                          tt_start = 1'b0;
+  logic [                   3:0] tt_mode = '0;
+  logic                          tt_flush = 1'b0;
+  logic                          tt_busy = 1'b0;
+  logic [          TT_PORTS-1:0] tt_req_valid = '0;
+  logic [          TT_PORTS-1:0] tt_req_write = '0;
+  logic [          TT_PORTS-1:0] tt_req_pair = '0;
+  logic [          TT_PORTS-1:0] tt_req_lock = '0;
+  logic [          TT_PORTS-1:0] tt_req_unlock = '0;
+  logic [ TT_PORTS*TT_IDX_W-1:0] tt_req_entry = '0;
+  logic [TT_PORTS*TT_PAIR_W-1:0] tt_req_wdata = '0;
+  logic [ TT_PORTS*TT_TAG_W-1:0] tt_req_tag = '0;
+  logic [          TT_PORTS-1:0] tt_req_ready = '0;
+  logic [          TT_PORTS-1:0] tt_rsp_valid;
+  logic [ TT_PORTS*TT_TAG_W-1:0] tt_rsp_tag;
+  logic [                   1:0] tt_alloc_valid = '0;
+  logic [        2*TT_IDX_W-1:0] tt_alloc_entry = '0;
+  logic [                   1:0] tt_alloc_take = '0;
+  logic [         TT_PLACES-1:0] tt_lock_valid = '0;
+  logic [TT_PLACES*TT_IDX_W-1:0] tt_lock_entry = '0;
+
+  // With tt_rsp_model clear, the bench drives the response itself
+  bit                            tt_rsp_model = 1'b1;
+  logic [          TT_PORTS-1:0] tt_rsp_valid_drv = '0;
+  logic [ TT_PORTS*TT_TAG_W-1:0] tt_rsp_tag_drv = '0;
+  logic [          TT_PORTS-1:0] tt_read_pipe          [TT_RD_LAT];
+  logic [ TT_PORTS*TT_TAG_W-1:0] tt_tag_pipe           [TT_RD_LAT];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tt_read_pipe <= '{default: '0};
+    end else begin
+      tt_read_pipe[0] <= tt_req_valid & tt_req_ready & ~tt_req_write & ~tt_req_unlock;
+      for (int stage = 1; stage < TT_RD_LAT; stage++) tt_read_pipe[stage] <= tt_read_pipe[stage-1];
+    end
+  end
+
+  always @(posedge clk) begin
+    tt_tag_pipe[0] <= tt_req_tag;
+    for (int stage = 1; stage < TT_RD_LAT; stage++) tt_tag_pipe[stage] <= tt_tag_pipe[stage-1];
+  end
+
+  assign tt_rsp_valid = tt_rsp_model ? tt_read_pipe[TT_RD_LAT-1] : tt_rsp_valid_drv;
+  assign tt_rsp_tag   = tt_rsp_model ? tt_tag_pipe[TT_RD_LAT-1] : tt_rsp_tag_drv;
+
+  omq_tbl_chk #(
+    .PORTS   (TT_PORTS),
+    .LANES   (2),
+    .IDX_W   (TT_IDX_W),
+    .PAIR_W  (TT_PAIR_W),
+    .TAG_W   (TT_TAG_W),
+    .PLACES  (TT_PLACES),
+    .RD_LAT  (TT_RD_LAT),
+    .MODE_W  (4),
+    .SELFTEST(1'b1)
+  ) u_tbl_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .cmd_phase_start_i(tt_start),
+    .cmd_phase_mode_i (tt_mode),
+    .cmd_phase_flush_i(tt_flush),
+    .tbl_busy_o       (tt_busy),
+    .tbl_req_valid_i  (tt_req_valid),
+    .tbl_req_write_i  (tt_req_write),
+    .tbl_req_pair_i   (tt_req_pair),
+    .tbl_req_lock_i   (tt_req_lock),
+    .tbl_req_unlock_i (tt_req_unlock),
+    .tbl_req_entry_i  (tt_req_entry),
+    .tbl_req_wdata_i  (tt_req_wdata),
+    .tbl_req_tag_i    (tt_req_tag),
+    .tbl_req_ready_o  (tt_req_ready),
+    .tbl_rsp_valid_o  (tt_rsp_valid),
+    .tbl_rsp_tag_o    (tt_rsp_tag),
+    .tbl_alloc_valid_o(tt_alloc_valid),
+    .tbl_alloc_entry_o(tt_alloc_entry),
+    .tbl_alloc_take_i (tt_alloc_take),
+    .lock_valid_i     (tt_lock_valid),
+    .lock_entry_i     (tt_lock_entry)
+  );
+
+  // ==========================================================================
   // Common steps
   // ==========================================================================
 
@@ -433,6 +555,12 @@ module tb_checkers;
     {ql_arvalid, ql_arready, ql_rvalid, ql_rready}                          = '0;
     {pw_en, pw_test_en, pw_glitch}                                          = '0;
     {pw_qacceptn, pw_job, pw_cfg_valid}                                     = '0;
+    {cf_cfg_valid, cf_start, cf_drain, cf_flush, cf_wr_flush}               = '0;
+    {cf_done, cf_ack}                                                       = '0;
+    {tt_start, tt_flush, tt_busy, tt_req_ready, tt_alloc_valid}             = '0;
+    {tt_req_valid, tt_req_write, tt_req_pair, tt_req_lock, tt_req_unlock}   = '0;
+    {tt_alloc_take, tt_lock_valid, tt_rsp_valid_drv}                        = '0;
+    tt_rsp_model                                                            = 1'b1;
     step(3);
     rst_n = 1'b1;
     step(3);
@@ -1606,6 +1734,467 @@ module tb_checkers;
   endtask
 
   // ==========================================================================
+  // Configuration bus scenario
+  // ==========================================================================
+
+  localparam int CF_WR = 2;
+
+  task automatic cfg_clear();
+    reset_all();
+    u_cfg_chk.caught.delete();
+    u_cfg_chk.fail_count = 0;
+  endtask
+
+  task automatic cfg_beat(input int index);
+    cf_cfg_valid = 1'b1;
+    cf_cfg_index = 7'(index);
+    step();
+    cf_cfg_valid = 1'b0;
+  endtask
+
+  // Sections 0 to 31 and both descriptor halves, with an idle cycle after a
+  // beat when gap_pct draws one
+  task automatic cfg_sequence(input int gap_pct);
+    for (int write = 0; write < 34; write++) begin
+      cfg_beat(write < 32 ? write : 64 + write - 32);
+      if ($urandom_range(99) < gap_pct) step($urandom_range(1, 3));
+    end
+  endtask
+
+  task automatic cfg_start();
+    cf_start = 1'b1;
+    step();
+    cf_start = 1'b0;
+  endtask
+
+  // End of a phase by the drain and the done of omq_wr
+  task automatic cfg_drain_end(input int cycles);
+    step(cycles);
+    cf_drain = 1'b1;
+    step();
+    cf_drain = 1'b0;
+    step(2);
+    cf_done[CF_WR] = 1'b1;
+    step();
+    cf_done[CF_WR] = 1'b0;
+  endtask
+
+  // End of a phase by the flush, the acks, the omq_wr flush and its ack
+  task automatic cfg_flush_end(input int cycles);
+    step(cycles);
+    cf_flush = 1'b1;
+    step();
+    cf_flush = 1'b0;
+    cf_ack   = ~9'(1 << CF_WR);
+    step();
+    cf_ack      = '0;
+    cf_wr_flush = 1'b1;
+    step();
+    cf_wr_flush = 1'b0;
+    step(2);
+    cf_ack[CF_WR] = 1'b1;
+    step();
+    cf_ack[CF_WR] = 1'b0;
+  endtask
+
+  task automatic run_cfg();
+    // A job of two phases, one that is flushed, one whose phase starts in
+    // the cycle after the descriptor half 65, a job that gets no phase, and
+    // a phase in the cycle after the end of the one before
+    cfg_clear();
+    cfg_sequence(30);
+    step(5);
+    cfg_start();
+    cfg_drain_end(6);
+    step(5);
+    cfg_start();
+    cfg_drain_end(3);
+    step(2);
+    cfg_sequence(0);
+    step(5);
+    cfg_start();
+    cfg_flush_end(4);
+    cfg_sequence(0);
+    cfg_start();
+    cfg_drain_end(2);
+    cfg_sequence(50);
+    step(3);
+    cfg_sequence(0);
+    step(5);
+    cfg_start();
+    cfg_drain_end(0);
+    cfg_start();
+    cfg_drain_end(1);
+    step(2);
+    expect_quiet("configuration", u_cfg_chk.fail_count);
+
+    // A section skipped
+    cfg_clear();
+    for (int index = 0; index < 5; index++) cfg_beat(index);
+    cfg_beat(6);
+    step(2);
+    expect_caught("cfg_order", u_cfg_chk.caught);
+
+    // A sequence started again before the descriptor half 65
+    cfg_clear();
+    for (int index = 0; index < 12; index++) cfg_beat(index);
+    cfg_sequence(0);
+    step(2);
+    expect_caught("cfg_order", u_cfg_chk.caught);
+
+    // Section 32 after section 31
+    cfg_clear();
+    for (int index = 0; index < 33; index++) cfg_beat(index);
+    step(2);
+    expect_caught("cfg_order", u_cfg_chk.caught);
+
+    // A beat in a running phase, and one in the cycle of the start
+    cfg_clear();
+    cfg_sequence(0);
+    step(5);
+    cfg_start();
+    step(2);
+    cfg_beat(0);
+    step(2);
+    expect_caught("cfg_idle", u_cfg_chk.caught);
+    cfg_clear();
+    cfg_sequence(0);
+    step(5);
+    cf_start = 1'b1;
+    cfg_beat(0);
+    cf_start = 1'b0;
+    step(2);
+    expect_caught("cfg_idle", u_cfg_chk.caught);
+
+    // A start without a configuration since reset, and one after a
+    // sequence that stopped at the descriptor half 64
+    cfg_clear();
+    step(5);
+    cfg_start();
+    step(2);
+    expect_caught("start_configured", u_cfg_chk.caught);
+    cfg_clear();
+    cfg_sequence(0);
+    step(5);
+    cfg_start();
+    cfg_drain_end(2);
+    for (int write = 0; write < 33; write++) cfg_beat(write < 32 ? write : 64);
+    step(5);
+    cfg_start();
+    step(2);
+    expect_caught("start_configured", u_cfg_chk.caught);
+
+    // A second start before the end of the phase
+    cfg_clear();
+    cfg_sequence(0);
+    step(5);
+    cfg_start();
+    step(3);
+    cfg_start();
+    step(2);
+    expect_caught("start_idle", u_cfg_chk.caught);
+
+    // A beat during reset
+    cfg_clear();
+    rst_n        = 1'b0;
+    cf_cfg_valid = 1'b1;
+    step();
+    cf_cfg_valid = 1'b0;
+    rst_n        = 1'b1;
+    step(2);
+    expect_caught("reset_quiet", u_cfg_chk.caught);
+  endtask
+
+  // ==========================================================================
+  // Hash table scenario
+  // ==========================================================================
+
+  task automatic tbl_clear();
+    reset_all();
+    u_tbl_chk.caught.delete();
+    u_tbl_chk.fail_count = 0;
+  endtask
+
+  // Request fields of one port, valid set
+  task automatic tbl_request(input int port, input bit write, input bit pair, input bit lock,
+                             input bit unlock, input int entry, input int tag);
+    tt_req_valid[port]                      = 1'b1;
+    tt_req_write[port]                      = write;
+    tt_req_pair[port]                       = pair;
+    tt_req_lock[port]                       = lock;
+    tt_req_unlock[port]                     = unlock;
+    tt_req_entry[port*TT_IDX_W+:TT_IDX_W]   = TT_IDX_W'(entry);
+    tt_req_wdata[port*TT_PAIR_W+:TT_PAIR_W] = TT_PAIR_W'($urandom);
+    tt_req_tag[port*TT_TAG_W+:TT_TAG_W]     = TT_TAG_W'(tag);
+  endtask
+
+  // One request held for a number of cycles and then granted
+  task automatic tbl_access(input int port, input bit write, input bit pair, input bit lock,
+                            input bit unlock, input int entry, input int tag,
+                            input int wait_cycles);
+    tbl_request(port, write, pair, lock, unlock, entry, tag);
+    step(wait_cycles);
+    tt_req_ready[port] = 1'b1;
+    step();
+    tt_req_valid[port] = 1'b0;
+    tt_req_ready[port] = 1'b0;
+  endtask
+
+  task automatic tbl_offer(input logic [1:0] valid, input int entry0, input int entry1,
+                           input logic [1:0] take);
+    tt_alloc_valid = valid;
+    tt_alloc_entry = {TT_IDX_W'(entry1), TT_IDX_W'(entry0)};
+    tt_alloc_take  = take;
+    step();
+    tt_alloc_valid = '0;
+    tt_alloc_take  = '0;
+  endtask
+
+  task automatic tbl_job(input logic [3:0] mode);
+    tt_mode  = mode;
+    tt_start = 1'b1;
+    step();
+    tt_start = 1'b0;
+  endtask
+
+  task automatic run_tbl();
+    // Sweep, then a BUILD_A job: requests held and granted on every port,
+    // reads answered after the latency, two lanes offered and taken, a
+    // locking read released and read again, distinct locks, and requests
+    // withdrawn in the cycle after a flush
+    tbl_clear();
+    tt_busy = 1'b1;
+    tbl_request(0, 1'b0, 1'b0, 1'b0, 1'b0, 1, 1);
+    step(4);
+    tt_busy         = 1'b0;
+    tt_req_ready[0] = 1'b1;
+    step();
+    {tt_req_valid, tt_req_ready} = '0;
+    tbl_job(TT_BUILD_A);
+    for (int port = 0; port < TT_PORTS; port++) begin
+      tbl_access(port, 1'b0, 1'b0, 1'b0, 1'b0, 16 + port, port, port);
+      tbl_access(port, 1'b1, 1'b0, 1'b0, 1'b0, 24 + port, port + 1, 2);
+    end
+    for (int count = 0; count < 30; count++) begin
+      if (!tt_req_valid[count%TT_PORTS])
+        tbl_request(count % TT_PORTS, 1'b0, 1'b0, 1'b0, 1'b0, 32 + count % 8, count);
+      tt_req_ready = 4'($urandom);
+      step();
+      tt_req_valid = tt_req_valid & ~tt_req_ready;
+      tt_req_ready = '0;
+    end
+    tt_req_ready = '1;
+    step();
+    {tt_req_valid, tt_req_ready} = '0;
+    tbl_offer(2'b01, 40, 0, 2'b00);
+    tbl_offer(2'b11, 40, 41, 2'b01);
+    tbl_offer(2'b11, 41, 42, 2'b11);
+    tbl_access(1, 1'b0, 1'b0, 1'b1, 1'b0, 50, 3, 0);
+    tt_lock_valid = 4'b0011;
+    tt_lock_entry = {6'd0, 6'd0, 6'd52, 6'd50};
+    step();
+    tbl_access(1, 1'b1, 1'b0, 1'b0, 1'b1, 50, 3, 1);
+    tt_lock_valid = 4'b0010;
+    step();
+    tbl_access(2, 1'b0, 1'b0, 1'b1, 1'b0, 50, 4, 0);
+    tbl_access(2, 1'b0, 1'b0, 1'b0, 1'b1, 50, 4, 0);
+    tt_lock_valid = '0;
+    tbl_request(0, 1'b0, 1'b0, 1'b1, 1'b0, 60, 5);
+    tbl_request(3, 1'b1, 1'b1, 1'b0, 1'b0, 56, 6);
+    step(2);
+    tt_flush = 1'b1;
+    step();
+    tt_flush     = 1'b0;
+    tt_req_valid = '0;
+    step(2);
+    // A request still waiting after the flush keeps its fields until its
+    // grant
+    tbl_request(2, 1'b0, 1'b0, 1'b0, 1'b0, 44, 7);
+    tt_flush = 1'b1;
+    step();
+    tt_flush = 1'b0;
+    step();
+    tt_req_ready[2] = 1'b1;
+    step();
+    {tt_req_valid, tt_req_ready} = '0;
+    // A PROBE start may come with a grant, and an AGGREGATE job offers
+    // group slots with a free upper half
+    tbl_request(1, 1'b0, 1'b0, 1'b0, 1'b0, 7, 1);
+    tt_req_ready[1] = 1'b1;
+    tbl_job(TT_PROBE);
+    {tt_req_valid, tt_req_ready} = '0;
+    tbl_job(TT_AGGREGATE);
+    tbl_offer(2'b11, 8, 16, 2'b11);
+    tbl_offer(2'b01, 24, 0, 2'b01);
+    tbl_access(0, 1'b1, 1'b1, 1'b0, 1'b1, 8, 0, 0);
+    step(TT_RD_LAT + 2);
+    expect_quiet("hash table", u_tbl_chk.fail_count);
+
+    // A waiting request withdrawn without a flush, and one withdrawn two
+    // cycles after the flush
+    tbl_clear();
+    tbl_request(0, 1'b0, 1'b0, 1'b0, 1'b0, 3, 1);
+    step(2);
+    tt_req_valid = '0;
+    step(2);
+    expect_caught("req_hold", u_tbl_chk.caught);
+    tbl_clear();
+    tbl_request(0, 1'b0, 1'b0, 1'b0, 1'b0, 3, 1);
+    step();
+    tt_flush = 1'b1;
+    step();
+    tt_flush = 1'b0;
+    step();
+    tt_req_valid = '0;
+    step(2);
+    expect_caught("req_hold", u_tbl_chk.caught);
+
+    // A waiting request that changes its entry, and one that changes in the
+    // cycle after a flush
+    tbl_clear();
+    tbl_request(1, 1'b0, 1'b0, 1'b0, 1'b0, 3, 1);
+    step();
+    tt_req_entry[TT_IDX_W+:TT_IDX_W] = TT_IDX_W'(4);
+    step();
+    tt_req_ready[1] = 1'b1;
+    step();
+    {tt_req_valid, tt_req_ready} = '0;
+    step(2);
+    expect_caught("req_stable", u_tbl_chk.caught);
+    tbl_clear();
+    tbl_request(1, 1'b0, 1'b0, 1'b1, 1'b0, 3, 1);
+    step();
+    tt_flush = 1'b1;
+    step();
+    tt_flush       = 1'b0;
+    tt_req_lock[1] = 1'b0;
+    step();
+    tt_req_ready[1] = 1'b1;
+    step();
+    {tt_req_valid, tt_req_ready} = '0;
+    step(2);
+    expect_caught("req_stable", u_tbl_chk.caught);
+
+    // A response one cycle early, and one with another tag
+    tbl_clear();
+    tt_rsp_model = 1'b0;
+    tbl_access(2, 1'b0, 1'b0, 1'b0, 1'b0, 9, 5, 0);
+    step(TT_RD_LAT - 2);
+    tt_rsp_valid_drv[2] = 1'b1;
+    tt_rsp_tag_drv      = {TT_PORTS{TT_TAG_W'(5)}};
+    step();
+    tt_rsp_valid_drv = '0;
+    step(3);
+    expect_caught("rsp_latency", u_tbl_chk.caught);
+    tbl_clear();
+    tt_rsp_model = 1'b0;
+    tbl_access(2, 1'b0, 1'b0, 1'b0, 1'b0, 9, 5, 0);
+    step(TT_RD_LAT - 1);
+    tt_rsp_valid_drv[2] = 1'b1;
+    tt_rsp_tag_drv      = {TT_PORTS{TT_TAG_W'(6)}};
+    step();
+    tt_rsp_valid_drv = '0;
+    step(3);
+    expect_caught("rsp_tag", u_tbl_chk.caught);
+
+    // A grant in the sweep, and at the start of a BUILD_A job
+    tbl_clear();
+    tt_busy = 1'b1;
+    tbl_access(0, 1'b1, 1'b0, 1'b0, 1'b0, 3, 1, 0);
+    tt_busy = 1'b0;
+    step(2);
+    expect_caught("no_grant_in_sweep", u_tbl_chk.caught);
+    tbl_clear();
+    tbl_request(3, 1'b0, 1'b0, 1'b0, 1'b0, 7, 1);
+    tt_req_ready[3] = 1'b1;
+    tbl_job(TT_BUILD_A);
+    {tt_req_valid, tt_req_ready} = '0;
+    step(TT_RD_LAT + 1);
+    expect_caught("no_grant_at_start", u_tbl_chk.caught);
+    tbl_clear();
+    tt_alloc_valid = 2'b01;
+    tbl_job(TT_AGGREGATE);
+    tt_alloc_valid = '0;
+    step(2);
+    expect_caught("no_grant_at_start", u_tbl_chk.caught);
+
+    // Lane 1 offered or taken alone, a take of an entry not offered, and
+    // both lanes on one entry
+    tbl_clear();
+    tbl_offer(2'b10, 0, 12, 2'b00);
+    step(2);
+    expect_caught("lane_offer", u_tbl_chk.caught);
+    tbl_clear();
+    tbl_offer(2'b11, 11, 12, 2'b10);
+    step(2);
+    expect_caught("lane_take", u_tbl_chk.caught);
+    tbl_clear();
+    tbl_offer(2'b00, 11, 12, 2'b01);
+    step(2);
+    expect_caught("take_offered", u_tbl_chk.caught);
+    tbl_clear();
+    tbl_offer(2'b11, 13, 13, 2'b00);
+    step(2);
+    expect_caught("lanes_differ", u_tbl_chk.caught);
+
+    // One entry in two lock places
+    tbl_clear();
+    tt_lock_valid = 4'b0101;
+    tt_lock_entry = {6'd0, 6'd21, 6'd0, 6'd21};
+    step();
+    tt_lock_valid = '0;
+    step(2);
+    expect_caught("locked_once", u_tbl_chk.caught);
+
+    // An entry offered after a take, and one offered after a plain write
+    tbl_clear();
+    tbl_job(TT_BUILD_A);
+    tbl_offer(2'b01, 14, 0, 2'b01);
+    tbl_offer(2'b01, 14, 0, 2'b00);
+    step(2);
+    expect_caught("offer_free", u_tbl_chk.caught);
+    tbl_clear();
+    tbl_job(TT_BUILD_A);
+    tbl_access(0, 1'b1, 1'b0, 1'b0, 1'b0, 30, 0, 0);
+    tbl_offer(2'b01, 30, 0, 2'b00);
+    step(2);
+    expect_caught("offer_free", u_tbl_chk.caught);
+
+    // A group slot offered at an upper half, and one whose upper half is
+    // occupied
+    tbl_clear();
+    tbl_job(TT_AGGREGATE);
+    tbl_offer(2'b01, 12, 0, 2'b00);
+    step(2);
+    expect_caught("offer_slot", u_tbl_chk.caught);
+    tbl_clear();
+    tbl_job(TT_AGGREGATE);
+    tbl_access(0, 1'b1, 1'b0, 1'b0, 1'b0, 20, 0, 0);
+    tbl_offer(2'b01, 16, 0, 2'b00);
+    step(2);
+    expect_caught("offer_slot", u_tbl_chk.caught);
+
+    // A locking read of an entry already locked
+    tbl_clear();
+    tbl_job(TT_BUILD_A);
+    tbl_access(0, 1'b0, 1'b0, 1'b1, 1'b0, 33, 1, 0);
+    tbl_access(1, 1'b0, 1'b0, 1'b1, 1'b0, 33, 2, 0);
+    step(TT_RD_LAT + 1);
+    expect_caught("lock_free_entry", u_tbl_chk.caught);
+  endtask
+
+  // Values are two-state in Verilator, so the X driven here reads as a
+  // known value and $isunknown is always zero
+  task automatic run_tbl_known();
+    tbl_clear();
+    tt_busy = 1'bx;
+    step();
+    tt_busy = 1'b0;
+    step(2);
+    expect_caught("known", u_tbl_chk.caught);
+  endtask
+
+  // ==========================================================================
   // Test selection
   // ==========================================================================
 
@@ -1613,14 +2202,17 @@ module tb_checkers;
     string check;
     if (!$value$plusargs("check=%s", check)) check = "";
     case (check)
-      "stream": run_stream();
-      "fifo":   run_fifo();
-      "axil":   run_axil();
-      "axi4":   run_axi4();
-      "agg":    run_agg();
-      "cmpl":   run_cmpl();
-      "qch":    run_qch();
-      "pwr":    run_pwr();
+      "stream":    run_stream();
+      "fifo":      run_fifo();
+      "axil":      run_axil();
+      "axi4":      run_axi4();
+      "agg":       run_agg();
+      "cmpl":      run_cmpl();
+      "qch":       run_qch();
+      "pwr":       run_pwr();
+      "cfg":       run_cfg();
+      "tbl":       run_tbl();
+      "tbl_known": run_tbl_known();
       default: begin
         $display("ERROR: unknown +check=%s", check);
         errors++;
