@@ -2198,6 +2198,51 @@ module tb_checkers;
   // Test selection
   // ==========================================================================
 
+  // Rule failures of each checker, by the name of its test
+  function automatic int failures(input string check);
+    case (check)
+      "stream": return u_stream_chk.fail_count;
+      "fifo":
+      return g_fifo[0].u_fifo_chk.fail_count + g_fifo[1].u_fifo_chk.fail_count +
+          g_fifo[2].u_fifo_chk.fail_count + g_fifo[3].u_fifo_chk.fail_count +
+          u_fifo_fault_chk.fail_count;
+      "axil": return u_axil_chk.fail_count;
+      "axi4": return u_axi4_chk.fail_count;
+      "agg": return u_agg_chk.fail_count;
+      "cmpl": return u_cmpl_chk.fail_count;
+      "qch": return u_qch_chk.fail_count;
+      "pwr": return u_pwr_chk.fail_count;
+      "cfg": return u_cfg_chk.fail_count;
+      "tbl": return u_tbl_chk.fail_count;
+      default: return 0;
+    endcase
+  endfunction
+
+  // Every checker other than the one under test sees idle inputs, so any
+  // failure there is a fault of that checker
+  task automatic expect_others_quiet(input string check);
+    string checks[] = '{
+        "stream",
+        "fifo",
+        "axil",
+        "axi4",
+        "agg",
+        "cmpl",
+        "qch",
+        "pwr",
+        "cfg",
+        "tbl"
+    };
+    foreach (checks[index]) begin
+      if (checks[index] == check) continue;
+      if (failures(checks[index]) != 0) begin
+        $display("ERROR: %0d rule failures of the %s checker in the %s test", failures(
+                 checks[index]), checks[index], check);
+        errors++;
+      end
+    end
+  endtask
+
   initial begin
     string check;
     if (!$value$plusargs("check=%s", check)) check = "";
@@ -2219,6 +2264,7 @@ module tb_checkers;
       end
     endcase
     step(2);
+    expect_others_quiet(check == "tbl_known" ? "tbl" : check);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
