@@ -208,6 +208,10 @@ build_bench() {
 
 # Pass needs exit code 0, TEST PASSED on the last line of the bench's own
 # output and no error line. Verilator's closing report lines start with "- ".
+# The benches do not count the failures of bound checkers. A failed rule
+# still ends in exit code 0 and TEST PASSED when the run raises Verilator's
+# error limit or when it fails in the time step of $finish, so only its
+# %Error line fails the test then.
 check_log() {
   local log=$1 code=$2
   [[ $code -eq 0 ]] || return 1
