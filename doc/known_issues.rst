@@ -209,8 +209,9 @@ target, with its reason.
        mutated copy share. eqy takes the registers it matches as equal, and
        m54 is proved through a one-cycle lemma on the unit. These proofs do
        not show that an output is independent of the power-up contents of
-       registers without reset. Of that protocol, the
-       bound checker of omq_cmd checks only that no configuration is sent
-       while a phase runs. The index order and the rule that a phase starts
-       only after the descriptor half 65 are assumed and not checked on
-       omq_cmd. CI runs make lint, make test, make elab and make mutants.
+       registers without reset. Each assumption that the protocol makes of
+       omq_cmd's outputs (index order, no configuration in a phase, a
+       start only after the descriptor half 65) is checked by omq_cfg_chk
+       in the top-level tests (Test Plan, section 2), which covers the jobs
+       those tests run and not every job. CI runs make lint, make test,
+       make elab and make mutants.

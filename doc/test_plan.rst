@@ -31,6 +31,81 @@ set-up in omq_gen_pkg           does, so the GROUPBY draws keep their
                                 order.
 =============================== ============================================
 
+1.1 Test verdict
+----------------
+
+dv/run_tests.sh decides every test from the three conditions below, and a
+test that misses any of them fails. A test marked xfail in dv/tests.list
+must fail, and the Known Issues list must name it.
+
+=============================== ============================================
+Condition                       Source
+=============================== ============================================
+Exit code 0                     The simulation. It exits with 1 after
+                                $fatal or a Verilator stop, and with 124,
+                                137 or 152 at a time limit
+No line holding ERROR, %Error   The whole log of the test
+or Assertion failed
+TEST PASSED on the last line    The bench's own verdict. Verilator's
+                                closing report lines (starting with "- ")
+                                and blank lines are skipped
+=============================== ============================================
+
+A bound checker reports a failed rule with $error, or with Verilator's own
+message when the assertion has no action block. Both print a line of the
+form "[time] %Error: file:line: Assertion failed in scope". Verilator counts
+the error at the end of the time step. When the count reaches the error
+limit (1 unless the run is given +verilator+error+limit+N), it prints
+"Verilog $stop" and exits with code 1 before the bench reaches its verdict.
+
+The error counts of the benches themselves (tb_errors in the top bench,
+errors in the unit benches) do not include checker failures, apart from the
+agg, join and srt benches, which add the failures of their own checkers. A
+run with a raised error limit therefore ends with TEST PASSED and exit code
+0 after a failed rule, and so does a run whose rule fails in the time step
+of the bench's $finish, where Verilator drops the stop. The log scan fails
+both. The top bench turns assertions off for the cycles before its first
+reset and while it forces stray responses onto the AXI4 port, so no rule
+can fail in those cycles.
+
+In the checkers bench every checker is built with SELFTEST set and prints
+"caught" with the rule's name instead of an error. A test of that bench
+fails when a violating sequence is not caught, when the checker under test
+fails on its legal sequence, or when any other checker of the bench records
+a failure, because those checkers see idle inputs.
+
+Each kind of bench was run on copies of the tree in which a rule was added
+to one checker. The rules and results are listed below. The checkers bench
+passed the planted rule in the tests of other checkers before the last
+condition above was added.
+
+=========================== ==================== ===========================
+Rule added on the copy      Test                 Result
+=========================== ==================== ===========================
+omq_hsh_chk, no action      hsh join_random      Verilog $stop at the first
+block, fails in every cycle                      failure, exit code 1, FAIL
+after reset
+The same, with              hsh join_random      Verilog $stop at the
++verilator+error+limit+1000                      1,000th failure, FAIL
+omq_hsh_chk, fails once,    hsh join_random      TEST PASSED and exit code
+with                                             0, FAIL from the log scan
++verilator+error+limit+10
+omq_agg_chk, through its    agg one_group        Verilog $stop at the first
+report task, fails in every                      failure, FAIL, and at the
+cycle after reset                                1,000th with the limit
+                                                 raised
+omq_cmpl_chk, fails at      top abort            Verilog $stop at the first
+every record handshake                           record, exit code 1, FAIL
+The same, with              top abort            24 failures, 0 errors in
++verilator+error+limit+1000                      the bench's job lines,
+                                                 TEST PASSED and exit code
+                                                 0, FAIL from the log scan
+omq_cmpl_chk, fails in      checkers stream_chk, PASS, PASS and FAIL before
+every cycle after reset     fifo_chk, cmpl_chk   the change, FAIL in all
+                                                 three and in tbl_chk after
+                                                 it
+=========================== ==================== ===========================
+
 2. Benches
 ==========
 
@@ -134,6 +209,71 @@ omq_agg_upd clears its lock  agg bursts,      a_req_hold of omq_tbl_chk
 request one cycle after it   one_home, random fails on port 0 in each
 is loaded, granted or not                     test
 ============================ ================ ===========================
+
+The checkers bench (tbl_chk) runs omq_tbl_chk on a legal sequence and a
+violating sequence for each rule, listed below. The legal sequence holds
+requests before their grant on every port, answers reads after the read
+latency, grants during a PROBE start, offers and takes both allocator
+lanes, locks, unlocks and locks an entry again, withdraws two requests in
+the cycle after a flush and keeps a third unchanged until its grant, and
+offers group slots in AGGREGATE.
+
+================= ==========================================================
+Rule              Violating sequence
+================= ==========================================================
+req_hold          A waiting request withdrawn without a flush, and one
+                  withdrawn two cycles after the flush
+req_stable        A waiting request whose entry changes, and one whose lock
+                  bit changes in the cycle after a flush
+rsp_latency       A read response one cycle early
+rsp_tag           A read response with another tag
+no_grant_in_sweep A grant while busy
+no_grant_at_start A grant, and an allocator offer, in the cycle of a
+                  BUILD_A or AGGREGATE start
+known             An X on busy (tbl_chk_known, an expected failure)
+lane_offer        Lane 1 offered alone
+lane_take         Lane 1 taken alone
+take_offered      A take with no offer
+lanes_differ      Both lanes offering one entry
+locked_once       One entry in two lock places
+offer_free        An entry offered again after its take, and one offered
+                  after a plain write to it
+offer_slot        A group slot offered at an upper half, and one whose
+                  upper half holds a written entry
+lock_free_entry   A second locking read of a locked entry
+================= ==========================================================
+
+The mutant proofs of m21, m42, m44, m45 and m54 assume the configuration
+protocol of the Microarchitecture, sections 3.1 and 3.2. The configuration
+checker (omq_cfg_chk) is bound into omq_cmd in every top-level test and
+checks each of those assumptions at the outputs of omq_cmd. Its rules are
+listed below. A phase runs from its start to the done of omq_wr after the
+drain, or to the ack of omq_wr after cmd_wr_flush. The proofs let the
+phase end in any cycle after its start, so of the phase rules they rely
+only on the absence of a beat in the cycle of a start and in the cycle
+after it. cfg_idle and start_idle check the stricter rules of the
+Microarchitecture, sections 3.1 and 3.2.
+
+================ ===========================================================
+Rule             Requirement
+================ ===========================================================
+cfg_order        Each beat carries the next index of the sequence 0 to 31,
+                 64, 65, counted from reset, so a sequence is never cut
+                 short, restarted or reordered
+cfg_idle         No beat while a phase runs or in the cycle of a start
+start_configured A start only after a sequence has ended with index 65
+                 since reset, and with no sequence left open
+start_idle       No start while a phase runs
+reset_quiet      No beat and no start at a clock edge in reset
+================ ===========================================================
+
+The checkers bench (cfg_chk) runs a legal sequence with idle gaps, two
+phases on one configuration, a flushed phase, a start in the cycle after
+index 65, a configuration without a phase and a start in the cycle after
+a phase end. Its violating sequences are a skipped section, a sequence
+restarted after section 11, section 32 after section 31, a beat in a phase
+and in a start cycle, a start without configuration and after a sequence
+that stopped at index 64, a second start in a phase, and a beat in reset.
 
 The completion record checker (omq_cmpl_chk) is bound to omq_top in every
 top-level test. When the AW of a completion record is issued, every data
