@@ -275,6 +275,30 @@ restarted after section 11, section 32 after section 31, a beat in a phase
 and in a start cycle, a start without configuration and after a sequence
 that stopped at index 64, a second start in a phase, and a beat in reset.
 
+With omq_cfg_chk bound, the 32 top-level tests below all passed (make test
+with TESTS set to them). The other top-level tests have not yet been run
+with it. On a copy of the tree whose checker also counted its traffic,
+abort checked 782 beats in 23 whole sequences and 23 starts, join_spill_inner
+34 beats and 196 starts, and sort_runs_16 34 beats and 2 starts. On that
+copy, cfg_order changed to reject index 5 stopped abort at the first
+sequence.
+
+========== ================================================================
+Area       Tests
+========== ================================================================
+Filter     filter_random
+Host       rings, abort, abort_commit, cmpl_error, rw_errors, reset
+Power      qch_quiet, qch_job_start, qch_abort, pwr_join_part
+Join       join_inner, join_reset, join_abort, join_spill_inner,
+           join_spill_abort, join_spill_reset
+Group-by   groupby_one, groupby_random, groupby_malformed,
+           groupby_spill_uniform, groupby_restart_after_spill,
+           groupby_restart_abort
+Sort       sort_small, sort_runs_16, sort_malformed, sort_abort
+LIKE       like_random_1, like_abort, like_reset, like_groupby_restart
+Partition  part_back_to_back
+========== ================================================================
+
 The completion record checker (omq_cmpl_chk) is bound to omq_top in every
 top-level test. When the AW of a completion record is issued, every data
 AW must have its B and every AR its last R beat, whatever the status of the
