@@ -63,12 +63,12 @@ errors in the unit benches) do not include checker failures, apart from the
 agg, join and srt benches, which add the failures of their own checkers. A
 run with a raised error limit therefore ends with TEST PASSED and exit code
 0 after a failed rule, and so does a run whose rule fails in the time step
-of the bench's $finish, where Verilator drops the stop. The log scan fails
-both. The top bench turns assertions off for the cycles before its first
+of the bench's $finish, where Verilator drops the stop (seen on a small
+example outside the benches). The log scan fails both. The top bench turns assertions off for the cycles before its first
 reset and while it forces stray responses onto the AXI4 port, so no rule
 can fail in those cycles.
 
-In the checkers bench every checker is built with SELFTEST set and prints
+Every checker instance of the checkers bench has SELFTEST set and prints
 "caught" with the rule's name instead of an error. A test of that bench
 fails when a violating sequence is not caught, when the checker under test
 fails on its legal sequence, or when any other checker of the bench records
