@@ -143,9 +143,17 @@ endfunction
 // wrong, so that a run shows the checks catch it. Row ids 0 and 1 of the
 // first job whose ids are compared are swapped, or the STATUS of the first
 // SORT record compared is changed when no job has two ids compared.
+// +MUTATE=n instead picks the SORT job n places after the first one whose
+// record is compared, counted over the whole test, and changes its ids 0
+// and 1, its one id, or its STATUS when it has no id.
+int srt_mutate_skip = -1;
+
 function automatic void srt_mutate();
   int chosen = -1;
+  int pick = -1;
   if (srt_mutated || !$test$plusargs("MUTATE")) return;
+  void'($value$plusargs("MUTATE=%d", pick));
+  if (pick >= 0 && srt_mutate_skip < 0) srt_mutate_skip = pick;
   foreach (jobs[i]) begin
     omq_desc_t       desc;
     omq_job_t        job;
@@ -153,22 +161,50 @@ function automatic void srt_mutate();
     omq_ref_load(tb_mem, jobs[i].desc_addr, desc, job);
     if (desc.opcode != OMQ_OP_SORT) continue;
     record = u_host.ring_cmpl[jobs[i].ring] + 32 * jobs[i].slot;
+    if (pick >= 0) begin
+      if (!srt_expected(record + OMQ_CMPL_STATUS)) continue;
+      if (srt_mutate_skip > 0) begin
+        srt_mutate_skip--;
+        continue;
+      end
+      srt_mutate_one(i, job.out_addr);
+      return;
+    end
     if (chosen < 0 && srt_expected(record + OMQ_CMPL_STATUS)) chosen = i;
     if (srt_expected(job.out_addr) && srt_expected(job.out_addr + 7)) begin
-      longint unsigned first  = omq_mem_rd(exp_data, job.out_addr, 4);
-      longint unsigned second = omq_mem_rd(exp_data, job.out_addr + 4, 4);
-      omq_mem_wr(exp_data, job.out_addr, 4, second);
-      omq_mem_wr(exp_data, job.out_addr + 4, 4, first);
-      srt_mutated = 1'b1;
-      $display("mutate: row ids 0 and 1 of job %0d swapped in the expectation", i);
+      srt_mutate_swap(i, job.out_addr);
       return;
     end
   end
-  if (chosen >= 0) begin
-    longint unsigned key = (u_host.ring_cmpl[jobs[chosen].ring] + 32 * jobs[chosen].slot) >> 5;
-    exp_data[key][8*OMQ_CMPL_STATUS] ^= 1'b1;
+  if (chosen >= 0) srt_mutate_status(chosen);
+endfunction
+
+function automatic void srt_mutate_swap(input int index, input longint unsigned out_addr);
+  longint unsigned first  = omq_mem_rd(exp_data, out_addr, 4);
+  longint unsigned second = omq_mem_rd(exp_data, out_addr + 4, 4);
+  omq_mem_wr(exp_data, out_addr, 4, second);
+  omq_mem_wr(exp_data, out_addr + 4, 4, first);
+  srt_mutated = 1'b1;
+  $display("mutate: row ids 0 and 1 of job %0d swapped in the expectation", index);
+endfunction
+
+function automatic void srt_mutate_status(input int index);
+  longint unsigned key = (u_host.ring_cmpl[jobs[index].ring] + 32 * jobs[index].slot) >> 5;
+  exp_data[key][8*OMQ_CMPL_STATUS] ^= 1'b1;
+  srt_mutated = 1'b1;
+  $display("mutate: STATUS of job %0d changed in the expectation", index);
+endfunction
+
+function automatic void srt_mutate_one(input int index, input longint unsigned out_addr);
+  if (srt_expected(out_addr) && srt_expected(out_addr + 7)) begin
+    srt_mutate_swap(index, out_addr);
+  end else if (srt_expected(out_addr)) begin
+    longint unsigned id = omq_mem_rd(exp_data, out_addr, 4);
+    omq_mem_wr(exp_data, out_addr, 4, id ^ 1);
     srt_mutated = 1'b1;
-    $display("mutate: STATUS of job %0d changed in the expectation", chosen);
+    $display("mutate: row id 0 of job %0d changed in the expectation", index);
+  end else begin
+    srt_mutate_status(index);
   end
 endfunction
 
