@@ -190,7 +190,8 @@ rw_errors        Read SLVERR and DECERR and write SLVERR in mid-burst, then
 capacity_sweep   CAPACITY overflow at 0 to 70, 127 to 129, 255 to 257 and
                  1023 records with every width and a bitmap projected, then
                  a clean job and an exact fit
-reset            Reset in mid-job with QREQn high and with it low, then a job
+reset            Reset in mid-job, then a job. QREQn is low at the release
+                 on odd passes and raised inside the reset on even ones
 qchannel         Requests while idle (accepted), during register traffic
                  (either answer), during a job and with writes in flight
                  (denied)
@@ -292,6 +293,15 @@ like_rings       Random FILTER jobs with LIKE and ILIKE leaves on the four
                  rings with stalls and out-of-order returns, compared with
                  the model byte for byte
 ================ ==========================================================
+
+Every test that pulses rst_n follows the rule of the Interface
+Specification, section 9.1. The block alone is reset only while the
+Q-channel is stopped or exiting. A reset in run, request or denied also
+resets the Q-channel controller and the memory model, and the controller
+drives QREQn low from the first cycle of the reset. It then raises QREQn
+inside the reset, or leaves it low through the release where a test checks
+that the block stays stopped. The bench checks this rule on its own
+stimulus at every reset.
 
 The power-control tests are listed below. They need the accepting Q-channel
 and the clock gates of omq_pwr (Microarchitecture, section 7). Each is checked against the

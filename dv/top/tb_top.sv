@@ -338,6 +338,19 @@ module tb_top;
       tb_error("AXI4-Lite transfer accepted before the Q-channel reached run");
   end
 
+  // A reset that finds the Q-channel in run, request or denied must reset the
+  // controller too (Interface Specification, section 9.1), which then drives
+  // QREQn low. The block alone may be reset only while stopped or exiting.
+  logic rst_n_q;
+  logic qch_live_q;
+
+  always @(posedge clk) begin
+    if (settled && rst_n_q && !rst_n && qch_live_q && qreqn)
+      tb_error("reset in run, request or denied without the Q-channel controller (QREQn high)");
+    rst_n_q    <= rst_n;
+    qch_live_q <= qacceptn || qdeny;
+  end
+
   // Key stream and table reads of the PROBE phase. cmd_phase_mode reads
   // PROBE from before the phase starts until the next job sets its first
   // phase, so counting while it reads PROBE takes in the whole phase.
@@ -489,6 +502,20 @@ module tb_top;
   task automatic reset_dut(input int unsigned cycles = 10);
     rst_n <= 1'b0;
     repeat (cycles) @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  // Reset in run, request or denied. The Q-channel controller and the memory
+  // model are reset with the block, and the controller drives QREQn low in
+  // its own reset. With release_high the controller leaves its reset first
+  // and raises QREQn two cycles in, so the block leaves its reset for run.
+  task automatic reset_with_qch(input int unsigned cycles, input bit release_high);
+    rst_n       <= 1'b0;
+    u_qch.qreqn <= 1'b0;
+    repeat (2) @(posedge clk);
+    if (release_high) u_qch.qreqn <= 1'b1;
+    repeat (cycles > 2 ? cycles - 2 : 0) @(posedge clk);
+    if (!u_mem.idle()) tb_error("memory model still busy in reset");
     rst_n <= 1'b1;
   endtask
 

@@ -629,10 +629,7 @@ task automatic test_like_reset();
     wait_active(n % 4, seen);
     u_host.wait_cycles($urandom_range(10, 3000));
 
-    rst_n <= 1'b0;
-    u_host.wait_cycles(5);
-    if (!u_mem.idle()) tb_error("memory model still busy in reset");
-    rst_n <= 1'b1;
+    reset_with_qch(5, 1'b1);
     u_qch.to_run(ok);
     u_host.expect32(OMQ_REG_CTRL, 32'h0);
     u_host.expect32(u_host.ring_reg(n % 4, OMQ_RING_HEAD), 32'h0);

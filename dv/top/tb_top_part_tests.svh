@@ -1172,10 +1172,7 @@ task automatic test_join_spill_reset();
     if (part_mode != OMQ_MODE_SCATTER)
       tb_error($sformatf("join reset %0d: SCATTER not running at the reset", n));
 
-    rst_n <= 1'b0;
-    u_host.wait_cycles(5);
-    if (!u_mem.idle()) tb_error("memory model still busy in reset");
-    rst_n <= 1'b1;
+    reset_with_qch(5, 1'b1);
     u_qch.to_run(ok);
 
     expect_clear();

@@ -888,10 +888,7 @@ task automatic test_sort_reset();
       tb_error($sformatf("sort reset %0d: no merge pass running at the reset (%s)", n,
                          srt_traffic()));
 
-    rst_n <= 1'b0;
-    u_host.wait_cycles(5);
-    if (!u_mem.idle()) tb_error("memory model still busy in reset");
-    rst_n <= 1'b1;
+    reset_with_qch(5, 1'b1);
     u_qch.to_run(ok);
 
     expect_clear();

@@ -46,10 +46,8 @@ task automatic test_registers();
   u_host.max_delay = 3;
 
   // Read in the first cycle after a second reset, QREQn already high
-  rst_n <= 1'b0;
-  repeat (5) @(posedge clk);
   u_host.max_delay = 0;
-  rst_n <= 1'b1;
+  reset_with_qch(5, 1'b1);
   u_host.read32(OMQ_REG_ID, data);
   if (data != OMQ_ID_VALUE) tb_error($sformatf("ID after reset read 0x%08h", data));
   u_host.max_delay = 3;
@@ -819,13 +817,8 @@ task automatic test_reset();
     wait_active(n % 4, seen);
     u_host.wait_cycles($urandom_range(10, 2000));
 
-    // Reset with QREQn high on even passes, low on odd ones
-    rst_n <= 1'b0;
-    u_host.wait_cycles($urandom_range(1, 5));
-    if (n % 2) u_qch.qreqn <= 1'b0;
-    u_host.wait_cycles(5);
-    if (!u_mem.idle()) tb_error("memory model still busy in reset");
-    rst_n <= 1'b1;
+    // Reset with QREQn high at the release on even passes, low on odd ones
+    reset_with_qch($urandom_range(1, 5) + 5, n % 2 == 0);
     if (n % 2) begin
       u_host.wait_cycles(20);
       if (qacceptn) tb_error("Q-channel left stopped with QREQn low");
@@ -1533,10 +1526,7 @@ task automatic test_join_reset();
     u_host.wait_cycles($urandom_range(20, 600));
     if (!probe_phase) tb_error($sformatf("join reset %0d: PROBE not running at the reset", n));
 
-    rst_n <= 1'b0;
-    u_host.wait_cycles(5);
-    if (!u_mem.idle()) tb_error("memory model still busy in reset");
-    rst_n <= 1'b1;
+    reset_with_qch(5, 1'b1);
     u_qch.to_run(ok);
 
     expect_clear();
@@ -2449,10 +2439,7 @@ task automatic test_groupby_reset();
     u_host.wait_cycles($urandom_range(20, 6000));
     if (!agg_phase) tb_error($sformatf("groupby reset %0d: AGGREGATE not running at the reset", n));
 
-    rst_n <= 1'b0;
-    u_host.wait_cycles(5);
-    if (!u_mem.idle()) tb_error("memory model still busy in reset");
-    rst_n <= 1'b1;
+    reset_with_qch(5, 1'b1);
     u_qch.to_run(ok);
 
     expect_clear();
