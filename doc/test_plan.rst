@@ -646,6 +646,24 @@ like_rate_100     100-byte (8,192 rows) strings, no nulls, 200-cycle memory
                   cycles from its first transfer to its last. The test fails
                   below 0.90 (Microarchitecture, section 5.3.6) and when the
                   byte count differs from the column's bytes.
+like_rate_8\_     The same with 25 percent null rows. The byte count is that
+null25            of the rows that are not null, and the null end slots must
+                  equal the null rows
+bw_like\_         Three projected INT64 columns beside constant 4-byte
+three_int64       strings (65,536 rows, 200-cycle memory), whose first byte
+                  is k in a quarter of the rows, under LIKE 'k%'. The read
+                  port figure counts the values, the offsets and the string
+                  bytes, and the test fails below 90 percent
+like_lag\_        48 FILTER jobs of one LIKE column after zero to seven INT64
+one_beat          columns, with strings of about two bytes for each beat of
+                  a batch, so that the verdict of a batch reaches omq_flt
+                  around its last beat. A bench counter at the ports of
+                  omq_flt pairs each verdict with its batch, and the test
+                  fails when no verdict arrives in the cycle after the last
+                  beat of its batch together with the first beat of the
+                  next batch. On its seed 69 of 6,231 verdicts arrived so,
+                  656 with or before the last beat and 5,506 two cycles or
+                  more after it
 ================= ============================================================
 
 The cover points of the string stream below are counted from the rd_str
@@ -667,17 +685,7 @@ A null row, and an empty row                             like_patterns,
 4. Planned cases
 ================
 
-The cases below are planned and not yet written.
-
-=========================================== ================================
-Case                                        Unit
-=========================================== ================================
-LIKE rate with 25 percent null rows         omq_like in omq_top, omq_rd
-(like_rate_8_null25) and beside three INT64 string stream
-columns (bw_like_three_int64)
-A LIKE result one beat behind its batch     omq_flt mask queue
-(like_lag_one_beat)
-=========================================== ================================
+Every case planned for this release is written and listed above.
 
 5. Mutants
 ==========

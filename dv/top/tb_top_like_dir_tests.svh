@@ -397,6 +397,98 @@ task automatic test_like_lag();
 endtask
 
 // ==========================================================================
+// LIKE verdict one beat behind its batch
+// ==========================================================================
+
+// Lag of each LIKE verdict at the ports of omq_flt, in cycles from the last
+// beat of its batch to the verdict. Verdicts taken before that beat are
+// counted in bin 0. A verdict one cycle behind the last beat, with the
+// first beat of the next batch taken in the same cycle, arrives one beat
+// behind its batch.
+longint unsigned lag_beats   [$];
+longint unsigned lag_verdicts[$];
+longint unsigned lag_count   [5];
+longint unsigned lag_one_beat;
+
+function automatic int lag_bin(input longint lag);
+  if (lag < 0) return 0;
+  if (lag <= 2) return 1 + int'(lag);
+  return 4;
+endfunction
+
+always @(posedge clk) begin
+  if (!rst_n || u_dut.u_flt.cmd_phase_start_i || u_dut.u_flt.cmd_phase_flush_i) begin
+    lag_beats.delete();
+    lag_verdicts.delete();
+  end else begin
+    bit beat;
+    bit last_beat;
+    beat      = u_dut.u_flt.rd_bat_valid_i && u_dut.u_flt.rd_bat_ready_o;
+    last_beat = beat && u_dut.u_flt.rd_bat_last_beat_i;
+    if (last_beat) begin
+      if (lag_verdicts.size() != 0) begin
+        lag_count[0]++;
+        void'(lag_verdicts.pop_front());
+      end else begin
+        lag_beats.push_back(cycle);
+      end
+    end
+    if (u_dut.u_flt.lk_valid_i && u_dut.u_flt.lk_ready_o) begin
+      if (lag_beats.size() != 0) begin
+        longint lag;
+        lag = longint'(cycle - lag_beats.pop_front());
+        lag_count[lag_bin(lag)]++;
+        if (lag == 1 && beat && u_dut.u_flt.rd_bat_beat_i == 0) lag_one_beat++;
+      end else begin
+        lag_verdicts.push_back(cycle);
+      end
+    end
+  end
+end
+
+function automatic void lag_clear();
+  foreach (lag_count[i]) lag_count[i] = 0;
+  lag_one_beat = 0;
+endfunction
+
+// One STRING column after zero to seven INT64 columns, so that a batch
+// takes one to eight beats, with strings around two bytes a beat of the
+// batch. The string side then carries a batch in about the cycles that the
+// batch side takes, and the verdicts land around the last beats.
+task automatic test_like_lag_one_beat();
+  omq_gen_spec_t spec;
+  omq_gen_info_t info;
+  int unsigned   latencies[] = '{1, 30, 100, 200};
+  like_bring_up(5);
+  lag_clear();
+  for (int numeric = 0; numeric < 8; numeric++) begin
+    u_mem.rd_latency = latencies[numeric%4];
+    memory_stress(numeric % 2 ? 5 : 0);
+    for (int shape = 0; shape < 6; shape++) begin
+      int width = 2 * (numeric + 1) + shape - 3;
+      omq_gen_plain_spec(omq_gen_range(400, 1600), numeric + 1, OMQ_TYPE_INT64, 1'b0, 1'b0, spec);
+      spec.type_code[numeric] = OMQ_TYPE_STRING;
+      spec.nullable[numeric]  = shape == 5;
+      spec.null_pct[numeric]  = 20;
+      spec.leaf_col[0]        = numeric;
+      spec.leaf_op[0]         = shape % 2 ? OMQ_CMP_ILIKE : OMQ_CMP_LIKE;
+      spec.str_min            = width > 2 ? width - 2 : 0;
+      spec.str_max            = width > 0 ? width + 2 : 2;
+      spec.str_bytes          = OMQ_STR_CASE;
+      spec.pat_derive         = 1'b1;
+      omq_gen_build(tb_mem, used, knobs, next_desc(0), spec, info);
+      add_job($sformatf("lag %0d INT64 columns, strings of %0d to %0d bytes", numeric,
+                        spec.str_min, spec.str_max), info);
+    end
+    flush_batch($sformatf("lag with %0d INT64 columns", numeric), 1'b1);
+  end
+  $display("like lag: verdicts before their last beat %0d, with it %0d, 1 cycle after %0d (%0d with the next batch's first beat), 2 after %0d, later %0d",
+           lag_count[0], lag_count[1], lag_count[2], lag_one_beat, lag_count[3], lag_count[4]);
+  if (lag_one_beat == 0)
+    tb_error("like lag: no verdict came one beat behind its batch");
+endtask
+
+// ==========================================================================
 // Random FILTER jobs with LIKE leaves
 // ==========================================================================
 

@@ -712,24 +712,34 @@ function automatic void like_cover(input string tag, input bit need_beat, input 
     tb_error($sformatf("%s: no transfer of four ends, null row or empty row", tag));
 endfunction
 
-task automatic test_like_rate(input string name, input int unsigned length);
-  omq_gen_spec_t spec;
-  omq_gen_info_t info;
-  job_t          job;
-  real           rate;
-  int unsigned   rows = length <= 8 ? 65536 : 8192;
+task automatic test_like_rate(input string name, input int unsigned length,
+                              input int unsigned null_pct = 0);
+  omq_gen_spec_t   spec;
+  omq_gen_info_t   info;
+  job_t            job;
+  real             rate;
+  int unsigned     rows = length <= 8 ? 65536 : 8192;
+  int unsigned     null_rows = 0;
+  longint unsigned want;
   max_cycles = 4_000_000;
   like_bring_up(4);
   memory_stress(5);
   u_mem.rd_latency = 200;
 
-  omq_gen_plain_spec(rows, 1, OMQ_TYPE_STRING, 1'b0, 1'b0, spec);
-  spec.leaf_op[0] = OMQ_CMP_LIKE;
-  spec.str_min    = length;
-  spec.str_max    = length;
-  spec.str_bytes  = OMQ_STR_SHORT;
-  spec.pat_derive = 1'b1;
+  omq_gen_plain_spec(rows, 1, OMQ_TYPE_STRING, null_pct != 0, 1'b0, spec);
+  spec.null_pct[0] = null_pct;
+  spec.leaf_op[0]  = OMQ_CMP_LIKE;
+  spec.str_min     = length;
+  spec.str_max     = length;
+  spec.str_bytes   = OMQ_STR_SHORT;
+  spec.pat_derive  = 1'b1;
   omq_gen_build(tb_mem, used, knobs, next_desc(0), spec, info);
+  if (null_pct != 0)
+    for (int unsigned r = 0; r < rows; r++) begin
+      byte unsigned bitmap = omq_mem_rd8(tb_mem, info.nulls_addr[0] + r / 8);
+      if (!bitmap[r%8]) null_rows++;
+    end
+  want = longint'(rows - null_rows) * length;
   expect_job(0, info.text, job);
 
   u_host.write_tail(0);
@@ -742,14 +752,82 @@ task automatic test_like_rate(input string name, input int unsigned length);
   end
   rate = $itor(str_bytes) / (16.0 * $itor(str_last - str_first + 1));
   $display("LIKE_RATE %s %0.3f", name, rate);
-  $display("like rate %s: %0d bytes over cycles %0d to %0d, %0d bytes expected, target 0.90",
-           name, str_bytes, str_first, str_last, longint'(rows) * length);
-  if (str_bytes != longint'(rows) * length)
+  $display("like rate %s: %0d bytes over cycles %0d to %0d, %0d bytes and %0d null rows expected, target 0.90",
+           name, str_bytes, str_first, str_last, want, null_rows);
+  if (str_bytes != want)
     tb_error($sformatf("like rate %s: %0d string bytes carried, expected %0d", name, str_bytes,
-                       longint'(rows) * length));
+                       want));
+  if (str_null_ends != null_rows)
+    tb_error($sformatf("like rate %s: %0d null rows carried, expected %0d", name, str_null_ends,
+                       null_rows));
   if (rate < 0.90)
     tb_error($sformatf("like rate %s: %0.3f of 16 bytes a cycle, below the target of 0.90", name,
                        rate));
+endtask
+
+// ==========================================================================
+// Read port beside a LIKE column
+// ==========================================================================
+
+// Three INT64 columns, projected, and constant 4-byte strings whose first
+// byte is k in a quarter of the rows, under c3 LIKE 'k%'. The port figure
+// counts the R beats of the INT64 values, the offsets and the string bytes.
+task automatic test_bw_like_three_int64();
+  omq_gen_spec_t   spec;
+  omq_gen_info_t   info;
+  job_t            job;
+  longint unsigned offsets    [];
+  byte unsigned    strings    [];
+  omq_region_t     data_regions[$];
+  int unsigned     rows = 65536;
+  int unsigned     picked = 0;
+  real             pct;
+  max_cycles = 4_000_000;
+  like_bring_up(4);
+  memory_stress(0);
+  u_mem.rd_latency = 200;
+
+  omq_gen_plain_spec(rows, 4, OMQ_TYPE_INT64, 1'b0, 1'b1, spec);
+  spec.type_code[3] = OMQ_TYPE_STRING;
+  spec.project[3]   = 1'b0;
+  spec.leaf_col[0]  = 3;
+  spec.leaf_op[0]   = OMQ_CMP_LIKE;
+  like_pattern("k%");
+  spec.pat_len = like_pat.size();
+  for (int i = 0; i < 64; i++) begin
+    spec.pat[i]       = i < like_pat.size() ? like_pat[i] : 8'($urandom);
+    spec.pat_class[i] = i < like_cls.size() ? like_cls[i] : 8'($urandom % 4);
+  end
+  offsets = new[rows + 1];
+  strings = new[4 * rows];
+  foreach (offsets[r]) offsets[r] = 4 * r;
+  for (int unsigned r = 0; r < rows; r++) begin
+    bit hit = $urandom % 4 == 0;
+    if (hit) picked++;
+    strings[4*r] = hit ? "k" : "z";
+    for (int i = 1; i < 4; i++) strings[4*r+i] = 8'("a" + $urandom % 26);
+  end
+  omq_gen_place(tb_mem, used, knobs, next_desc(0), spec, 1'b1, offsets, strings, info);
+  if (info.selected != picked)
+    tb_error($sformatf("bandwidth like_three_int64: the model selects %0d rows, %0d start with k",
+                       info.selected, picked));
+
+  for (int c = 0; c < 3; c++) data_regions.push_back('{info.values_addr[c], 8 * rows});
+  data_regions.push_back('{info.values_addr[3], 4 * (rows + 1)});
+  data_regions.push_back('{info.out_values_addr[3], 4 * rows});
+  bw_regions = data_regions;
+  u_mem.bw_start();
+  expect_job(0, info.text, job);
+  u_host.write_tail(0);
+  wait_drain(2_000_000);
+  void'(check_jobs("bandwidth like_three_int64"));
+  pct = u_mem.bw_percent();
+  $display("BANDWIDTH like_three_int64 %0.1f", pct);
+  $display("bandwidth like_three_int64: %0d beats, first data AR at %0d, last data R at %0d, %0d of %0d rows selected, target %0.1f",
+           u_mem.bw_beats, u_mem.bw_first_ar, u_mem.bw_last_r, info.selected, rows, BW_TARGET);
+  if (pct < BW_TARGET)
+    tb_error($sformatf("bandwidth like_three_int64 %0.1f percent, below the target of %0.1f", pct,
+                       BW_TARGET));
 endtask
 
 // ==========================================================================
@@ -760,7 +838,7 @@ function automatic bit like_test_known(input string name);
   case (name)
     "like_beat", "like_patterns", "like_long", "like_ilike", "like_tree", "like_random",
     "like_abort", "like_rderr", "like_reset", "like_rate_8", "like_rate_100",
-    "like_offsets_down":
+    "like_offsets_down", "like_rate_8_null25", "bw_like_three_int64", "like_lag_one_beat":
     return 1'b1;
     default: return 1'b0;
   endcase
@@ -780,6 +858,9 @@ task automatic test_like_named(input string name);
     "like_rate_8":   test_like_rate("8", 8);
     "like_rate_100": test_like_rate("100", 100);
     "like_offsets_down": test_like_offsets_down();
+    "like_rate_8_null25": test_like_rate("8_null25", 8, 25);
+    "bw_like_three_int64": test_bw_like_three_int64();
+    "like_lag_one_beat": test_like_lag_one_beat();
     default:         tb_error({"unknown test ", name});
   endcase
 endtask

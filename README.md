@@ -127,6 +127,7 @@ selectivity, against the requirement of 90 percent of the read port.
 | Four INT16 columns | 90 % | 98.8 % | top bw_four_int16 |
 | Eight INT8 columns (projected) | 90 % | 98.7 % | top bw_eight_int8 |
 | One INT8 column alone, bounded by eight rows a cycle (25 %) | 22.5 % (90 % of the bound) | 27.1 % | top bw_one_int8 |
+| Three projected INT64 columns beside constant 4-byte strings under LIKE | 90 % | 99.4 % | top bw_like_three_int64 |
 | omq_rd alone, eight INT32 columns, out-of-order and interleaved returns | 90 % | 94.3 % | rd bw_int32x8 |
 | omq_rd alone, eight nullable INT32 columns | 90 % | 92.4 % | rd bw_null_x8 |
 | omq_rd alone, three INT64 columns beside constant 4-byte strings | 90 % | 98.4 % | rd bw_like_int64x3 |
@@ -153,6 +154,7 @@ selectivity, against the requirement of 90 percent of the read port.
 | Spilled group-by, 65,536 distinct INT64 keys (eight times the table's groups) | none stated | 7.314 cycles a row, SCATTER 0.901 beats a cycle | top groupby_spill_rate |
 | LIKE scan of one string column, constant 8-byte strings, 200-cycle memory with stalls (fraction of 16 string bytes a cycle) | 0.90 | 0.994 | top like_rate_8 |
 | The same with constant 100-byte strings | 0.90 | 0.997 | top like_rate_100 |
+| The same with constant 8-byte strings and 25 % null rows | 0.90 | 0.916 | top like_rate_8_null25 |
 | Quiescent dynamic power after a Q-channel accept, against the busy filter job | 3 % | not measured (known issue) | make pnr step quiescent_ratio, not built |
 
 Probe rows a cycle are counted over the key-stream transfers into omq_join
