@@ -35,10 +35,6 @@ target, with its reason.
        which covers a 200-cycle memory with little margin. The top-level
        figure for random keys is below the omq_rd figure for a reason not
        yet found.
-   * - Expected-value mutation of the sort tests
-     - The bench's +MUTATE option, which corrupts one expected row id or
-       status, was run on 16 of the top sort tests. It was not run on
-       sort_reset, on the row ids of sort_small or on the rate tests.
    * - Group-by rate with many groups
      - The target is one row a cycle while the groups are resident. top
        groupby_rate_1k measures 0.973 rows a cycle with 1,000 groups and top

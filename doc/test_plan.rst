@@ -303,6 +303,46 @@ inside the reset, or leaves it low through the release where a test checks
 that the block stays stopped. The bench checks this rule on its own
 stimulus at every reset.
 
+The +MUTATE option of the top-level bench makes one expected value of the
+SORT jobs wrong before the comparison, so that a run shows that the checks
+catch it. By default it swaps row ids 0 and 1 of the first job with two ids
+compared, or changes the STATUS of the first SORT record when no job has
+two. +MUTATE=n picks the SORT job at place n (from 0) among those whose
+record is compared in the test, and changes its ids 0 and 1, its one id, or
+its STATUS when it writes no id. The runs below used the seeds of the test
+list, and each test also passed without the option. The rate tests ran
+with +BOUND=0 (no rate bound), so that only the comparison could fail them.
+
+=============== ======================================================= ======
+Test            Mutation                                                Result
+=============== ======================================================= ======
+sort_small      +MUTATE, and +MUTATE=0 to 7: the STATUS of both         Fails
+                zero-row jobs, the id of both one-row jobs, and ids 0
+                and 1 of the jobs of 2, 2,047, 2,048 and 2,049 rows
+sort_reset      Ids 0 and 1 of the first job after the first reset      Fails
+sort_rate_runs  Ids 0 and 1 of the one job                              Fails
+sort_rate_merge Ids 0 and 1 of the one job                              Fails
+sort_rate_equal Ids 0 and 1 of the one job                              Fails
+sort_64k        Ids 0 and 1 of the 65,536-row job                       Fails
+sort_equal      Ids 0 and 1 of the first job                            Fails
+sort_nulls      Ids 0 and 1 of the first job                            Fails
+sort_order      Ids 0 and 1 of the first job                            Fails
+sort_doubles    Ids 0 and 1 of the first job                            Fails
+sort_keys       Ids 0 and 1 of the first job                            Fails
+sort_predicate  Ids 0 and 1 of the first job                            Fails
+sort_runs_16    Ids 0 and 1 of the one job                              Fails
+sort_runs_17    Ids 0 and 1 of the one job                              Fails
+sort_topn       Ids 0 and 1 of the second job (top 6,000)               Fails
+sort_capacity   Ids 0 and 1 of the second job                           Fails
+sort_abort      Ids 0 and 1 of the job after the first abort            Fails
+sort_rderr      +MUTATE: the STATUS of the first faulty job. +MUTATE=1: Fails
+                ids 0 and 1 of the clean job after it
+sort_wrerr      The same as sort_rderr                                  Fails
+sort_malformed  +MUTATE, +MUTATE=20 and 21: the STATUS of the first     Fails
+                and of two later malformed jobs. +MUTATE=22 and 23:
+                ids 0 and 1 of each job without a scratch area
+=============== ======================================================= ======
+
 The power-control tests are listed below. They need the accepting Q-channel
 and the clock gates of omq_pwr (Microarchitecture, section 7). Each is checked against the
 model for its job results. Requests are answered within 1,000 cycles, and a
