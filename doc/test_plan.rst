@@ -301,7 +301,9 @@ resets the Q-channel controller and the memory model, and the controller
 drives QREQn low from the first cycle of the reset. It then raises QREQn
 inside the reset, or leaves it low through the release where a test checks
 that the block stays stopped. The bench checks this rule on its own
-stimulus at every reset.
+stimulus at every reset. The check fired at each of the six resets of top
+reset on a copy of the bench that keeps the earlier stimulus of that test,
+QREQn high through the reset or lowered one to five cycles into it.
 
 The +MUTATE option of the top-level bench makes one expected value of the
 SORT jobs wrong before the comparison, so that a run shows that the checks
