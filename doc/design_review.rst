@@ -392,8 +392,8 @@ built.
        P1 and P2, and the expected loss for short strings and nulls is
        listed (Microarchitecture, section 5.3.6).
      - like rate_8, like rate_100 (omq_like alone), rd str_rate_8,
-       str_rate_100 and str_rate_geo, top like_rate_8 and like_rate_100.
-       Top-level like_rate_8_null25: not built yet.
+       str_rate_100 and str_rate_geo, top like_rate_8, like_rate_100 and
+       like_rate_8_null25 (25 percent null rows).
    * - 36
      - A flat read-ahead of 32 tags starves the other columns: LIKE on
        8-byte strings with three int64 columns reaches about 79 percent of
@@ -401,7 +401,7 @@ built.
      - medium
      - The string-bytes context ranks in the pool by the row of its next
        unrequested byte (Microarchitecture, section 5.3.6).
-     - Top-level bw_like_three_int64: not built yet.
+     - top bw_like_three_int64.
    * - 37
      - Pattern class 3 is undefined.
      - medium
@@ -414,8 +414,9 @@ built.
      - medium
      - The queue is counted as flops with a head register refilled after
        each pop (Microarchitecture, sections 5.3.5 and 5.3.7).
-     - top like_lag (one-beat batches behind late verdicts, buffer full).
-       like_lag_one_beat: not built yet.
+     - top like_lag (one-beat batches behind late verdicts, buffer full) and
+       like_lag_one_beat (a verdict one beat behind its batch, counted at
+       the ports of omq_flt).
    * - 39
      - Figures and gaps: T has 969 entries, not 1,105; the area table omits
        the omq_rd and omq_flt changes and the length of the raw store; the
