@@ -354,7 +354,8 @@ rw_errors        Read SLVERR and DECERR and write SLVERR in mid-burst, then
 capacity_sweep   CAPACITY overflow at 0 to 70, 127 to 129, 255 to 257 and
                  1023 records with every width and a bitmap projected, then
                  a clean job and an exact fit
-reset            Reset in mid-job with QREQn high and with it low, then a job
+reset            Reset in mid-job, then a job. QREQn is low at the release
+                 on odd passes and raised inside the reset on even ones
 qchannel         Requests while idle (accepted), during register traffic
                  (either answer), during a job and with writes in flight
                  (denied)
@@ -456,6 +457,57 @@ like_rings       Random FILTER jobs with LIKE and ILIKE leaves on the four
                  rings with stalls and out-of-order returns, compared with
                  the model byte for byte
 ================ ==========================================================
+
+Every test that pulses rst_n follows the rule of the Interface
+Specification, section 9.1. The block alone is reset only while the
+Q-channel is stopped or exiting. A reset in run, request or denied also
+resets the Q-channel controller and the memory model, and the controller
+drives QREQn low from the first cycle of the reset. It then raises QREQn
+inside the reset, or leaves it low through the release where a test checks
+that the block stays stopped. The bench checks this rule on its own
+stimulus at every reset. The check fired at each of the six resets of top
+reset on a copy of the bench that keeps the earlier stimulus of that test,
+QREQn high through the reset or lowered one to five cycles into it.
+
+The +MUTATE option of the top-level bench makes one expected value of the
+SORT jobs wrong before the comparison, so that a run shows that the checks
+catch it. By default it swaps row ids 0 and 1 of the first job with two ids
+compared, or changes the STATUS of the first SORT record when no job has
+two. +MUTATE=n picks the SORT job at place n (from 0) among those whose
+record is compared in the test, and changes its ids 0 and 1, its one id, or
+its STATUS when it writes no id. The runs below used the seeds of the test
+list, and each test also passed without the option. The rate tests ran
+with +BOUND=0 (no rate bound), so that only the comparison could fail them.
+
+=============== ======================================================= ======
+Test            Mutation                                                Result
+=============== ======================================================= ======
+sort_small      +MUTATE, and +MUTATE=0 to 7: the STATUS of both         Fails
+                zero-row jobs, the id of both one-row jobs, and ids 0
+                and 1 of the jobs of 2, 2,047, 2,048 and 2,049 rows
+sort_reset      Ids 0 and 1 of the first job after the first reset      Fails
+sort_rate_runs  Ids 0 and 1 of the one job                              Fails
+sort_rate_merge Ids 0 and 1 of the one job                              Fails
+sort_rate_equal Ids 0 and 1 of the one job                              Fails
+sort_64k        Ids 0 and 1 of the 65,536-row job                       Fails
+sort_equal      Ids 0 and 1 of the first job                            Fails
+sort_nulls      Ids 0 and 1 of the first job                            Fails
+sort_order      Ids 0 and 1 of the first job                            Fails
+sort_doubles    Ids 0 and 1 of the first job                            Fails
+sort_keys       Ids 0 and 1 of the first job                            Fails
+sort_predicate  Ids 0 and 1 of the first job                            Fails
+sort_runs_16    Ids 0 and 1 of the one job                              Fails
+sort_runs_17    Ids 0 and 1 of the one job                              Fails
+sort_topn       Ids 0 and 1 of the second job (top 6,000)               Fails
+sort_capacity   Ids 0 and 1 of the second job                           Fails
+sort_abort      Ids 0 and 1 of the job after the first abort            Fails
+sort_rderr      +MUTATE: the STATUS of the first faulty job. +MUTATE=1: Fails
+                ids 0 and 1 of the clean job after it
+sort_wrerr      The same as sort_rderr                                  Fails
+sort_malformed  +MUTATE, +MUTATE=20 and 21: the STATUS of the first     Fails
+                and of two later malformed jobs. +MUTATE=22 and 23:
+                ids 0 and 1 of each job without a scratch area
+=============== ======================================================= ======
 
 The power-control tests are listed below. They need the accepting Q-channel
 and the clock gates of omq_pwr (Microarchitecture, section 7). Each is checked against the
@@ -800,6 +852,24 @@ like_rate_100     100-byte (8,192 rows) strings, no nulls, 200-cycle memory
                   cycles from its first transfer to its last. The test fails
                   below 0.90 (Microarchitecture, section 5.3.6) and when the
                   byte count differs from the column's bytes.
+like_rate_8\_     The same with 25 percent null rows. The byte count is that
+null25            of the rows that are not null, and the null end slots must
+                  equal the null rows
+bw_like\_         Three projected INT64 columns beside constant 4-byte
+three_int64       strings (65,536 rows, 200-cycle memory), whose first byte
+                  is k in a quarter of the rows, under LIKE 'k%'. The read
+                  port figure counts the values, the offsets and the string
+                  bytes, and the test fails below 90 percent
+like_lag\_        48 FILTER jobs of one LIKE column after zero to seven INT64
+one_beat          columns, with strings of about two bytes for each beat of
+                  a batch, so that the verdict of a batch reaches omq_flt
+                  around its last beat. A bench counter at the ports of
+                  omq_flt pairs each verdict with its batch, and the test
+                  fails when no verdict arrives in the cycle after the last
+                  beat of its batch together with the first beat of the
+                  next batch. On its seed 69 of 6,231 verdicts arrived so,
+                  656 with or before the last beat and 5,506 two cycles or
+                  more after it
 ================= ============================================================
 
 The cover points of the string stream below are counted from the rd_str
@@ -821,17 +891,7 @@ A null row, and an empty row                             like_patterns,
 4. Planned cases
 ================
 
-The cases below are planned and not yet written.
-
-=========================================== ================================
-Case                                        Unit
-=========================================== ================================
-LIKE rate with 25 percent null rows         omq_like in omq_top, omq_rd
-(like_rate_8_null25) and beside three INT64 string stream
-columns (bw_like_three_int64)
-A LIKE result one beat behind its batch     omq_flt mask queue
-(like_lag_one_beat)
-=========================================== ================================
+Every case planned for this release is written and listed above.
 
 5. Mutants
 ==========
