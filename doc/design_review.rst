@@ -748,3 +748,93 @@ its RTL and gave no finding.
      - low
      - The merge paragraph is restored with its three 32-bit steps.
      - agg nulls, top groupby_nulls.
+
+9. Area changes
+===============
+
+The area changes of omq_agg, omq_join and omq_srt (Microarchitecture,
+sections 8.4.3, 8.3.3 and 8.5.4) were reviewed before their RTL was written
+by a designer who had no part in them. Register-file copies of the group-by
+update contexts, register files for the table entries held by the join build
+contexts, and narrower leaf and node storage in the sort trees were each
+worked through cycle by cycle. The cases were a write and a read of one row
+in one cycle, a row reused while its old read was in flight, requests held
+for their grant, flushes, reset, the first cycle after reset and a closed
+clock gate, and the area and rate budgets were recomputed. The cases below
+were found, and each design was changed or measured as given.
+
+.. list-table:: Area changes
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 62
+     - The three register-file copies of the update contexts (24 x 423 bits
+       each) take 21 fakeregfile_128x64 macros of 275.188 um2, 5,779 um2 in
+       all, with 24 of 128 rows used. The 6,984 flops, their load
+       multiplexers and the three 24:1 selections they replace come to an
+       estimated 6,100 um2 from the DFFHQNx1, AO22x1 and OR2x2 areas. The
+       silicon saving may therefore be close to zero, while the cell count,
+       which counts a macro as one cell, falls steeply.
+     - medium
+     - The change is judged by the chip area of make synth
+       SYNTH_TOP=omq_agg with the macros included, before and after, and
+       the README gives that area beside cells and flops.
+     - make synth SYNTH_TOP=omq_agg. agg rate, agg one_home and top
+       groupby_rate_one, groupby_rate_1k, groupby_rate_8k and
+       groupby_collide show that no cycle changed.
+   * - 63
+     - A build write on port 3 takes field groups from build entry file 1
+       and is granted, and nothing is loaded after it. The registered group
+       mask keeps its value while the file, no longer read, returns X, so
+       the port drives non-zero write data with its valid low. The join
+       gate closes with that data on the port, and in a later GROUPBY job
+       the top-level OR of the clients' request fields merges it into every
+       group and home write on port 3.
+     - high
+     - The group mask is cleared with the write data at the grant and at
+       reset, so every request field of a port is zero while its valid is
+       low. A write that waits for its grant reads its context's file row
+       again in every cycle, because the macro returns no data in a cycle
+       without a read.
+     - omq_join_bld_chk a_idle_zero and a_wdata in join rand_inner,
+       dup_chain, home_crowd and fill_table, and top part_back_to_back,
+       which runs JOIN jobs before GROUPBY jobs.
+   * - 64
+     - In BUILD_B the home always returns on port 0 and lies in file 0, so
+       every home write of the phase must use table port 2, which loses its
+       bank pair to every read on ports 0 and 1. The old arbitration spread
+       home writes over ports 2 and 3, so port 2 can become the bound of
+       BUILD_B and hold the home lock of a crowded home longer.
+     - low
+     - None, because no figure of the README covers BUILD_B alone. The
+       BUILD_B phase lengths are compared before and after the change.
+     - BUILD_B phase lengths printed by the join bench (join probe_rate,
+       probe_rate_miss, fill_table, home_crowd and dup_chain) and top
+       join_spill_rate. Not a directed test.
+   * - 65
+     - The two build entry files of 16 x 256 bits take 8 fakeregfile_128x64
+       macros (2,201.5 um2, 16 of 128 rows used) in place of 8,192 flops
+       (2,388.8 um2 of DFFHQNx1 alone). The saving comes mostly from the
+       flop enables and the per-context write assembly, and a cell count
+       overstates it.
+     - low
+     - The change is judged by the chip area of make synth
+       SYNTH_TOP=omq_join with the macros included, before and after.
+     - make synth SYNTH_TOP=omq_join. Not a directed test.
+   * - 66
+     - A leaf parameter for end and separator bits was planned for the
+       srt_run tree testbench only. The tree tests would then never build
+       the leaf that ships, which holds bits 227:0 and shows bits 255:254 as
+       zero. A leaf that let bit 254 through would make a record look like a
+       separator and would be found only by the srt and top sort tests.
+     - low
+     - omq_srt_leaf has one form, which holds bits 227:0 of a record. The
+       tree testbench makes its separators and end markers beside the leaf,
+       as omq_srt_grp, omq_srt_sub and omq_srt do.
+     - srt_run tree16, tree8, tree_equal, tree_ties and tree_sep with the
+       leaves as built, and srt_run run_several.
