@@ -2320,16 +2320,18 @@ to the output as row ids and srt_more stays low.
 8.5.4 Merge tree
 ----------------
 
-omq_srt_tree merges WAYS sorted leaf streams. Each node holds one record
-register. A node loads when its register is empty or its parent takes it,
-and both its children hold a record. It takes the smaller one, the left
-child on a tie, and pops that child unless the record is an end marker. Two
-end markers give an end marker, which no parent ever pops, unless both are
-separators. The node then takes one separator and pops both children. The
-root holding an end marker ends the merge, and a clear empties every
-register before the next merge. A leaf that has no more records shows an
-end marker, and a leaf of run generation shows a separator at the end of
-each group or run.
+omq_srt_tree merges WAYS sorted leaf streams. Each node holds one tree
+word of 230 bits, which is bits 227:0 of a record below the end and
+separator bits. Bits 253:228 are zero in every record, so the tree ignores
+them on its leaves and gives them as zero at the root. A node loads when
+its register is empty or its parent takes it, and both its children hold a
+record. It takes the smaller one, the left child on a tie, and pops that
+child unless the record is an end marker. Two end markers give an end
+marker, which no parent ever pops, unless both are separators. The node
+then takes one separator and pops both children. The root holding an end
+marker ends the merge, and a clear empties every register before the next
+merge. A leaf that has no more records shows an end marker, and a leaf of
+run generation shows a separator at the end of each group or run.
 
 =================== ===== =================================================
 Signal              Width Description
@@ -2346,8 +2348,20 @@ tree_clear          1     Empty every node
 
 omq_srt_leaf is the FIFO in front of a leaf of run generation, four records
 deep (five in the 8-way tree). Its source sends a record only when it holds
-a credit for a free entry, so the leaf needs no ready. Once the source has
-marked its last record, an empty leaf shows an end marker.
+a credit for a free entry, so the leaf needs no ready. Its entries hold bits
+227:0 of a record, because the leaf takes records only. Separators and end
+markers are made beside it by omq_srt_grp, omq_srt_sub and, for a finished
+merge leaf, omq_srt. An empty leaf keeps showing its last record.
+
+The leaf FIFOs and the tree nodes stay in flops. A leaf FIFO is the head
+stage of a FIFO whose body is the sort buffer, or the body RAM of the merge
+passes, and its depth is set by the credit loop from the read pick to the
+pop rather than by storage. A register file behind the head would add its
+read cycle to that loop and one entry to every leaf. One register file
+shared by the leaves would have to refill several of them in one cycle,
+because the tree pops more than one leaf in a cycle while it fills after a
+stall, and the 16-way leaves take two records a cycle from the two read
+ports.
 
 The 16 leaves of a merge pass are deeper, OMQ_SRT_RD_DEPTH (16) records
 each. Their bodies share one 1R1W RAM of 256 x 256, and the leaf FIFOs of

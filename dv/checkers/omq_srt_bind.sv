@@ -29,6 +29,7 @@ bind omq_srt omq_srt_chk u_omq_srt_chk (
   .rec_valid        (rec_valid),
   .rec_ready        (rec_ready),
   .rec_one          (rec_one),
+  .rec_data         (rec_data),
   .run_out_valid    (run_out_valid),
   .out_run_ready    (out_run_ready),
   .run_out_data     (run_out_data),

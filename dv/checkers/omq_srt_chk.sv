@@ -39,6 +39,7 @@ module omq_srt_chk (
   input logic          rec_valid,
   input logic          rec_ready,
   input logic          rec_one,
+  input logic [ 255:0] rec_data,
   input logic          run_out_valid,
   input logic          out_run_ready,
   input logic [ 255:0] run_out_data,
@@ -289,6 +290,21 @@ module omq_srt_chk (
       ctx_fresh_q[way] |-> !srt_rec_pop_o[way])
     else report("pop_entry", $sformatf("context %0d pop pulse after its entry", way));
   end
+
+  // The leaf FIFOs and merge tree nodes keep bits 227:0 of a record and the
+  // end and separator bits, so a record entering the unit with any of bits
+  // 255:228 set would lose them
+  a_rec_high_zero :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
+    rec_valid && rec_ready && rec_one |-> rec_data[255:228] == '0)
+  else report("rec_high_zero", $sformatf("record %h with bits 255:228 set", rec_data));
+
+  a_merge_high_zero :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
+    rec_merge |-> rd_rec_data_i[255:228] == '0)
+  else
+    report("merge_high_zero", $sformatf(
+           "context %0d record %h with bits 255:228 set", rd_rec_ctx_i, rd_rec_data_i));
 
   // Records come only with a credit, only for a context with an entry, and
   // never after the last record of its run

@@ -36,7 +36,7 @@ module tb_srt_run;
   // ==========================================================================
 
   // Bits 254:228 are zero in stored records. The tree tests put a tag in
-  // bits 253:228, which the compare must ignore.
+  // bits 253:228, which the compare must ignore and the tree drops.
   function automatic rec_t make_rec(input logic [OMQ_SRT_KEY_W-1:0] key, input logic [31:0] row,
                                     input logic [26:0] tag = '0);
     rec_t r;

@@ -8,7 +8,10 @@
 
 // Tree 0 is 16-way and tree 1 is 8-way. Each leaf is an omq_srt_leaf fed by
 // the bench with the credit rule: a record is pushed only while fewer than
-// four are held or in flight.
+// four are held or in flight. As in omq_srt_grp and omq_srt_sub, the leaf
+// holds records only. The bench shows a separator beside it once the
+// records ahead of the separator have been popped, and an end marker once
+// its stream is done and the leaf is empty.
 rec_q_t tr_stream   [2][WAYS];
 rec_q_t tr_got      [2];
 bit     tr_go       [2];
@@ -24,8 +27,10 @@ for (tree_idx = 0; tree_idx < 2; tree_idx++) begin : g_tree
   localparam int TW = (tree_idx == 0) ? WAYS : SUBS;
 
   logic [     TW-1:0] push;
-  logic [     TW-1:0] done;
   rec_t               push_data [TW];
+  wire  [     TW-1:0] fifo_valid;
+  wire  [TW*REC_W-1:0] fifo_data;
+  wire  [     TW-1:0] fifo_pop;
   wire  [     TW-1:0] leaf_valid;
   wire  [TW*REC_W-1:0] leaf_data;
   wire  [     TW-1:0] pop;
@@ -34,10 +39,19 @@ for (tree_idx = 0; tree_idx < 2; tree_idx++) begin : g_tree
   wire  [  REC_W-1:0] out_data;
   int                 used      [TW];
 
+  // Items of each leaf from the first one not yet popped, a separator as 1
+  // and a record as 0, and what the leaf shows for the first of them
+  bit                 view      [TW][$];
+  logic [     TW-1:0] show_sep;
+  logic [     TW-1:0] show_rec;
+  logic [     TW-1:0] show_end;
+
   initial begin
     push      = '0;
-    done      = '0;
     out_ready = 1'b0;
+    show_sep  = '0;
+    show_rec  = '0;
+    show_end  = '0;
     for (int l = 0; l < TW; l++) begin
       push_data[l] = '0;
       used[l]      = 0;
@@ -51,11 +65,15 @@ for (tree_idx = 0; tree_idx < 2; tree_idx++) begin : g_tree
       .leaf_clear_i    (tr_clear[tree_idx]),
       .leaf_push_i     (push[l]),
       .leaf_push_data_i(push_data[l]),
-      .leaf_done_i     (done[l]),
-      .leaf_pop_i      (pop[l]),
-      .leaf_valid_o    (leaf_valid[l]),
-      .leaf_data_o     (leaf_data[l*REC_W+:REC_W])
+      .leaf_pop_i      (fifo_pop[l]),
+      .leaf_valid_o    (fifo_valid[l]),
+      .leaf_data_o     (fifo_data[l*REC_W+:REC_W])
     );
+
+    assign fifo_pop[l]   = pop[l] && show_rec[l];
+    assign leaf_valid[l] = show_sep[l] || show_end[l] || (show_rec[l] && fifo_valid[l]);
+    assign leaf_data[l*REC_W+:REC_W] = show_sep[l] ? SEP_MARKER :
+                                       show_end[l] ? END_MARKER : fifo_data[l*REC_W+:REC_W];
   end
 
   omq_srt_tree #(
@@ -72,15 +90,22 @@ for (tree_idx = 0; tree_idx < 2; tree_idx++) begin : g_tree
     .tree_out_data_o  (out_data)
   );
 
-  // Credits, pops and output
+  // Credits, pops and output. A pop takes the first item of the leaf, and
+  // only a record pop frees a credit.
   always @(posedge clk) begin
     for (int l = 0; l < TW; l++) begin
       if (tr_clear[tree_idx]) begin
         used[l] = 0;
+        view[l].delete();
       end else begin
         if (push[l]) used[l]++;
         if (pop[l]) begin
-          used[l]--;
+          if (view[l].size() == 0) begin
+            fail($sformatf("tree %0d leaf %0d popped with nothing to pop", tree_idx, l));
+          end else begin
+            if (!view[l][0]) used[l]--;
+            void'(view[l].pop_front());
+          end
           if (used[l] < 0) fail($sformatf("tree %0d leaf %0d popped while empty", tree_idx, l));
         end
       end
@@ -93,18 +118,29 @@ for (tree_idx = 0; tree_idx < 2; tree_idx++) begin : g_tree
     end
   end
 
+  // Separators ahead of the next record join the leaf's items at once, and
+  // a record when it is pushed. The end marker stays until the clear.
   always @(negedge clk) begin
     for (int l = 0; l < TW; l++) begin
       push[l] = 1'b0;
-      done[l] = 1'b0;
-      if (tr_go[tree_idx] && !tr_clear[tree_idx]) begin
+      if (tr_clear[tree_idx]) begin
+        show_end[l] = 1'b0;
+      end else if (tr_go[tree_idx]) begin
+        while (tr_stream[tree_idx][l].size() != 0 &&
+               tr_stream[tree_idx][l][0][OMQ_SRT_END_BIT]) begin
+          void'(tr_stream[tree_idx][l].pop_front());
+          view[l].push_back(1'b1);
+        end
         if (tr_stream[tree_idx][l].size() != 0 && used[l] < CREDITS &&
             chance(tr_push_pct[tree_idx])) begin
           push[l]      = 1'b1;
           push_data[l] = tr_stream[tree_idx][l].pop_front();
+          view[l].push_back(1'b0);
         end
-        done[l] = (tr_stream[tree_idx][l].size() == 0);
+        if (tr_stream[tree_idx][l].size() == 0 && view[l].size() == 0) show_end[l] = 1'b1;
       end
+      show_sep[l] = (view[l].size() != 0) && view[l][0];
+      show_rec[l] = (view[l].size() != 0) && !view[l][0];
     end
     out_ready = chance(tr_ready_pct[tree_idx]);
   end
@@ -116,6 +152,8 @@ end
 
 // One merge on tree t: random sorted streams, some empty, checked against a
 // stable sort of all records by compare key, ties going to the lower leaf.
+// Each record carries a tag in bits 253:228, which the compare ignores and
+// the tree does not carry, so every record must leave with those bits zero.
 // With groups above zero every leaf sends that many groups, each closed by
 // a separator, and the root must give each group merged on its own followed
 // by exactly one separator.
@@ -153,6 +191,7 @@ task automatic tree_merge(input int t, input int key_mode, input int max_len,
         tr_stream[t][l].push_back(q[i]);
         order.push_back(ord);
         all_recs[ord] = q[i];
+        all_recs[ord][253:228] = '0;
         total++;
       end
       if (groups != 0) tr_stream[t][l].push_back(SEP_MARKER);

@@ -478,7 +478,6 @@ module omq_srt_grp (
         .leaf_clear_i    (grp_init_i || mrg_clear_i),
         .leaf_push_i     (leaf_push[l]),
         .leaf_push_data_i(push_port[1] ? buf_rsa_data_i[2*REC_W-1:REC_W] : leaf_push_data),
-        .leaf_done_i     (1'b0),
         .leaf_pop_i      (pop_rec || mrg_pop_i[l]),
         .leaf_valid_o    (fifo_valid),
         .leaf_data_o     (fifo_data)

@@ -8,7 +8,6 @@ module omq_srt_leaf (
   leaf_clear_i,
   leaf_push_i,
   leaf_push_data_i,
-  leaf_done_i,
   leaf_pop_i,
   leaf_valid_o,
   leaf_data_o
@@ -22,14 +21,18 @@ module omq_srt_leaf (
   input wire rst_n;
   input wire leaf_clear_i;
   input wire leaf_push_i;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // A leaf holds bits 227:0 of a record. The rest are zero in every record,
+  // and separators and end markers are made beside the leaf.
   input wire [OMQ_SRT_REC_W-1:0] leaf_push_data_i;
-  input wire leaf_done_i;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire leaf_pop_i;
   output wire leaf_valid_o;
   output wire [OMQ_SRT_REC_W-1:0] leaf_data_o;
 
   // The head record sits in a register of its own and the other DEPTH - 1
   // entries in a small array behind it
+  localparam integer KEEP_W = OMQ_SRT_KEY_HI + 1;
   localparam integer ARRAY_DEPTH = DEPTH - 1;
   localparam integer PTR_W = (ARRAY_DEPTH > 1) ? $clog2(ARRAY_DEPTH) : 1;
   localparam integer USED_W = $clog2(DEPTH);
@@ -37,21 +40,19 @@ module omq_srt_leaf (
   localparam [PTR_W-1:0] PTR_LAST = LAST_ENTRY[PTR_W-1:0];
   localparam [PTR_W-1:0] PTR_ONE = 1;
   localparam [USED_W-1:0] USED_ONE = 1;
-  localparam [OMQ_SRT_REC_W-1:0] END_MARKER = {1'b1, {(OMQ_SRT_REC_W - 1) {1'b0}}};
 
-  reg  [OMQ_SRT_REC_W-1:0] leaf_mem_q        [0:ARRAY_DEPTH-1];
-  reg  [        PTR_W-1:0] leaf_wr_ptr_q;
-  reg  [        PTR_W-1:0] leaf_rd_ptr_q;
-  reg  [       USED_W-1:0] leaf_used_q;
-  reg                      leaf_head_valid_q;
-  reg  [OMQ_SRT_REC_W-1:0] leaf_head_q;
-  reg                      leaf_done_q;
+  reg  [KEEP_W-1:0] leaf_mem_q        [0:ARRAY_DEPTH-1];
+  reg  [ PTR_W-1:0] leaf_wr_ptr_q;
+  reg  [ PTR_W-1:0] leaf_rd_ptr_q;
+  reg  [USED_W-1:0] leaf_used_q;
+  reg               leaf_head_valid_q;
+  reg  [KEEP_W-1:0] leaf_head_q;
 
-  wire                     leaf_pop;
-  wire                     leaf_array_empty;
-  wire                     leaf_load_push;
-  wire                     leaf_load_array;
-  wire                     leaf_array_write;
+  wire              leaf_pop;
+  wire              leaf_array_empty;
+  wire              leaf_load_push;
+  wire              leaf_load_array;
+  wire              leaf_array_write;
 
   // Entry routing
   assign leaf_pop         = leaf_pop_i && leaf_head_valid_q;
@@ -67,13 +68,11 @@ module omq_srt_leaf (
       leaf_rd_ptr_q     <= {PTR_W{1'b0}};
       leaf_used_q       <= {USED_W{1'b0}};
       leaf_head_valid_q <= 1'b0;
-      leaf_done_q       <= 1'b0;
     end else if (leaf_clear_i) begin
       leaf_wr_ptr_q     <= {PTR_W{1'b0}};
       leaf_rd_ptr_q     <= {PTR_W{1'b0}};
       leaf_used_q       <= {USED_W{1'b0}};
       leaf_head_valid_q <= 1'b0;
-      leaf_done_q       <= 1'b0;
     end else begin
       if (leaf_array_write) begin
         leaf_wr_ptr_q <= (leaf_wr_ptr_q == PTR_LAST) ? {PTR_W{1'b0}} : leaf_wr_ptr_q + PTR_ONE;
@@ -91,28 +90,24 @@ module omq_srt_leaf (
       end else if (leaf_pop) begin
         leaf_head_valid_q <= 1'b0;
       end
-      if (leaf_done_i) begin
-        leaf_done_q <= 1'b1;
-      end
     end
   end
 
   // Storage
   always @(posedge clk) begin
     if (leaf_array_write) begin
-      leaf_mem_q[leaf_wr_ptr_q] <= leaf_push_data_i;
+      leaf_mem_q[leaf_wr_ptr_q] <= leaf_push_data_i[KEEP_W-1:0];
     end
     if (leaf_load_push) begin
-      leaf_head_q <= leaf_push_data_i;
+      leaf_head_q <= leaf_push_data_i[KEEP_W-1:0];
     end else if (leaf_load_array) begin
       leaf_head_q <= leaf_mem_q[leaf_rd_ptr_q];
     end
   end
 
-  // An empty leaf whose source has finished shows an end marker. An empty
-  // leaf still waiting for records keeps showing its last head, so that the
-  // tree compares above it hold.
-  assign leaf_valid_o = leaf_head_valid_q || leaf_done_q;
-  assign leaf_data_o  = (leaf_head_valid_q || !leaf_done_q) ? leaf_head_q : END_MARKER;
+  // An empty leaf keeps showing its last head, so that the tree compares
+  // above it hold
+  assign leaf_valid_o = leaf_head_valid_q;
+  assign leaf_data_o  = {{(OMQ_SRT_REC_W - KEEP_W) {1'b0}}, leaf_head_q};
 
 endmodule

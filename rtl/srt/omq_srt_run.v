@@ -61,7 +61,6 @@ module omq_srt_run (
   // Row buffers hold the key fields and row id, the rest of a record is zero
   localparam integer ROW_KEEP_W = OMQ_SRT_KEY_HI + 1;
 
-  localparam [REC_W-1:0] END_MARKER = {1'b1, {(REC_W - 1) {1'b0}}};
   localparam [IN_PAGE_W-1:0] IN_PAGE_ONE = 1;
   localparam [IN_PAGE_W-1:0] IN_PAGE_LAST = {IN_PAGE_W{1'b1}};
   localparam [SUB_LEN_W-1:0] SUB_LEN_ONE = 1;
@@ -210,7 +209,10 @@ module omq_srt_run (
   wire [           BANK_W-1:0] b_bank;
   wire                         b_tree_valid;
   wire                         b_tree_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The 8-way root gives bits 254:228 as zero
   wire [            REC_W-1:0] b_tree_data;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Output and report
   reg  [        RUN_LEN_W-1:0] o_len_q;
@@ -219,8 +221,8 @@ module omq_srt_run (
   reg                          o_empty_sent_q;
   wire                         so_in_valid;
   wire                         so_in_ready;
-  wire [            REC_W+1:0] so_in_data;
-  wire [            REC_W+1:0] so_out_data;
+  wire [       ROW_KEEP_W+2:0] so_in_data;
+  wire [       ROW_KEEP_W+2:0] so_out_data;
   wire                         o_nothing_left;
   wire                         o_empty_end;
   wire                         o_take;
@@ -596,14 +598,15 @@ module omq_srt_run (
   assign so_in_data = {
     o_final,
     b_ids_q || o_empty_end,
-    (o_empty_end || b_tree_data[END_BIT]) ? END_MARKER : b_tree_data
+    o_empty_end || b_tree_data[END_BIT],
+    (o_empty_end || b_tree_data[END_BIT]) ? {ROW_KEEP_W{1'b0}} : b_tree_data[ROW_KEEP_W-1:0]
   };
   assign o_take = run_active_q && b_tree_valid && so_in_ready && !b_tree_data[END_BIT];
   assign o_len_wide = {{(RECS_W - RUN_LEN_W) {1'b0}}, o_len_q};
   assign o_kept = (o_len_wide > cfg_keep_i) ? cfg_keep_i : o_len_wide;
 
   omq_skid #(
-    .WIDTH(REC_W + 2)
+    .WIDTH(ROW_KEEP_W + 3)
   ) u_out_skid (
     .clk        (clk),
     .rst_n      (rst_n),
@@ -616,9 +619,11 @@ module omq_srt_run (
     .out_data_o (so_out_data)
   );
 
-  assign run_out_last_o = so_out_data[REC_W+1];
-  assign run_out_ids_o  = so_out_data[REC_W];
-  assign run_out_data_o = so_out_data[REC_W-1:0];
+  assign run_out_last_o = so_out_data[ROW_KEEP_W+2];
+  assign run_out_ids_o = so_out_data[ROW_KEEP_W+1];
+  assign run_out_data_o = {
+    so_out_data[ROW_KEEP_W], {(REC_W - ROW_KEEP_W - 1) {1'b0}}, so_out_data[ROW_KEEP_W-1:0]
+  };
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

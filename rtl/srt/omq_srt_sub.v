@@ -232,7 +232,6 @@ module omq_srt_sub (
         .leaf_clear_i    (sub_init_i),
         .leaf_push_i     (buf_rsb_valid_i && (buf_rsb_tag_i == LEAF_ID[SUB_W-1:0])),
         .leaf_push_data_i(buf_rsb_data_i),
-        .leaf_done_i     (1'b0),
         .leaf_pop_i      (pop_rec),
         .leaf_valid_o    (fifo_valid),
         .leaf_data_o     (fifo_data)

@@ -33,26 +33,41 @@ module omq_srt_tree (
   localparam integer NODES = 2 * WAYS;
   localparam integer CMP_W = OMQ_SRT_KEY_HI + 2;
 
-  // A separator is an end marker with the bit below the end bit set
-  localparam integer SEP_BIT = OMQ_SRT_END_BIT - 1;
+  // Tree word: end and separator bits above bits 227:0 of the record. A
+  // separator is an end marker with the separator bit set.
+  localparam integer KEEP_W = OMQ_SRT_KEY_HI + 1;
+  localparam integer WORD_W = KEEP_W + 2;
+  localparam integer END_BIT = WORD_W - 1;
+  localparam integer SEP_BIT = WORD_W - 2;
 
-  reg  [         WAYS-1:1] node_valid_q;
-  reg  [OMQ_SRT_REC_W-1:0] node_data_q   [ 1:WAYS-1];
+  reg  [  WAYS-1:1] node_valid_q;
+  reg  [WORD_W-1:0] node_data_q   [ 1:WAYS-1];
 
-  wire [        NODES-1:2] node_valid;
-  wire [OMQ_SRT_REC_W-1:0] node_data     [2:NODES-1];
-  wire [        NODES-1:2] node_end;
-  wire [        NODES-1:2] node_sep;
-  wire [        NODES-1:1] node_taken;
-  wire [         WAYS-1:1] node_load;
-  wire [         WAYS-1:1] node_right;
-  wire [         WAYS-1:1] node_both_sep;
+  wire [ NODES-1:2] node_valid;
+  wire [WORD_W-1:0] node_data     [2:NODES-1];
+  wire [ NODES-1:2] node_end;
+  wire [ NODES-1:2] node_sep;
+  wire [ NODES-1:1] node_taken;
+  wire [  WAYS-1:1] node_load;
+  wire [  WAYS-1:1] node_right;
+  wire [  WAYS-1:1] node_both_sep;
 
   // Compare key: end marker bit above the key fields and row id
   function automatic [CMP_W-1:0] tree_key;
-    input [OMQ_SRT_REC_W-1:0] record;
+    input [WORD_W-1:0] word;
     begin
-      tree_key = {record[OMQ_SRT_END_BIT], record[OMQ_SRT_KEY_HI:0]};
+      tree_key = {word[END_BIT], word[KEEP_W-1:0]};
+    end
+  endfunction
+
+  // Tree word of a record. Bits 253:228 are zero in every record and are
+  // not carried.
+  function automatic [WORD_W-1:0] tree_word;
+    /* verilator lint_off UNUSEDSIGNAL */
+    input [OMQ_SRT_REC_W-1:0] record;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      tree_word = {record[OMQ_SRT_END_BIT-:2], record[KEEP_W-1:0]};
     end
   endfunction
 
@@ -64,10 +79,10 @@ module omq_srt_tree (
 
   generate
     for (n = WAYS; n < NODES; n = n + 1) begin : g_leaf
-      assign node_valid[n]           = tree_leaf_valid_i[n-WAYS];
-      assign node_data[n]            = tree_leaf_data_i[(n-WAYS)*OMQ_SRT_REC_W+:OMQ_SRT_REC_W];
-      assign node_end[n]             = node_data[n][OMQ_SRT_END_BIT];
-      assign node_sep[n]             = node_end[n] && node_data[n][SEP_BIT];
+      assign node_valid[n] = tree_leaf_valid_i[n-WAYS];
+      assign node_data[n] = tree_word(tree_leaf_data_i[(n-WAYS)*OMQ_SRT_REC_W+:OMQ_SRT_REC_W]);
+      assign node_end[n] = node_data[n][END_BIT];
+      assign node_sep[n] = node_end[n] && node_data[n][SEP_BIT];
       assign tree_leaf_pop_o[n-WAYS] = node_taken[n];
     end
   endgenerate
@@ -83,7 +98,7 @@ module omq_srt_tree (
       if (n > 1) begin : g_inner
         assign node_valid[n] = node_valid_q[n];
         assign node_data[n]  = node_data_q[n];
-        assign node_end[n]   = node_data_q[n][OMQ_SRT_END_BIT];
+        assign node_end[n]   = node_data_q[n][END_BIT];
         assign node_sep[n]   = node_end[n] && node_data_q[n][SEP_BIT];
       end
 
@@ -125,8 +140,10 @@ module omq_srt_tree (
 
   // The root is taken by the consumer, an end marker included, and then
   // reloads another end marker from its children.
-  assign node_taken[1]    = node_valid_q[1] && tree_out_ready_i;
+  assign node_taken[1] = node_valid_q[1] && tree_out_ready_i;
   assign tree_out_valid_o = node_valid_q[1];
-  assign tree_out_data_o  = node_data_q[1];
+  assign tree_out_data_o = {
+    node_data_q[1][WORD_W-1-:2], {(OMQ_SRT_REC_W - WORD_W) {1'b0}}, node_data_q[1][KEEP_W-1:0]
+  };
 
 endmodule
