@@ -159,13 +159,13 @@ target, with its reason.
        longer and agg rate with 8,000 groups fell from 0.986 to 0.973 rows a
        cycle. The
        block is synthesized unit by unit, because one run of the whole block
-       takes over 100 minutes, and its units add up to about 2.16 million
-       cells and 248,000 flops. omq_agg is the largest at 514,000 cells, and
-       omq_srt follows at 434,000 cells, of which run generation takes
-       282,000 cells and 41,000 flops.
+       takes over 100 minutes, and its units add up to about 2.14 million
+       cells and 243,000 flops. omq_agg is the largest at 514,000 cells, and
+       omq_srt follows at 418,000 cells, of which run generation takes
+       264,000 cells and 38,000 flops.
    * - Block area
      - The aim is below 1.4 million cells. The rows of the README unit
-       table add up to about 2.16 million cells and 248,000 flops (make
+       table add up to about 2.14 million cells and 243,000 flops (make
        synth, unit by unit), which sets the leakage of an idle instance.
        omq_agg is the largest unit at 514,000 cells and 42,600 flops in the
        first run of its 24-context update engine, against 340,000 cells
@@ -178,9 +178,16 @@ target, with its reason.
        from 180,000 to 139,000 cells and omq_wr from 192,000 to 174,000.
        omq_rd (286,000 cells) is not reduced, because its staging registers
        are read two beats a column a cycle and a shallower bitmap stage lost
-       the bw_null_x8 target (README, Synthesis). In omq_srt the leaf FIFOs of both merge trees,
-       the tree nodes and the two arrays of omq_srt_bnet stay in flops,
-       because every leaf head, node and slot is read in every cycle.
+       the bw_null_x8 target (README, Synthesis). omq_srt went from
+       438,000 to 418,000 cells and from 59,900 to 56,100 flops, because
+       the leaf FIFOs of both merge trees hold bits 227:0 of a record and
+       the tree nodes 230 bits. The leaf FIFOs, the tree nodes and the two
+       arrays of omq_srt_bnet stay in flops. A leaf FIFO is the head stage
+       in front of the sort buffer and its depth is set by its credit
+       loop, so a register file behind it would add a read cycle and an
+       entry to every leaf, and one register file shared by the leaves
+       would have to refill several of them in one cycle (README,
+       Synthesis).
    * - CI time
      - CI aims at ten minutes. The last clean-clone run of .ci/run on eight
        cores took 1,596 s, with lint, elab, test and mutants side by side

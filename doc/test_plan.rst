@@ -92,8 +92,11 @@ srt_bnet  omq_srt_cfg, omq_srt_rec and omq_srt_bnet: record encoding of
           null bits, zero rows, mixed light and heavy batches, blocks of
           random, short and tied records, back-pressure and the rate
 srt_run   omq_srt_tree and run generation driven by sorted blocks: 16-way
-          and 8-way trees with ties and separators, bank arbitration, reset
-          in mid-traffic with reads on every buffer port in the first cycle
+          and 8-way trees with ties and separators, whose leaves take
+          records only and show separators and end markers beside them as
+          in run generation, a tag in bits 253:228 of each tree record that
+          must leave the tree as zero, bank arbitration, reset in
+          mid-traffic with reads on every buffer port in the first cycle
           after the release, one to several runs, all-equal keys, top-N
           cut, flush, a full page pool and the rate
 srt       omq_srt with a model of the omq_rd record stream: one run, 16
@@ -159,6 +162,24 @@ flush acknowledgement wait                    records of 10 of the first
 without the acknowledgements                  11 aborted jobs, after
 of omq_rd and the other                       a_wr_flush_after_acks of
 units                                         omq_cmd_chk
+============================ ================ ===========================
+
+The sort checker (omq_srt_chk) is bound to omq_srt in the srt and top
+benches. Besides the merge order, the leaf pops and the run contexts, it
+requires bits 255:228 to be clear in every record that enters omq_srt, on
+the record stream into omq_srt_bnet and on the merge-pass record port,
+because the leaf FIFOs and tree nodes hold only bits 227:0 and the end and
+separator bits. Both rules were seen to fail on copies of the tree with the
+faults below.
+
+============================ ================ ===========================
+Fault on the copy            Test             Result
+============================ ================ ===========================
+omq_srt_rec sets bit 240 of  srt one_run      rec_high_zero fails at the
+every record                                  first record
+omq_srt_out sets bit 240 of  srt runs_17      merge_high_zero fails in
+every scratch record                          the merge pass, and
+                                              rec_high_zero does not
 ============================ ================ ===========================
 
 Outside CI, make join-sweep runs rand_inner, rand_left, rand_semi and
