@@ -2298,7 +2298,9 @@ in turn, so the blocks of up to three groups may wait while the 16-way tree
 merges one. Every page is freed once its last record has been read.
 
 The 16-way tree reads the buffer through two ports and the 8-way tree
-through one, and a read returns in the next cycle. The 8-way tree picks its
+through one, and a read returns in the next cycle. The word is pushed into
+its leaf FIFO in that cycle, so the banks are built without the hold
+register that omq_ram_1p otherwise keeps behind a macro (HOLD at zero). The 8-way tree picks its
 read a cycle before it goes to the buffer, so its leaf FIFOs hold five
 records instead of four. Each bank serves one request a cycle, in this
 order: the 8-way read, the 16-way read of port 0, the block write, the

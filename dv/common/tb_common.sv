@@ -263,9 +263,9 @@ module tb_common;
   // ==========================================================================
 
   logic ram_start = 1'b0;
-  int   ram_errors       [4];
-  int   ram_reads        [4];
-  logic ram_done         [4];
+  int   ram_errors       [5];
+  int   ram_reads        [5];
+  logic ram_done         [5];
 
   tb_ram_1p_drv #(
     .WIDTH (32),
@@ -289,6 +289,19 @@ module tb_common;
     .errors       (ram_errors[1]),
     .reads_checked(ram_reads[1]),
     .done         (ram_done[1])
+  );
+
+  tb_ram_1p_drv #(
+    .WIDTH (200),
+    .DEPTH (300),
+    .ADDR_W(9),
+    .HOLD  (0)
+  ) u_ram_1p_no_hold (
+    .clk          (clk),
+    .start        (ram_start),
+    .errors       (ram_errors[4]),
+    .reads_checked(ram_reads[4]),
+    .done         (ram_done[4])
   );
 
   tb_ram_1r1w_drv #(
@@ -317,8 +330,8 @@ module tb_common;
 
   task automatic run_rams();
     ram_start = 1'b1;
-    wait (ram_done[0] && ram_done[1] && ram_done[2] && ram_done[3]);
-    for (int idx = 0; idx < 4; idx++) begin
+    wait (ram_done[0] && ram_done[1] && ram_done[2] && ram_done[3] && ram_done[4]);
+    for (int idx = 0; idx < 5; idx++) begin
       $display("ram %0d: %0d reads checked, %0d errors", idx, ram_reads[idx], ram_errors[idx]);
       if (ram_errors[idx] != 0) fail($sformatf("ram %0d read errors", idx));
       if (ram_reads[idx] < 1000) fail($sformatf("ram %0d checked too few reads", idx));

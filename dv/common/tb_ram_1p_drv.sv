@@ -5,7 +5,8 @@
 module tb_ram_1p_drv #(
   parameter int WIDTH  = 32,
   parameter int DEPTH  = 64,
-  parameter int ADDR_W = 6
+  parameter int ADDR_W = 6,
+  parameter int HOLD   = 1
 ) (
   input  logic clk,
   input  logic start,
@@ -27,7 +28,8 @@ module tb_ram_1p_drv #(
   omq_ram_1p #(
     .WIDTH (WIDTH),
     .DEPTH (DEPTH),
-    .ADDR_W(ADDR_W)
+    .ADDR_W(ADDR_W),
+    .HOLD  (HOLD)
   ) u_ram (
     .clk    (clk),
     .en_i   (en),
@@ -43,8 +45,8 @@ module tb_ram_1p_drv #(
     return word;
   endfunction
 
-  // The read word must appear the cycle after the read and hold through
-  // later writes and idle cycles.
+  // The read word must appear the cycle after the read and, unless HOLD is
+  // zero, hold through later writes and idle cycles.
   initial begin
     errors        = 0;
     reads_checked = 0;
@@ -59,6 +61,7 @@ module tb_ram_1p_drv #(
           if (errors < 10)
             $display("ERROR: %m cycle %0d read %h expected %h", cycle, rdata, expected);
         end
+        if (HOLD == 0) expect_known = 1'b0;
       end
       en    = ($urandom_range(3) != 0);
       we    = (cycle < 400) ? 1'b1 : 1'($urandom_range(1));

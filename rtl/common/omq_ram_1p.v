@@ -5,7 +5,8 @@
 module omq_ram_1p #(
   parameter WIDTH  = 32,
   parameter DEPTH  = 64,
-  parameter ADDR_W = 6
+  parameter ADDR_W = 6,
+  parameter HOLD   = 1
 ) (
   input  wire              clk,
   input  wire              en_i,
@@ -53,13 +54,11 @@ module omq_ram_1p #(
       wire    [     ROW_W-1:0] ram_row;
       wire    [     PAD_W-1:0] ram_wdata;
       wire    [ROWS*PAD_W-1:0] ram_row_rdata;
-      reg                      ram_read_q;
       reg     [     ROW_W-1:0] ram_read_row_q;
       /* verilator lint_off UNUSEDSIGNAL */
       // Width padding of the last tile column is never read
       reg     [     PAD_W-1:0] ram_read_word;
       /* verilator lint_on UNUSEDSIGNAL */
-      reg     [     WIDTH-1:0] ram_hold_q;
       integer                  row;
 
       // Address split
@@ -105,15 +104,29 @@ module omq_ram_1p #(
 
       // The macro output is undefined after a write or an idle cycle, so the
       // last read word is held here. The wrapper has no reset, and the read
-      // flag is defined from the first clock with a known en_i.
+      // flag is defined from the first clock with a known en_i. A user that
+      // takes every read word in the cycle after its read sets HOLD to zero
+      // and sees the undefined output in the other cycles.
       always @(posedge clk) begin
-        ram_read_q <= ram_read;
         if (ram_read) begin
           ram_read_row_q <= ram_row;
         end
-        if (ram_read_q) begin
-          ram_hold_q <= ram_read_word[WIDTH-1:0];
+      end
+
+      if (HOLD != 0) begin : g_hold
+        reg             ram_read_q;
+        reg [WIDTH-1:0] ram_hold_q;
+
+        always @(posedge clk) begin
+          ram_read_q <= ram_read;
+          if (ram_read_q) begin
+            ram_hold_q <= ram_read_word[WIDTH-1:0];
+          end
         end
+
+        assign rdata_o = ram_read_q ? ram_read_word[WIDTH-1:0] : ram_hold_q;
+      end else begin : g_no_hold
+        assign rdata_o = ram_read_word[WIDTH-1:0];
       end
 
       // Row select
@@ -125,8 +138,6 @@ module omq_ram_1p #(
           end
         end
       end
-
-      assign rdata_o = ram_read_q ? ram_read_word[WIDTH-1:0] : ram_hold_q;
 
     end
   endgenerate

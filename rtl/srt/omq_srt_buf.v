@@ -150,10 +150,13 @@ module omq_srt_buf (
       assign buf_bank_wdata[b]  = buf_blk_grant_o[b] ? buf_blk_data_i[b*REC_W+:REC_W] :
                                   buf_wra_data_i[b*REC_W+:REC_W];
 
+      // Every read word is taken in the cycle after its read, so the banks
+      // keep no hold register
       omq_ram_1p #(
         .WIDTH (REC_W),
         .DEPTH (OMQ_SRT_BANK_ROWS),
-        .ADDR_W(ADDR_W)
+        .ADDR_W(ADDR_W),
+        .HOLD  (0)
       ) u_bank (
         .clk    (clk),
         .en_i   (buf_bank_en[b]),
