@@ -159,13 +159,13 @@ target, with its reason.
        longer and agg rate with 8,000 groups fell from 0.986 to 0.973 rows a
        cycle. The
        block is synthesized unit by unit, because one run of the whole block
-       takes over 100 minutes, and its units add up to about 2.14 million
-       cells and 243,000 flops. omq_agg is the largest at 514,000 cells, and
-       omq_srt follows at 418,000 cells, of which run generation takes
-       264,000 cells and 38,000 flops.
+       takes over 100 minutes, and its units add up to about 2.13 million
+       cells and 242,000 flops. omq_agg is the largest at 514,000 cells, and
+       omq_srt follows at 410,000 cells, of which run generation takes
+       256,000 cells and 36,000 flops.
    * - Block area
      - The aim is below 1.4 million cells. The rows of the README unit
-       table add up to about 2.14 million cells and 243,000 flops (make
+       table add up to about 2.13 million cells and 242,000 flops (make
        synth, unit by unit), which sets the leakage of an idle instance.
        omq_agg is the largest unit at 514,000 cells and 42,600 flops in the
        first run of its 24-context update engine, against 340,000 cells
@@ -179,9 +179,10 @@ target, with its reason.
        omq_rd (286,000 cells) is not reduced, because its staging registers
        are read two beats a column a cycle and a shallower bitmap stage lost
        the bw_null_x8 target (README, Synthesis). omq_srt went from
-       438,000 to 418,000 cells and from 59,900 to 56,100 flops, because
-       the leaf FIFOs of both merge trees hold bits 227:0 of a record and
-       the tree nodes 230 bits. The leaf FIFOs, the tree nodes and the two
+       438,000 to 410,000 cells and from 59,900 to 54,300 flops, because
+       the leaf FIFOs of both merge trees hold bits 227:0 of a record, the
+       tree nodes 230 bits, and the sort buffer banks keep no hold
+       register. The leaf FIFOs, the tree nodes and the two
        arrays of omq_srt_bnet stay in flops. A leaf FIFO is the head stage
        in front of the sort buffer and its depth is set by its credit
        loop, so a register file behind it would add a read cycle and an

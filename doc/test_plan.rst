@@ -41,7 +41,10 @@ Bench     Content
 ========= =============================================================
 checkers  Each protocol checker against a violating and a legal sequence
 common    Leaf modules (FIFO, skid, RAM wrappers, arbiters, Q-channel
-          decision, wait count and deny-only build)
+          decision, wait count and deny-only build). The single-port
+          wrapper is run in its flop build, its macro build and its macro
+          build without the hold register, whose read word is checked only
+          in the cycle after each read
 pwr       omq_pwr unit bench: every enable compared in every cycle with
           the bench's own model of the windows, the participation table,
           busy and the hold cycle, and of the Q-channel, through a job of

@@ -195,7 +195,7 @@ and no layout exists yet.
 | omq_tbl | 96,190 | 9,000 | 68 | -56 ps (tbl_alloc_valid budget; +428 ps inside) |
 | omq_join | 227,715 | 29,262 | 0 | -430 ps (the take into omq_tbl) |
 | omq_agg | 513,999 | 42,561 | 0 | -399 ps (the take into omq_tbl) |
-| omq_srt | 418,052 | 56,120 | 24 | +622 ps |
+| omq_srt | 410,275 | 54,288 | 24 | +627 ps |
 | omq_wr | 173,542 | 23,121 | 12 | +528 ps |
 | omq_part | 40,030 | 7,266 | 2 | +1,407 ps |
 | omq_like | 49,867 | 6,751 | 0 | +1,381 ps |
@@ -232,27 +232,32 @@ flops of its registers in the netlist. The shared 16-way tree (u_tree,
 | u_bnet | Fill and sort arrays of 16 x 228 bits each and eight comparators | 55,251 | 7,339 |
 | u_rec | Key banks (4,096 flops) and the record FIFO (1,168 flops) | 49,139 | 5,423 |
 
-The merge trees were then narrowed. The leaf FIFOs of both trees take
-records only, and the separators and end markers are made beside them, so
-each entry holds bits 227:0 of a record. Each tree node holds a tree word of
-230 bits, the end and separator bits above bits 227:0, and the output
-register slice of run generation holds the same bits. Bits 253:228 are zero
-in every record (Microarchitecture, section 8.5.1). No stage, credit or
-handshake moves by a cycle. The table below gives `make synth
-SYNTH_TOP=omq_srt` on the sources before and after this change. On the same
-seeds, srt rate_run measures 0.993 and 0.990 and srt_run run_rate_full
-0.995 and 0.984 (make test), as before, and top sort_rate_runs,
-sort_rate_merge and sort_rate_equal 0.985, 0.919 and 0.986.
+Two changes followed. The leaf FIFOs of both merge trees take records
+only, and the separators and end markers are made beside them, so each
+entry holds bits 227:0 of a record. Each tree node holds a tree word of 230
+bits, the end and separator bits above bits 227:0, and the output register
+slice of run generation holds the same bits. Bits 253:228 are zero in every
+record (Microarchitecture, section 8.5.1). The eight banks of the sort
+buffer then lost the register that omq_ram_1p keeps to hold its last read
+word, because every read word is taken in the cycle after its read. No
+stage, credit or handshake moves by a cycle. The table below gives `make
+synth SYNTH_TOP=omq_srt` on the sources before the first change and after
+the second. After the first change alone omq_srt measured 418,052 cells and
+56,120 flops at +622 ps. On the same seeds, srt rate_run measures 0.993 and
+0.990, srt_run run_rate_full 0.995 and 0.984 (make test), and top
+sort_rate_runs, sort_rate_merge and sort_rate_equal 0.985, 0.919 and 0.986,
+as before.
 
 | Instance | Cells before | Cells after | Flops before | Flops after |
 |---|---|---|---|---|
-| omq_srt | 438,175 | 418,052 | 59,915 | 56,120 |
-| Run generation (u_run) | 280,737 | 263,532 | 41,432 | 38,053 |
-| 16-way leaves (u_run/u_grp) | 102,311 | 93,766 | 17,718 | 15,926 |
-| 8-way leaves and tree (u_run/u_sub) | 70,579 | 64,339 | 12,420 | 11,111 |
+| omq_srt | 438,175 | 410,275 | 59,915 | 54,288 |
+| Run generation (u_run) | 280,737 | 255,717 | 41,432 | 36,221 |
+| 16-way leaves (u_run/u_grp) | 102,311 | 93,755 | 17,718 | 15,926 |
+| 8-way leaves and tree (u_run/u_sub) | 70,579 | 64,239 | 12,420 | 11,111 |
+| Sort buffer (u_run/u_buf) | 30,014 | 19,859 | 2,087 | 31 |
 | Shared 16-way tree (u_tree) | 34,632 | 32,417 | 3,855 | 3,465 |
 
-The worst setup slack of omq_srt went from +639 ps to +622 ps. The leaf
+The worst setup slack of omq_srt went from +639 ps to +627 ps. The leaf
 FIFOs, the tree nodes and the arrays of omq_srt_bnet stay in flops. A leaf
 FIFO is the head stage in front of the sort buffer, or of the body RAM of
 the merge passes, and its depth is set by its credit loop, so a register
