@@ -556,7 +556,8 @@ task automatic test_reset_agg();
 endtask
 
 // Two rows offered every cycle, rows accepted a cycle measured over the
-// AGGREGATE stream
+// AGGREGATE stream. +GROUPS_FIRST sends one row of every group ahead of the
+// others, as the top-level generator does.
 task automatic test_rate();
   int groups_per_job[3] = '{1, 1000, 8000};
   int rows_per_job  [3] = '{20000, 30000, 40000};
@@ -568,8 +569,13 @@ task automatic test_rate();
     full_rate_knobs();
     new_groups(groups, groups_per_job[job]);
     foreach (groups[g]) rows.push_back(make_row(groups[g], 5));
-    add_random_rows(groups, rows_per_job[job] - groups.size(), 5);
-    rows.shuffle();
+    if ($test$plusargs("GROUPS_FIRST")) begin
+      rows.shuffle();
+      add_random_rows(groups, rows_per_job[job] - groups.size(), 5);
+    end else begin
+      add_random_rows(groups, rows_per_job[job] - groups.size(), 5);
+      rows.shuffle();
+    end
     run_job($sformatf("rate %0d groups", groups_per_job[job]), done);
     if (!done) continue;
     rate = real'(rows_per_job[job]) / real'(key_last_cycle - key_first_cycle + 1);
