@@ -43,15 +43,33 @@ target, with its reason.
      - The target is one row a cycle while the groups are resident. top
        groupby_rate_1k measures 0.973 rows a cycle with 1,000 groups and top
        groupby_rate_8k 0.947 with 8,000 groups, against a pass bound of 0.99
-       (make test). The 24-context update engine alone, without the string
-       stream, LIKE and clock-gate changes, measured 0.984 and 0.958, and
-       the earlier update engine 0.980 and 0.710, so the 1,000-group figure
-       is now below its earlier value and the change that lowered it has
-       not been found. omq_tbl and
-       omq_agg alone reach 1.000 and 0.987 on the same group counts (agg
-       rate), so most of the top-level loss lies ahead of omq_agg, and its
-       cause has not been traced. Both tests are listed as expected
-       failures.
+       (make test), and both are listed as expected failures. Outside the
+       table sweep the key stream offers a row in every cycle in which
+       omq_agg can take one, so the whole loss is back-pressure from
+       omq_agg. The job of each test is the first table phase after reset,
+       so the 2,048-cycle omq_tbl sweep (Microarchitecture, section 8.3)
+       covers the first 1,805 cycles of the window, and no eviction is
+       applied while it runs. By the first row after the sweep 1,770
+       cycles are lost with 1,000 groups (1,792 in all) and 1,769 with
+       8,000 groups (3,643 in all). Before the clock gates the sweep started at reset, about 760 cycles
+       earlier in this test. That is close to the 752 and 795 cycles by
+       which the two tests slowed from 0.984 and 0.958 when the gates came
+       in, but that build was not run again. The other 1,874 cycles of the
+       8,000-group loss are held by omq_agg after the sweep, 1,098 of them
+       up to row 8,000, where every row so far has created a group, and 776
+       after it. A temporary count in the same test found the eviction at
+       the head of the stream waiting for a free update context in 1,730
+       cycles and for the context of its own group in 156. agg
+       rate_groups_first sends one row of every group ahead of the others,
+       as the top-level generator does, and measures 0.959 rows a cycle
+       with 8,000 groups against 0.986 for agg rate. Its context monitor
+       gives a longest hold of 5,076 cycles and 9.0 percent of busy context
+       cycles asking for the home port, against 250 cycles and 2.2 percent
+       in agg rate. A temporary count of context states in the same run put
+       the long holds in the wait to load a home write on table port 3,
+       which goes to the lowest-numbered asking context. It also showed
+       contexts waiting up to 1,818 cycles to ask for a locking read, which
+       the owner check holds back while another context holds the slot.
    * - Group-by with many groups on one home
      - The groups of one home are now updated in parallel, but a context
        follows the home's NEXT chain one locking read at a time, about

@@ -80,9 +80,10 @@ agg       omq_tbl and omq_agg driven directly with hash values chosen
           both lanes, groups taken in turn, 40 groups on one home with
           shared fingerprints, one bank pair, nulls, three SUMs of
           -2^63, flush in each phase, reset in mid-aggregation, other
-          modes, random jobs across the epoch wrap, and the rate, with the
-          update-order checker bound. Groups of one or two homes taken in
-          turn (every row an eviction), flushes at six points while
+          modes, random jobs across the epoch wrap, and the rate with
+          rows in random order and with one row of every group first,
+          with the update-order checker bound. Groups of one or two homes
+          taken in turn (every row an eviction), flushes at six points while
           contexts walk two crowded homes, and PART_OVERFLOW with walks in
           flight on four crowded homes, each followed by an exact job. A
           monitor reports the update context hold, the busy contexts and
@@ -248,7 +249,8 @@ groupby_abort    Abort in AGGREGATE and in GROUP_OUT, and in groupby_rderr,
                  write SLVERR and reset in mid-aggregation, each followed by
                  a job that must match the model
 groupby_rate_*   Rows a cycle into omq_agg for one, 1,000 and 8,000 groups
-                 (65,536 rows), failing below 0.99
+                 (65,536 rows), failing below 0.99, with the cycles lost to
+                 the table sweep, to the key stream and to omq_agg
 sort_64k         65,536 rows on two keys and its top 100, against the model
                  and NumPy's stable lexsort
 sort_equal       All-equal keys (one value, -0 and +0, NaNs, nulls with

@@ -374,6 +374,10 @@ module tb_top;
   longint unsigned agg_last;
   bit              agg_seen;
   wire             agg_phase = u_dut.cmd_phase_mode == OMQ_MODE_AGGREGATE;
+  wire             agg_take = agg_phase && u_dut.u_agg.hsh_key_valid_i &&
+                              u_dut.u_agg.agg_key_ready_o;
+  wire             agg_take_rows = agg_take && u_dut.u_agg.hsh_key_lanes_i != 0;
+  wire [1:0]       agg_lanes = agg_take ? 2'($countones(u_dut.u_agg.hsh_key_lanes_i)) : 2'd0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -381,12 +385,53 @@ module tb_top;
       agg_first <= 0;
       agg_last  <= 0;
       agg_seen  <= 1'b0;
-    end else if (agg_phase && u_dut.u_agg.hsh_key_valid_i && u_dut.u_agg.agg_key_ready_o &&
-                 u_dut.u_agg.hsh_key_lanes_i != 0) begin
+    end else if (agg_take_rows) begin
       if (!agg_seen) agg_first <= cycle;
       agg_seen <= 1'b1;
       agg_last <= cycle;
-      agg_rows <= agg_rows + $countones(u_dut.u_agg.hsh_key_lanes_i);
+      agg_rows <= agg_rows + agg_lanes;
+    end
+  end
+
+  // Cycles lost in the first AGGREGATE after reset, by cause. A cycle in
+  // which omq_agg is ready and the key stream offers nothing is lost
+  // upstream. The loss up to the first transfer after the table sweep is
+  // put down to the sweep. A two-row transfer takes two cycles of the group
+  // cache, so a count taken at a transfer runs to the cycle after it.
+  // agg_split_lost is taken at the transfer that reaches agg_split_rows.
+  longint unsigned agg_sweep_cycles;
+  longint          agg_sweep_lost;
+  bit              agg_sweep_taken;
+  longint unsigned agg_starved;
+  longint unsigned agg_split_rows;
+  longint          agg_split_lost;
+  bit              agg_split_seen;
+  bit              agg_ended;
+  wire             agg_window = agg_phase && !agg_ended && (agg_seen || agg_take_rows);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      agg_sweep_cycles <= 0;
+      agg_sweep_lost   <= 0;
+      agg_sweep_taken  <= 1'b0;
+      agg_starved      <= 0;
+      agg_split_lost   <= 0;
+      agg_split_seen   <= 1'b0;
+      agg_ended        <= 1'b0;
+    end else if (agg_window) begin
+      if (u_dut.tbl_busy) agg_sweep_cycles <= agg_sweep_cycles + 1;
+      if (agg_take_rows && !u_dut.tbl_busy && agg_sweep_cycles != 0 && !agg_sweep_taken) begin
+        agg_sweep_taken <= 1'b1;
+        agg_sweep_lost  <= longint'(cycle - agg_first) - longint'(agg_rows);
+      end
+      if (!u_dut.tbl_busy && u_dut.u_agg.agg_key_ready_o && !u_dut.u_agg.hsh_key_valid_i)
+        agg_starved <= agg_starved + 1;
+      if (agg_take_rows && !agg_split_seen && agg_rows + agg_lanes >= agg_split_rows) begin
+        agg_split_seen <= 1'b1;
+        agg_split_lost <= longint'(cycle - (agg_seen ? agg_first : cycle) + 2) -
+                          longint'(agg_rows + agg_lanes);
+      end
+      if (agg_take && u_dut.u_agg.hsh_key_last_i) agg_ended <= 1'b1;
     end
   end
 

@@ -2478,6 +2478,7 @@ task automatic test_groupby_rate(input string name, input int unsigned groups);
   omq_gen_info_t     info;
   job_t              job;
   real               rate;
+  longint            lost;
   max_cycles = 8_000_000;
   bring_up(4);
   memory_stress(0);
@@ -2486,6 +2487,7 @@ task automatic test_groupby_rate(input string name, input int unsigned groups);
   omq_gen_grp_plain_spec(65536, 1, OMQ_TYPE_INT64, groups, spec);
   omq_gen_grp_add_agg(spec, OMQ_AGG_SUM, 8, OMQ_TYPE_INT64, 1'b0, 0, 1);
   omq_gen_grp_job(tb_mem, used, knobs, next_desc(0), spec, info);
+  agg_split_rows = groups;
   if (info.selected != groups)
     tb_error($sformatf("rate %s: %0d groups generated", name, info.selected));
   expect_job(0, info.text, job);
@@ -2500,5 +2502,12 @@ task automatic test_groupby_rate(input string name, input int unsigned groups);
   $display("GROUPBY_RATE %s %0.3f", name, rate);
   $display("groupby rate %s: %0d rows from cycle %0d to %0d, %0d groups", name, agg_rows,
            agg_first, agg_last, job.rows_out);
+  lost = longint'(agg_last - agg_first + 2) - longint'(agg_rows);
+  $display("groupby rate %s: %0d cycles lost, %0d by the end of the table sweep (%0d cycles)", name,
+           lost, agg_sweep_lost, agg_sweep_cycles);
+  $display("groupby rate %s: %0d with no row offered, %0d held by omq_agg after the sweep", name,
+           agg_starved, lost - agg_sweep_lost - agg_starved);
+  $display("groupby rate %s: %0d lost by row %0d, where every group has been seen, %0d after", name,
+           agg_split_lost, groups, lost - agg_split_lost);
   if (rate < 0.99) tb_error($sformatf("rate %s: %0.3f rows a cycle, below 0.99", name, rate));
 endtask

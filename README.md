@@ -142,6 +142,7 @@ selectivity, against the requirement of 90 percent of the read port.
 | The same with 1,000 groups | 1 row a cycle | 0.973 (known issue) | top groupby_rate_1k |
 | The same with 8,000 groups | 1 row a cycle | 0.947 (known issue) | top groupby_rate_8k |
 | omq_tbl and omq_agg alone, one, 1,000 and 8,000 groups, two rows offered a cycle | 1 row a cycle | 1.000, 0.999, 0.986 | agg rate |
+| The same with one row of every group sent first, as in the top-level tests | 1 row a cycle | 1.000, 1.000, 0.959 | agg rate_groups_first |
 | Update context hold on the same 8,000-group run, from assignment to release (24 contexts) | none stated | 17.5 cycles on average, 17.2 contexts busy | agg rate |
 | Group-by, 46 groups on one home slot, 3,908 rows | none stated | about 15 cycles a row | agg one_home |
 | Sort run generation, 32,768 rows of one INT64 key | 1 record a cycle | 0.985 (known issue) | top sort_rate_runs |
@@ -157,10 +158,12 @@ selectivity, against the requirement of 90 percent of the read port.
 
 Probe rows a cycle are counted over the key-stream transfers into omq_join
 from the first to the last row of PROBE, and group-by rows a cycle over the
-transfers into omq_agg from the first to the last row of AGGREGATE. Sort
-records a cycle are counted from the first to the last write burst of the
-phase (scratch runs for run generation, row ids for the final pass), less
-the records of the first burst.
+transfers into omq_agg from the first to the last row of AGGREGATE. The
+top-level group-by rate tests also print the cycles lost up to the end of
+the table sweep, those in which no row was offered and those held by
+omq_agg after the sweep. Sort records a cycle are counted from the first
+to the last write burst of the phase (scratch runs for run generation, row
+ids for the final pass), less the records of the first burst.
 Partition figures are taken with a 200-cycle memory. A SCATTER rate is the
 W beats accepted on the AXI4 port from the start of the phase to the start
 of the next one, over the cycles between them.
