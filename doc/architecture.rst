@@ -2169,6 +2169,78 @@ Group cache forwarding          A group that leaves the cache and is hit
 GROUP_OUT ends by count. omq_agg counts the groups it creates in AGGREGATE
 and takes that many offers from the walk port.
 
+8.4.3.1 Context storage
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A context keeps in flops the fields that every cycle compares or that change
+during its update: the state, the key and null bits (they meet the eviction
+in the key check), the fingerprint, the home, target, held, DIR1 and new
+slots, and the slot register. The partial aggregates and their seen bits are
+written once, at assignment, and read by one context at a time, so they are
+held in register files (omq_ram_1r1w) of 24 entries, addressed by the
+context. Each register file has one read port, so there is one copy per
+reader. Every copy also holds the key and null bits, so that no reader
+selects them out of the context flops.
+
+============ ===== ==========================================================
+Copy         Bits  Contents and reader
+============ ===== ==========================================================
+Read port 0  423   Key, null bits, partial aggregates and seen bits as
+                   evicted. Read for a response on port 0
+Read port 1  423   The same, for a response on port 1
+Create       423   Key, null bits, and the partial aggregates and seen bits
+                   as a new group writes them. Read for the create write on
+                   port 2
+============ ===== ==========================================================
+
+All three copies are written in cycle A at the number of the context taken,
+and nothing else writes them. A context is assigned only while it is idle,
+and it has no read in flight then, so a copy never changes under a read of
+the same context. The create copy stores the partial already in the form of
+a new group: MIN and MAX sign-extended, or zero when no value was seen,
+unused aggregates zero and the seen bits masked by the used aggregates.
+
+omq_tbl answers a read exactly three cycles after its grant
+(OMQ_TBL_RD_LAT). The engine carries the context granted on port 0 or 1
+through two registers and reads that port's copy at G+2, so the entry
+leaves the register file at G+3 together with the response. The key
+comparison and the first merge stage then take it where they took the
+context multiplexers before, and LOOK at G+4 and the merge at G+6 are
+unchanged.
+
+The create copy is read in the cycle in which port register 2 is loaded
+with a create, at the picked context, and in every later cycle in which the
+register still holds it, at the context of the register. Its read data is
+therefore valid in every cycle in which the request waits for its grant.
+The write data of port 2 is the register's slot data (REC and the NEXT
+link) with the key, null bits, aggregates and seen bits of the copy placed
+in their fields. A merge write still takes its whole pair from the slot
+register, and a home write from the slot register of its context.
+
+The cycles below are for one context, with p the read port.
+
+========== ================================================================
+Cycle      Context storage
+========== ================================================================
+A          The eviction is taken, and all three copies are written at the
+           context
+G          The locking read is granted on port p
+G+1, G+2   The context is carried in the read pipe of port p, and copy p
+           is read at G+2
+G+3        The response, and the entry of copy p, reach the key comparison
+           and the first merge stage
+L          Port register 2 is loaded with the create, and the create copy
+           is read at the context
+L+1 on     The create copy is read again at the context of port register 2
+           while the create waits, and its data forms the write
+========== ================================================================
+
+The register files replace the partial aggregates and seen bits of every
+context (24 x 291 flops), the multiplexers that selected 423 bits out of
+24 contexts by the response tag on each read port, and the one that
+selected them by the pick of port 2. The copies use 21 register-file
+macros.
+
 8.4.4 Group output
 ------------------
 
