@@ -13,6 +13,7 @@ rtl/macros/fakeregfile_128x64.v
 dv/checkers/omq_stream_chk.sv
 dv/checkers/omq_agg_chk.sv
 dv/checkers/omq_agg_merge_chk.sv
+dv/checkers/omq_agg_upd_chk.sv
 dv/checkers/omq_agg_bind.sv
 dv/checkers/omq_tbl_chk.sv
 dv/agg/agg_binds.sv

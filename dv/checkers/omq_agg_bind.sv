@@ -39,3 +39,27 @@ bind omq_agg_merge omq_agg_merge_chk u_omq_agg_merge_chk (
   .delta1_s1 (g_agg[1].delta_s1),
   .delta2_s1 (g_agg[2].delta_s1)
 );
+
+bind omq_agg_upd omq_agg_upd_chk u_omq_agg_upd_chk (
+  .clk            (clk),
+  .rst_n          (rst_n),
+  .run_i          (upd_run_q),
+  .cfg_func_i     (cfg_func_i),
+  .cfg_used_i     (cfg_used_i),
+  .assign_i       (upd_assign),
+  .assign_ctx_i   (idle_pick),
+  .ctx_idle_i     (ctx_idle),
+  .ev_key_i       (agg_ev_key_i),
+  .ev_null_i      (agg_ev_null_i),
+  .ev_value_i     (agg_ev_value_i),
+  .ev_seen_i      (agg_ev_seen_i),
+  .rq_valid_i     (rq_valid_q),
+  .rq_grant_i     (rq_grant),
+  .rq_ctx_i       (rq_ctx_q),
+  .rq_grp_new_i   (rq_grp_new_q),
+  .tbl_rsp_valid_i(tbl_rsp_valid_i),
+  .tbl_rsp_tag_i  (tbl_rsp_tag_i),
+  .copy0_i        (u_rsp.g_lock[0].copy),
+  .copy1_i        (u_rsp.g_lock[1].copy),
+  .req_wdata_i    (upd_req_wdata_o)
+);

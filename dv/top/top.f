@@ -52,6 +52,7 @@ dv/checkers/omq_join_prb_chk.sv
 dv/checkers/omq_join_bind.sv
 dv/checkers/omq_agg_chk.sv
 dv/checkers/omq_agg_merge_chk.sv
+dv/checkers/omq_agg_upd_chk.sv
 dv/checkers/omq_agg_bind.sv
 dv/checkers/omq_srt_chk.sv
 dv/checkers/omq_srt_bind.sv

@@ -62,6 +62,14 @@ module omq_agg_upd (
   localparam integer CTXS = OMQ_AGG_CTX;
   localparam integer CTX_W = $clog2(CTXS);
   localparam integer COUNT_W = $clog2(OMQ_MAX_GROUPS + 1);
+  localparam integer POS_W = OMQ_GRP_POS_W;
+
+  // Context copy fields
+  localparam integer CP_KEY_LO = 0;
+  localparam integer CP_NULL_LO = CP_KEY_LO + KEY_W;
+  localparam integer CP_VALUE_LO = CP_NULL_LO + NULL_W;
+  localparam integer CP_SEEN_LO = CP_VALUE_LO + AGGS * ACC_W;
+  localparam integer COPY_W = CP_SEEN_LO + AGGS;
 
   // Ports by request kind
   localparam integer P_LOCK = 0;
@@ -116,141 +124,146 @@ module omq_agg_upd (
   output wire [LANES-1:0] upd_alloc_take_o;
 
   // Phase
-  reg                           upd_run_q;
-  reg                           upd_last_q;
-  reg                           upd_err_q;
-  reg                           upd_done_q;
-  reg                           upd_err_pulse_q;
-  reg     [        COUNT_W-1:0] upd_count_q;
-  wire                          upd_stop;
-  wire                          upd_go;
-  wire                          upd_busy;
-  wire                          upd_ev_take;
-  wire                          upd_assign;
-  wire                          upd_key_busy;
-  wire                          upd_room;
-  wire                          upd_full;
-  wire                          upd_overflow;
-  reg     [        COUNT_W-1:0] upd_created;
+  reg                        upd_run_q;
+  reg                        upd_last_q;
+  reg                        upd_err_q;
+  reg                        upd_done_q;
+  reg                        upd_err_pulse_q;
+  reg     [     COUNT_W-1:0] upd_count_q;
+  wire                       upd_stop;
+  wire                       upd_go;
+  wire                       upd_busy;
+  wire                       upd_ev_take;
+  wire                       upd_assign;
+  wire                       upd_key_busy;
+  wire                       upd_room;
+  wire                       upd_full;
+  wire                       upd_overflow;
+  reg     [     COUNT_W-1:0] upd_created;
 
   // Contexts
-  wire    [           CTXS-1:0] ctx_idle;
-  wire    [     CTXS*KEY_W-1:0] ctx_key;
-  wire    [    CTXS*NULL_W-1:0] ctx_null;
-  wire    [      CTXS*FP_W-1:0] ctx_fp;
-  wire    [    CTXS*SLOT_W-1:0] ctx_target;
-  wire    [    CTXS*SLOT_W-1:0] ctx_held;
-  wire    [    CTXS*SLOT_W-1:0] ctx_new;
-  wire    [CTXS*AGGS*ACC_W-1:0] ctx_value;
-  wire    [      CTXS*AGGS-1:0] ctx_seen;
-  wire    [    CTXS*PAIR_W-1:0] ctx_slot;
-  wire    [           CTXS-1:0] ctx_lock_req;
-  wire    [           CTXS-1:0] ctx_lock_held;
-  wire    [           CTXS-1:0] ctx_new_held;
-  wire    [           CTXS-1:0] ctx_blocked;
-  wire    [           CTXS-1:0] ctx_key_hit;
-  wire    [           CTXS-1:0] ctx_create_home;
-  wire    [           CTXS-1:0] ctx_rel_req;
-  wire    [           CTXS-1:0] ctx_alloc_req;
-  wire    [           CTXS-1:0] ctx_wr_req;
-  wire    [           CTXS-1:0] ctx_wr_create;
-  wire    [           CTXS-1:0] ctx_wr_keep;
-  wire    [           CTXS-1:0] ctx_home_req;
+  wire    [        CTXS-1:0] ctx_idle;
+  wire    [  CTXS*KEY_W-1:0] ctx_key;
+  wire    [ CTXS*NULL_W-1:0] ctx_null;
+  wire    [   CTXS*FP_W-1:0] ctx_fp;
+  wire    [ CTXS*SLOT_W-1:0] ctx_target;
+  wire    [ CTXS*SLOT_W-1:0] ctx_held;
+  wire    [ CTXS*SLOT_W-1:0] ctx_new;
+  wire    [ CTXS*PAIR_W-1:0] ctx_slot;
+  wire    [        CTXS-1:0] ctx_lock_req;
+  wire    [        CTXS-1:0] ctx_lock_held;
+  wire    [        CTXS-1:0] ctx_new_held;
+  wire    [        CTXS-1:0] ctx_blocked;
+  wire    [        CTXS-1:0] ctx_key_hit;
+  wire    [        CTXS-1:0] ctx_create_home;
+  wire    [        CTXS-1:0] ctx_rel_req;
+  wire    [        CTXS-1:0] ctx_alloc_req;
+  wire    [        CTXS-1:0] ctx_wr_req;
+  wire    [        CTXS-1:0] ctx_wr_create;
+  wire    [        CTXS-1:0] ctx_wr_keep;
+  wire    [        CTXS-1:0] ctx_home_req;
 
   // Owner check
-  reg     [           CTXS-1:0] own_q;
-  reg                           own_take_q;
-  reg     [         SLOT_W-1:0] own_take_slot_q;
-  wire    [           CTXS-1:0] own_d;
+  reg     [        CTXS-1:0] own_q;
+  reg                        own_take_q;
+  reg     [      SLOT_W-1:0] own_take_slot_q;
+  wire    [        CTXS-1:0] own_d;
 
   // Pickers
-  wire    [          CTX_W-1:0] idle_pick;
-  wire                          idle_any;
-  wire    [          CTX_W-1:0] lock_pick;
-  wire                          lock_any;
-  wire    [           CTXS-1:0] lock_open;
-  wire    [           CTXS-1:0] lock_flip;
-  wire    [          CTX_W-1:0] lock2_flip;
-  wire                          lock2_seen;
-  wire    [          CTX_W-1:0] lock2_pick;
-  wire                          lock2_any;
-  wire    [          CTX_W-1:0] grp_pick;
-  wire                          grp_any;
-  wire    [          CTX_W-1:0] grp_clear_pick;
-  wire                          grp_clear_any;
-  wire    [          CTX_W-1:0] grp_any_pick;
-  wire    [           CTXS-1:0] grp_clear;
-  wire    [                1:0] read0_pair;
-  wire    [                1:0] read1_pair;
-  wire    [           CTXS-1:0] home_cand;
-  wire    [          CTX_W-1:0] home_pick;
-  wire                          home_any;
-  wire    [           CTXS-1:0] spare_cand;
-  wire    [           CTXS-1:0] spare_clear;
-  wire    [           CTXS-1:0] spare_flip;
-  wire    [           CTXS-1:0] clear_flip;
-  wire    [          CTX_W-1:0] spare_clear_flip;
-  wire                          spare_clear_any;
-  wire    [          CTX_W-1:0] spare_any_flip;
-  wire                          spare_seen;
-  wire                          spare_any;
-  wire    [          CTX_W-1:0] spare_pick;
-  wire    [          CTX_W-1:0] port3_pick;
-  wire                          spare_load;
-  wire    [           CTXS-1:0] ctx_wr_pair_clear;
-  wire    [          CTX_W-1:0] alloc_pick;
-  wire                          alloc_any;
-  wire                          alloc_take;
-  wire    [         SLOT_W-1:0] alloc_slot;
+  wire    [       CTX_W-1:0] idle_pick;
+  wire                       idle_any;
+  wire    [       CTX_W-1:0] lock_pick;
+  wire                       lock_any;
+  wire    [        CTXS-1:0] lock_open;
+  wire    [        CTXS-1:0] lock_flip;
+  wire    [       CTX_W-1:0] lock2_flip;
+  wire                       lock2_seen;
+  wire    [       CTX_W-1:0] lock2_pick;
+  wire                       lock2_any;
+  wire    [       CTX_W-1:0] grp_pick;
+  wire                       grp_any;
+  wire    [       CTX_W-1:0] grp_clear_pick;
+  wire                       grp_clear_any;
+  wire    [       CTX_W-1:0] grp_any_pick;
+  wire    [        CTXS-1:0] grp_clear;
+  wire    [             1:0] read0_pair;
+  wire    [             1:0] read1_pair;
+  wire    [        CTXS-1:0] home_cand;
+  wire    [       CTX_W-1:0] home_pick;
+  wire                       home_any;
+  wire    [        CTXS-1:0] spare_cand;
+  wire    [        CTXS-1:0] spare_clear;
+  wire    [        CTXS-1:0] spare_flip;
+  wire    [        CTXS-1:0] clear_flip;
+  wire    [       CTX_W-1:0] spare_clear_flip;
+  wire                       spare_clear_any;
+  wire    [       CTX_W-1:0] spare_any_flip;
+  wire                       spare_seen;
+  wire                       spare_any;
+  wire    [       CTX_W-1:0] spare_pick;
+  wire    [       CTX_W-1:0] port3_pick;
+  wire                       spare_load;
+  wire    [        CTXS-1:0] ctx_wr_pair_clear;
+  wire    [       CTX_W-1:0] alloc_pick;
+  wire                       alloc_any;
+  wire                       alloc_take;
+  wire    [      SLOT_W-1:0] alloc_slot;
 
   // Request registers, one per port. Nothing waits for the grant of port 3,
   // so it keeps no context.
-  reg     [          PORTS-1:0] rq_valid_q;
-  reg     [          PORTS-1:0] rq_write_q;
-  reg     [    PORTS*IDX_W-1:0] rq_entry_q;
-  reg     [   P_HOME*CTX_W-1:0] rq_ctx_q;
-  reg     [         PAIR_W-1:0] rq_grp_data_q;
-  reg     [         PAIR_W-1:0] rq_home_data_q;
-  reg                           rq_grp_new_q;
-  reg                           rq_grp_keep_q;
-  reg                           rq_home_keep_q;
-  wire    [          PORTS-1:0] rq_grant;
-  wire    [          PORTS-1:0] rq_free;
-  wire    [          PORTS-1:0] rq_load;
-  wire    [         PAIR_W-1:0] grp_data_d;
-  wire    [         PAIR_W-1:0] home_data_d;
-  wire    [          IDX_W-1:0] grp_entry_d;
+  reg     [       PORTS-1:0] rq_valid_q;
+  reg     [       PORTS-1:0] rq_write_q;
+  reg     [ PORTS*IDX_W-1:0] rq_entry_q;
+  reg     [P_HOME*CTX_W-1:0] rq_ctx_q;
+  reg     [      PAIR_W-1:0] rq_grp_data_q;
+  reg     [      PAIR_W-1:0] rq_home_data_q;
+  reg                        rq_grp_new_q;
+  reg                        rq_grp_keep_q;
+  reg                        rq_home_keep_q;
+  wire    [       PORTS-1:0] rq_grant;
+  wire    [       PORTS-1:0] rq_free;
+  wire    [       PORTS-1:0] rq_load;
+  wire    [      PAIR_W-1:0] grp_data_d;
+  wire    [      PAIR_W-1:0] home_data_d;
+  wire    [       IDX_W-1:0] grp_entry_d;
+
+  // Context copies
+  wire    [      COPY_W-1:0] copy_data;
+  wire    [      COPY_W-1:0] create_copy_data;
+  wire    [  AGGS*ACC_W-1:0] new_value;
+  wire    [        AGGS-1:0] new_seen;
+  wire                       create_rd;
+  wire    [       CTX_W-1:0] create_ctx;
+  wire    [      COPY_W-1:0] create_copy;
+  reg     [      PAIR_W-1:0] grp_wdata;
 
   // Picked context fields for the writes
-  wire    [          KEY_W-1:0] grp_key;
-  wire    [         NULL_W-1:0] grp_null;
-  wire    [     AGGS*ACC_W-1:0] grp_value;
-  wire    [           AGGS-1:0] grp_seen;
-  wire    [         PAIR_W-1:0] grp_slot;
-  wire                          grp_create;
-  wire    [         PAIR_W-1:0] home_slot;
-  wire    [         SLOT_W-1:0] home_new;
-  wire    [           FP_W-1:0] home_fp;
-  wire                          home_release;
+  wire    [      PAIR_W-1:0] grp_slot;
+  wire                       grp_create;
+  wire    [      PAIR_W-1:0] home_slot;
+  wire    [      SLOT_W-1:0] home_new;
+  wire    [        FP_W-1:0] home_fp;
+  wire                       home_release;
 
   // Read responses
-  wire    [                1:0] rsp_raw_valid;
-  wire    [        2*CTX_W-1:0] rsp_raw_ctx;
-  wire    [                1:0] rsp_look_valid;
-  wire    [        2*CTX_W-1:0] rsp_look_ctx;
-  wire    [                1:0] rsp_look_rec;
-  wire    [                1:0] rsp_look_eq;
-  wire    [                1:0] rsp_mrg_valid;
-  wire    [        2*CTX_W-1:0] rsp_mrg_ctx;
-  wire    [                1:0] rsp_mrg_rec;
+  wire    [             1:0] rsp_raw_valid;
+  wire    [     2*CTX_W-1:0] rsp_raw_ctx;
+  wire    [             1:0] rsp_look_valid;
+  wire    [     2*CTX_W-1:0] rsp_look_ctx;
+  wire    [             1:0] rsp_look_rec;
+  wire    [             1:0] rsp_look_eq;
+  wire    [             1:0] rsp_mrg_valid;
+  wire    [     2*CTX_W-1:0] rsp_mrg_ctx;
+  wire    [             1:0] rsp_mrg_rec;
   /* verilator lint_off UNUSEDSIGNAL */
   // The key comparison is taken from the look stage
-  wire    [                1:0] rsp_mrg_eq;
+  wire    [             1:0] rsp_mrg_eq;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire    [   2*AGGS*ACC_W-1:0] rsp_mrg_value;
-  wire    [         2*AGGS-1:0] rsp_mrg_seen;
+  wire    [2*AGGS*ACC_W-1:0] rsp_mrg_value;
+  wire    [      2*AGGS-1:0] rsp_mrg_seen;
 
-  integer                       ctx_idx;
+  integer                    ctx_idx;
+  integer                    agg_idx;
 
   // ==========================================================================
   // Slot and entry numbers
@@ -568,10 +581,6 @@ module omq_agg_upd (
   // Write data
   // ==========================================================================
 
-  assign grp_key = ctx_key[grp_pick*KEY_W+:KEY_W];
-  assign grp_null = ctx_null[grp_pick*NULL_W+:NULL_W];
-  assign grp_value = ctx_value[grp_pick*AGGS*ACC_W+:AGGS*ACC_W];
-  assign grp_seen = ctx_seen[grp_pick*AGGS+:AGGS];
   assign grp_slot = ctx_slot[grp_pick*PAIR_W+:PAIR_W];
   assign grp_create = ctx_wr_create[grp_pick];
 
@@ -590,11 +599,11 @@ module omq_agg_upd (
   omq_agg_upd_wr u_wr (
     .cfg_func_i    (cfg_func_i),
     .cfg_used_i    (cfg_used_i),
+    .ev_value_i    (agg_ev_value_i),
+    .ev_seen_i     (agg_ev_seen_i),
+    .new_value_o   (new_value),
+    .new_seen_o    (new_seen),
     .grp_create_i  (grp_create),
-    .grp_key_i     (grp_key),
-    .grp_null_i    (grp_null),
-    .grp_value_i   (grp_value),
-    .grp_seen_i    (grp_seen),
     .grp_slot_i    (grp_slot),
     .home_release_i(home_release),
     .home_slot_i   (home_slot),
@@ -603,6 +612,51 @@ module omq_agg_upd (
     .grp_data_o    (grp_data_d),
     .home_data_o   (home_data_d)
   );
+
+  // ==========================================================================
+  // Context copies
+  // ==========================================================================
+
+  // Every copy is written once, when its context is assigned. The read ports
+  // take the partial as evicted, a create takes it as a new group.
+  assign copy_data        = {agg_ev_seen_i, agg_ev_value_i, agg_ev_null_i, agg_ev_key_i};
+  assign create_copy_data = {new_seen, new_value, agg_ev_null_i, agg_ev_key_i};
+
+  // The macro holds its read data for one cycle only, so the create copy is
+  // read again in every cycle in which port register 2 keeps the create
+  assign create_rd        = rq_load[P_GRP] ? grp_create : (rq_valid_q[P_GRP] && rq_grp_new_q);
+  assign create_ctx       = rq_load[P_GRP] ? grp_pick : rq_ctx_q[P_GRP*CTX_W+:CTX_W];
+
+  omq_ram_1r1w #(
+    .WIDTH    (COPY_W),
+    .DEPTH    (CTXS),
+    .ADDR_W   (CTX_W),
+    .FLOP_BITS(0)
+  ) u_create (
+    .clk      (clk),
+    .wr_en_i  (upd_assign),
+    .wr_addr_i(idle_pick),
+    .wr_data_i(create_copy_data),
+    .rd_en_i  (create_rd),
+    .rd_addr_i(create_ctx),
+    .rd_data_o(create_copy)
+  );
+
+  // Create fields over the register's REC and next link
+  always @(*) begin
+    grp_wdata = rq_grp_data_q;
+    if (rq_grp_new_q) begin
+      grp_wdata[OMQ_GRP_KEY_LO+:KEY_W]   = create_copy[CP_KEY_LO+:KEY_W];
+      grp_wdata[OMQ_GRP_NULL_LO+:NULL_W] = create_copy[CP_NULL_LO+:NULL_W];
+      grp_wdata[OMQ_GRP_SEEN_LO+:AGGS]   = create_copy[CP_SEEN_LO+:AGGS];
+      for (agg_idx = 0; agg_idx < AGGS; agg_idx = agg_idx + 1) begin
+        grp_wdata[OMQ_GRP_AGG_LOS[agg_idx*POS_W+:POS_W]+:VAL_W] =
+            create_copy[CP_VALUE_LO+agg_idx*ACC_W+:VAL_W];
+        grp_wdata[OMQ_GRP_GUARD_LOS[agg_idx*POS_W+:POS_W]+:GRD_W] =
+            create_copy[CP_VALUE_LO+agg_idx*ACC_W+VAL_W+:GRD_W];
+      end
+    end
+  end
 
   // ==========================================================================
   // Request registers
@@ -699,7 +753,7 @@ module omq_agg_upd (
   assign upd_req_lock_o = {rq_home_keep_q, rq_grp_keep_q, rq_valid_q[P_SECOND], rq_valid_q[P_LOCK]};
   assign upd_req_unlock_o = {rq_valid_q[P_HOME], rq_valid_q[P_GRP], {(PORTS - 2) {1'b0}}};
   assign upd_req_entry_o = rq_entry_q;
-  assign upd_req_wdata_o = {rq_home_data_q, rq_grp_data_q, {(2 * PAIR_W) {1'b0}}};
+  assign upd_req_wdata_o = {rq_home_data_q, grp_wdata, {(2 * PAIR_W) {1'b0}}};
   assign upd_req_tag_o = {
     {(2 * TAG_W) {1'b0}},
     {(TAG_W - CTX_W) {1'b0}},
@@ -722,10 +776,11 @@ module omq_agg_upd (
     .tbl_rsp_valid_i(tbl_rsp_valid_i),
     .tbl_rsp_tag_i  (tbl_rsp_tag_i),
     .tbl_rsp_data_i (tbl_rsp_data_i),
-    .ctx_key_i      (ctx_key),
-    .ctx_null_i     (ctx_null),
-    .ctx_value_i    (ctx_value),
-    .ctx_seen_i     (ctx_seen),
+    .copy_wr_i      (upd_assign),
+    .copy_ctx_i     (idle_pick),
+    .copy_data_i    (copy_data),
+    .grant_i        (rq_grant[P_SECOND:P_LOCK]),
+    .grant_ctx_i    (rq_ctx_q[P_LOCK*CTX_W+:2*CTX_W]),
     .raw_valid_o    (rsp_raw_valid),
     .raw_ctx_o      (rsp_raw_ctx),
     .look_valid_o   (rsp_look_valid),
@@ -767,8 +822,6 @@ module omq_agg_upd (
         .ev_null_i(agg_ev_null_i),
         .ev_home_i(agg_ev_home_i),
         .ev_fp_i(agg_ev_fp_i),
-        .ev_value_i(agg_ev_value_i),
-        .ev_seen_i(agg_ev_seen_i),
         .idle_o(ctx_idle[ctx]),
         .key_o(ctx_key[ctx*KEY_W+:KEY_W]),
         .null_o(ctx_null[ctx*NULL_W+:NULL_W]),
@@ -776,8 +829,6 @@ module omq_agg_upd (
         .target_o(ctx_target[ctx*SLOT_W+:SLOT_W]),
         .held_o(ctx_held[ctx*SLOT_W+:SLOT_W]),
         .new_o(ctx_new[ctx*SLOT_W+:SLOT_W]),
-        .value_o(ctx_value[ctx*AGGS*ACC_W+:AGGS*ACC_W]),
-        .seen_o(ctx_seen[ctx*AGGS+:AGGS]),
         .slot_o(ctx_slot[ctx*PAIR_W+:PAIR_W]),
         .lock_req_o(ctx_lock_req[ctx]),
         .lock_held_o(ctx_lock_held[ctx]),

@@ -11,8 +11,6 @@ module omq_agg_upd_ctx (
   ev_null_i,
   ev_home_i,
   ev_fp_i,
-  ev_value_i,
-  ev_seen_i,
   idle_o,
   key_o,
   null_o,
@@ -20,8 +18,6 @@ module omq_agg_upd_ctx (
   target_o,
   held_o,
   new_o,
-  value_o,
-  seen_o,
   slot_o,
   lock_req_o,
   lock_held_o,
@@ -98,8 +94,6 @@ module omq_agg_upd_ctx (
   input wire [NULL_W-1:0] ev_null_i;
   input wire [SLOT_W-1:0] ev_home_i;
   input wire [FP_W-1:0] ev_fp_i;
-  input wire [AGGS*ACC_W-1:0] ev_value_i;
-  input wire [AGGS-1:0] ev_seen_i;
   output wire idle_o;
   output wire [KEY_W-1:0] key_o;
   output wire [NULL_W-1:0] null_o;
@@ -107,8 +101,6 @@ module omq_agg_upd_ctx (
   output wire [SLOT_W-1:0] target_o;
   output wire [SLOT_W-1:0] held_o;
   output wire [SLOT_W-1:0] new_o;
-  output wire [AGGS*ACC_W-1:0] value_o;
-  output wire [AGGS-1:0] seen_o;
   output wire [PAIR_W-1:0] slot_o;
   output wire lock_req_o;
   output wire lock_held_o;
@@ -138,38 +130,36 @@ module omq_agg_upd_ctx (
   output wire home_req_o;
   input wire home_load_i;
 
-  reg  [      ST_W-1:0] ctx_state_q;
-  reg  [           1:0] ctx_read_q;
-  reg  [           1:0] ctx_step_q;
-  reg                   ctx_dir1_go_q;
-  reg                   ctx_keep_q;
-  reg  [     KEY_W-1:0] ctx_key_q;
-  reg  [    NULL_W-1:0] ctx_null_q;
-  reg  [      FP_W-1:0] ctx_fp_q;
-  reg  [    SLOT_W-1:0] ctx_home_q;
-  reg  [    SLOT_W-1:0] ctx_target_q;
-  reg  [    SLOT_W-1:0] ctx_held_q;
-  reg  [    SLOT_W-1:0] ctx_dir1_q;
-  reg  [    SLOT_W-1:0] ctx_new_q;
-  reg  [AGGS*ACC_W-1:0] ctx_value_q;
-  reg  [      AGGS-1:0] ctx_seen_q;
-  reg  [    PAIR_W-1:0] ctx_slot_q;
+  reg  [  ST_W-1:0] ctx_state_q;
+  reg  [       1:0] ctx_read_q;
+  reg  [       1:0] ctx_step_q;
+  reg               ctx_dir1_go_q;
+  reg               ctx_keep_q;
+  reg  [ KEY_W-1:0] ctx_key_q;
+  reg  [NULL_W-1:0] ctx_null_q;
+  reg  [  FP_W-1:0] ctx_fp_q;
+  reg  [SLOT_W-1:0] ctx_home_q;
+  reg  [SLOT_W-1:0] ctx_target_q;
+  reg  [SLOT_W-1:0] ctx_held_q;
+  reg  [SLOT_W-1:0] ctx_dir1_q;
+  reg  [SLOT_W-1:0] ctx_new_q;
+  reg  [PAIR_W-1:0] ctx_slot_q;
 
   // Slot as read
-  wire                  dir0_hit;
-  wire                  dir1_go;
-  wire [    SLOT_W-1:0] dir0_slot;
-  wire [    SLOT_W-1:0] dir1_slot;
-  wire                  next_valid;
-  wire [    SLOT_W-1:0] next_slot;
+  wire              dir0_hit;
+  wire              dir1_go;
+  wire [SLOT_W-1:0] dir0_slot;
+  wire [SLOT_W-1:0] dir1_slot;
+  wire              next_valid;
+  wire [SLOT_W-1:0] next_slot;
 
   // Decision in the look cycle
-  wire                  look_take;
-  wire                  look_merge;
-  wire                  look_walk;
-  wire                  walk_dir1;
-  wire                  walk_next;
-  wire                  mrg_take;
+  wire              look_take;
+  wire              look_merge;
+  wire              look_walk;
+  wire              walk_dir1;
+  wire              walk_next;
+  wire              mrg_take;
 
   // ==========================================================================
   // Slot as read
@@ -278,8 +268,6 @@ module omq_agg_upd_ctx (
       ctx_fp_q     <= ev_fp_i;
       ctx_home_q   <= ev_home_i;
       ctx_target_q <= ev_home_i;
-      ctx_value_q  <= ev_value_i;
-      ctx_seen_q   <= ev_seen_i;
     end
 
     if (ctx_state_q == ST_LK_REQ && lock_load_i) begin
@@ -329,8 +317,6 @@ module omq_agg_upd_ctx (
   assign target_o = ctx_target_q;
   assign held_o = ctx_held_q;
   assign new_o = ctx_new_q;
-  assign value_o = ctx_value_q;
-  assign seen_o = ctx_seen_q;
   assign slot_o = ctx_slot_q;
 
   // The held slot counts from the port register on, so that no second

@@ -12,10 +12,11 @@ module omq_agg_upd_rsp (
   tbl_rsp_valid_i,
   tbl_rsp_tag_i,
   tbl_rsp_data_i,
-  ctx_key_i,
-  ctx_null_i,
-  ctx_value_i,
-  ctx_seen_i,
+  copy_wr_i,
+  copy_ctx_i,
+  copy_data_i,
+  grant_i,
+  grant_ctx_i,
   raw_valid_o,
   raw_ctx_o,
   look_valid_o,
@@ -48,6 +49,13 @@ module omq_agg_upd_rsp (
   localparam integer CTXS = OMQ_AGG_CTX;
   localparam integer CTX_W = $clog2(CTXS);
 
+  // Context copy fields
+  localparam integer CP_KEY_LO = 0;
+  localparam integer CP_NULL_LO = CP_KEY_LO + KEY_W;
+  localparam integer CP_VALUE_LO = CP_NULL_LO + NULL_W;
+  localparam integer CP_SEEN_LO = CP_VALUE_LO + AGGS * ACC_W;
+  localparam integer COPY_W = CP_SEEN_LO + AGGS;
+
   input wire clk;
   input wire rst_n;
   input wire stop_i;
@@ -60,10 +68,11 @@ module omq_agg_upd_rsp (
   input wire [PORTS*TAG_W-1:0] tbl_rsp_tag_i;
   input wire [PORTS*PAIR_W-1:0] tbl_rsp_data_i;
   /* verilator lint_on UNUSEDSIGNAL */
-  input wire [CTXS*KEY_W-1:0] ctx_key_i;
-  input wire [CTXS*NULL_W-1:0] ctx_null_i;
-  input wire [CTXS*AGGS*ACC_W-1:0] ctx_value_i;
-  input wire [CTXS*AGGS-1:0] ctx_seen_i;
+  input wire copy_wr_i;
+  input wire [CTX_W-1:0] copy_ctx_i;
+  input wire [COPY_W-1:0] copy_data_i;
+  input wire [RD_PORTS-1:0] grant_i;
+  input wire [RD_PORTS*CTX_W-1:0] grant_ctx_i;
   output wire [RD_PORTS-1:0] raw_valid_o;
   output wire [RD_PORTS*CTX_W-1:0] raw_ctx_o;
   output wire [RD_PORTS-1:0] look_valid_o;
@@ -81,22 +90,63 @@ module omq_agg_upd_rsp (
   // Locking reads
   // ==========================================================================
 
-  // Every read of the engine locks, so both ports feed a merge pipeline
+  // Every read of the engine locks, so both ports feed a merge pipeline.
+  // The copy of a granted context is read two cycles after the grant, so it
+  // arrives with the response, which omq_tbl gives exactly three cycles
+  // after the grant (OMQ_TBL_RD_LAT). A different latency needs another
+  // pipe depth.
   genvar port;
   genvar agg;
   generate
     for (port = 0; port < RD_PORTS; port = port + 1) begin : g_lock
+      reg                   pend_valid_s1;
+      reg                   pend_valid_s2;
+      reg  [     CTX_W-1:0] pend_ctx_s1;
+      reg  [     CTX_W-1:0] pend_ctx_s2;
+      wire [    COPY_W-1:0] copy;
       wire                  valid;
       wire [     CTX_W-1:0] ctx;
       wire [    PAIR_W-1:0] data;
       wire                  eq;
       wire [AGGS*ACC_W-1:0] base;
 
+      // Granted reads
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          pend_valid_s1 <= 1'b0;
+          pend_valid_s2 <= 1'b0;
+        end else begin
+          pend_valid_s1 <= grant_i[port];
+          pend_valid_s2 <= pend_valid_s1;
+        end
+      end
+
+      always @(posedge clk) begin
+        pend_ctx_s1 <= grant_ctx_i[port*CTX_W+:CTX_W];
+        pend_ctx_s2 <= pend_ctx_s1;
+      end
+
+      // Context copy
+      omq_ram_1r1w #(
+        .WIDTH    (COPY_W),
+        .DEPTH    (CTXS),
+        .ADDR_W   (CTX_W),
+        .FLOP_BITS(0)
+      ) u_copy (
+        .clk      (clk),
+        .wr_en_i  (copy_wr_i),
+        .wr_addr_i(copy_ctx_i),
+        .wr_data_i(copy_data_i),
+        .rd_en_i  (pend_valid_s2),
+        .rd_addr_i(pend_ctx_s2),
+        .rd_data_o(copy)
+      );
+
       assign data = tbl_rsp_data_i[port*PAIR_W+:PAIR_W];
       assign ctx = tbl_rsp_tag_i[port*TAG_W+:CTX_W];
       assign valid = tbl_rsp_valid_i[port] && own_i;
-      assign eq    = data[OMQ_GRP_KEY_LO+:KEY_W] == ctx_key_i[ctx*KEY_W+:KEY_W] &&
-                     data[OMQ_GRP_NULL_LO+:NULL_W] == ctx_null_i[ctx*NULL_W+:NULL_W];
+      assign eq    = data[OMQ_GRP_KEY_LO+:KEY_W] == copy[CP_KEY_LO+:KEY_W] &&
+                     data[OMQ_GRP_NULL_LO+:NULL_W] == copy[CP_NULL_LO+:NULL_W];
 
       for (agg = 0; agg < AGGS; agg = agg + 1) begin : g_base
         localparam integer AGG_LO = OMQ_GRP_AGG_LOS[agg*POS_W+:POS_W];
@@ -122,8 +172,8 @@ module omq_agg_upd_rsp (
         .in_eq_i        (eq),
         .in_base_i      (base),
         .in_base_seen_i (data[OMQ_GRP_SEEN_LO+:AGGS]),
-        .in_delta_i     (ctx_value_i[ctx*AGGS*ACC_W+:AGGS*ACC_W]),
-        .in_delta_seen_i(ctx_seen_i[ctx*AGGS+:AGGS]),
+        .in_delta_i     (copy[CP_VALUE_LO+:AGGS*ACC_W]),
+        .in_delta_seen_i(copy[CP_SEEN_LO+:AGGS]),
         .look_valid_o   (look_valid_o[port]),
         .look_ctx_o     (look_ctx_o[port*CTX_W+:CTX_W]),
         .look_rec_o     (look_rec_o[port]),
