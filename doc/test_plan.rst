@@ -81,7 +81,7 @@ agg       omq_tbl and omq_agg driven directly with hash values chosen
           shared fingerprints, one bank pair, nulls, three SUMs of
           -2^63, flush in each phase, reset in mid-aggregation, other
           modes, random jobs across the epoch wrap, and the rate, with the
-          update-order checker bound. Groups of one or two homes taken in
+          update-order and context copy checkers bound. Groups of one or two homes taken in
           turn (every row an eviction), flushes at six points while
           contexts walk two crowded homes, and PART_OVERFLOW with walks in
           flight on four crowded homes, each followed by an exact job. A
@@ -133,6 +133,29 @@ Fault on the copy            Tests            Result
 omq_agg_upd clears its lock  agg bursts,      a_req_hold of omq_tbl_chk
 request one cycle after it   one_home, random fails on port 0 in each
 is loaded, granted or not                     test
+============================ ================ ===========================
+
+The context copy checker (omq_agg_upd_chk) is bound to omq_agg_upd in the
+agg and top benches. It keeps a shadow of the eviction taken by each update
+context. A read response on port 0 or 1 must come three cycles after the
+grant of that context's read, and the copy read for it must equal the
+shadow. While port register 2 holds the write of a new group, its key, null
+bits, seen bits and aggregates must equal a model of the new group built
+from the shadow, and no context may be assigned while it is busy
+(Microarchitecture, section 8.4.3.1).
+
+Both copy rules were seen to fail on copies of the tree with the faults
+below, and the unchanged design passes the same tests.
+
+============================ ================ ===========================
+Fault on the copy            Tests            Result
+============================ ================ ===========================
+The read-port copies are     agg distinct,    a_rsp_copy fails on port 0
+read one cycle after the     bank_pair, rate, in each test
+grant instead of two         random
+The create copy is read      agg distinct,    a_create_data fails in each
+only in the cycle that       bank_pair, rate, test
+loads port register 2        random
 ============================ ================ ===========================
 
 The completion record checker (omq_cmpl_chk) is bound to omq_top in every
