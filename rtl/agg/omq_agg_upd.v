@@ -645,6 +645,7 @@ module omq_agg_upd (
   // Create fields over the register's REC and next link
   always @(*) begin
     grp_wdata = rq_grp_data_q;
+    agg_idx   = 0;
     if (rq_grp_new_q) begin
       grp_wdata[OMQ_GRP_KEY_LO+:KEY_W]   = create_copy[CP_KEY_LO+:KEY_W];
       grp_wdata[OMQ_GRP_NULL_LO+:NULL_W] = create_copy[CP_NULL_LO+:NULL_W];
