@@ -147,7 +147,7 @@ target, with its reason.
        (-56 ps), because the room flag of the bitmap update queue is still a
        select of registers ahead of the offer. Timed against the same
        budgets, omq_join and omq_agg fail them at their take (-430 ps and
-       -399 ps), because the take also depends on cmd_phase_flush, which
+       -241 ps), because the take also depends on cmd_phase_flush, which
        keeps the 500 ps port delay. From tbl_alloc_valid alone the take
        leaves at 626 ps and 528 ps against 450 ps, and omq_join needs
        tbl_req_ready by 1,744 ps (-156 ps at its probe request queue). A
@@ -159,22 +159,24 @@ target, with its reason.
        longer and agg rate with 8,000 groups fell from 0.986 to 0.973 rows a
        cycle. The
        block is synthesized unit by unit, because one run of the whole block
-       takes over 100 minutes, and its units add up to about 2.16 million
-       cells and 248,000 flops. omq_agg is the largest at 514,000 cells, and
-       omq_srt follows at 434,000 cells, of which run generation takes
-       282,000 cells and 41,000 flops.
+       takes over 100 minutes, and its units add up to about 1.94 million
+       cells and 240,000 flops. omq_srt is the largest at 438,000 cells, of
+       which run generation takes 282,000 cells and 41,000 flops, and
+       omq_agg follows at 299,000 cells.
    * - Block area
      - The aim is below 1.4 million cells. The rows of the README unit
-       table add up to about 2.16 million cells and 248,000 flops (make
+       table add up to about 1.94 million cells and 240,000 flops (make
        synth, unit by unit), which sets the leakage of an idle instance.
-       omq_agg is the largest unit at 514,000 cells and 42,600 flops in the
-       first run of its 24-context update engine, against 340,000 cells
-       with 16 contexts. omq_hsh went from 212,000 to 174,000 cells. The
-       runs of omq_join and omq_agg after their changes did not finish on
-       the loaded machine, so their figures after are not measured. The
-       read-port context multiplexers of omq_agg (u_upd/u_rsp, 124,000
-       cells) and the whole-entry registers of the omq_agg update contexts
-       and the omq_join build contexts have not been reduced. omq_flt went
+       omq_agg went from 514,000 cells and 42,600 flops in the first run of
+       its 24-context update engine to 299,000 cells, 35,600 flops and 21
+       register-file macros (make synth SYNTH_TOP=omq_agg), with the
+       partial aggregates, key and null bits of its update contexts in
+       register-file copies in place of the read-port context multiplexers.
+       omq_hsh went from 212,000 to 174,000 cells. The run of omq_join after
+       its change did not finish on the loaded machine, so its figure after
+       is not measured. The whole-entry slot registers of the omq_agg update
+       contexts (12,288 flops) and the home and matched entries of the
+       omq_join build contexts have not been reduced. omq_flt went
        from 180,000 to 139,000 cells and omq_wr from 192,000 to 174,000.
        omq_rd (286,000 cells) is not reduced, because its staging registers
        are read two beats a column a cycle and a shallower bitmap stage lost

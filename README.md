@@ -180,9 +180,9 @@ clients (tbl_alloc_valid must leave omq_tbl by 350 ps, the clients' takes by
 whole block, except the rows of omq_cmd, omq_rd, omq_flt, omq_like, omq_hsh,
 omq_tbl, omq_join, omq_agg, omq_srt, omq_wr and omq_part, which come from
 `make synth SYNTH_TOP=<unit>` after the last change of the unit. The omq_rd
-row includes its string stream at full rate. The omq_join and omq_agg rows
-come from runs of the sources before their latest area changes, because the
-runs after them had not finished (below). Since the feed-through budgets
+row includes its string stream at full rate. The omq_join row comes from a
+run of the sources before its latest area change, because the run after it
+had not finished (below). Since the feed-through budgets
 were added, omq_tbl, omq_join and omq_agg miss 2.5 ns on them (known issue),
 and no layout exists yet.
 
@@ -194,7 +194,7 @@ and no layout exists yet.
 | omq_hsh | 174,076 | 17,041 | 12 | +1,133 ps |
 | omq_tbl | 96,190 | 9,000 | 68 | -56 ps (tbl_alloc_valid budget; +428 ps inside) |
 | omq_join | 227,715 | 29,262 | 0 | -430 ps (the take into omq_tbl) |
-| omq_agg | 513,999 | 42,561 | 0 | -399 ps (the take into omq_tbl) |
+| omq_agg | 299,349 | 35,601 | 21 | -241 ps (the take into omq_tbl) |
 | omq_srt | 438,175 | 59,915 | 24 | +639 ps |
 | omq_wr | 173,542 | 23,121 | 12 | +528 ps |
 | omq_part | 40,030 | 7,266 | 2 | +1,407 ps |
@@ -339,11 +339,27 @@ changes. agg rate gives 1.000, 0.999 and 0.986 rows a cycle and the same
 context hold on the sources before and after them, slightly below the
 figures of an earlier build (1.000, 1.000 and 0.987).
 
+A later change of omq_agg holds the partial aggregates, key and null bits of
+every update context in three register-file copies of 24 entries
+(Microarchitecture, section 8.4.3.1), one for each read port and one for
+the write of a new group. The omq_agg figures after come from the run of
+that change. The copies take 21 register-file macros and replace the
+partial aggregates of the contexts (6,984 flops), the multiplexers of the
+two read ports, which selected 423 bits of 24 contexts by the response tag,
+and the multiplexer of the port 2 write. Each macro counts as one cell, so
+the chip area of the flow's statistics (macros included) is the fairer
+measure. It is 44,053 um2 after the change, of which 5,780 um2 are the
+macros. No table request moves by a cycle, and agg rate and agg one_home
+give the same cycle counts, holds and waits on the sources before and
+after it. The new path from tbl_req_ready into the read of the create copy
+meets its budget by 97 ps, and the take into omq_tbl improved from -399 ps
+to -241 ps.
+
 | Unit | Cells before | Cells after | Flops before | Flops after |
 |---|---|---|---|---|
 | omq_hsh | 212,219 | 174,076 | 24,255 | 17,041 |
 | omq_join | 227,715 | not measured | 29,262 | not measured |
-| omq_agg | 513,999 | not measured | 42,561 | not measured |
+| omq_agg | 513,999 | 299,349 | 42,561 | 35,601 |
 
 The five largest contributors of each unit are listed below, by instance
 from the Units and Kept blocks sections of the report and, inside an
@@ -367,18 +383,29 @@ come from the run after, the others from the runs before.
 | omq_agg | Read responses and merge pipelines (u_upd/u_rsp) | 124,143 | 4,166 |
 | omq_agg | Group cache partial aggregates (u_cache/u_ent) | 32,162 | 4,752 |
 | omq_agg | Group cache without u_ent (u_cache) | 32,111 | 5,771 |
+| omq_agg, after | Update engine (u_upd without u_rsp and the create copy) | 208,729 | 18,820 |
+| omq_agg, after | Group cache without u_ent (u_cache) | 32,712 | 5,771 |
+| omq_agg, after | Group cache partial aggregates (u_cache/u_ent) | 32,157 | 4,752 |
+| omq_agg, after | Read responses, merge pipelines and read-port copies (u_upd/u_rsp) | 14,345 | 4,190 |
+| omq_agg, after | Unit logic outside u_upd and u_cache | 11,397 | 2,068 |
 
 The larger items below were not cut.
 
 * The slot register of each omq_agg update context (24 x 512 bits) and the
   home and matched entries of each omq_join build context (16 x 512 bits)
   hold whole table entries, because a home write rewrites its whole entry
-  or pair with the new directory and the table port has no write mask.
-* The context multiplexers of the two read ports in u_upd/u_rsp select
-  423 bits (key, null bits and partial aggregates) of 24 contexts for the
-  key compare and the merge. Register-file copies of these fields would
-  replace them, but a read returns one cycle after the tag, so the key
-  compare and the LOOK decision would move into the first merge stage.
+  or pair with the new directory and the table port has no write mask. In
+  omq_agg both read ports write the slot registers and ports 2 and 3 read
+  them in one cycle, so register files would need four copies of 8 macros.
+* The slot multiplexers of ports 2 and 3 in u_upd (24 x 512 bits each)
+  select the context picked in the cycle that loads the port register. The
+  pick depends on the reads loaded in the same cycle, so a register-file
+  read a cycle ahead would change the picks.
+* The key and null bits of every omq_agg context stay in flops, because
+  the key check compares all 24 with the eviction in one cycle.
+* The owner check of u_upd compares the target of every context with the
+  slots held by the other 23 in every cycle, because the pickers of ports 0
+  and 1 need every context that may ask, not only one.
 * The key check of every omq_agg context against the eviction (24 x 132
   bits) was tried on the home slot and fingerprint instead. It added 12
   cycles of eviction wait on agg rate with 8,000 groups (0.986 to 0.985
