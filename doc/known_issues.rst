@@ -167,11 +167,11 @@ target, with its reason.
      - The aim is below 1.4 million cells. The rows of the README unit
        table add up to about 1.94 million cells and 240,000 flops (make
        synth, unit by unit), which sets the leakage of an idle instance.
-       omq_agg went from 514,000 cells and 42,600 flops in the first run of
-       its 24-context update engine to 299,000 cells, 35,600 flops and 21
-       register-file macros (make synth SYNTH_TOP=omq_agg), with the
-       partial aggregates, key and null bits of its update contexts in
-       register-file copies in place of the read-port context multiplexers.
+       omq_agg went from 501,000 cells, 42,600 flops and 58,300 um2 to
+       299,000 cells, 35,600 flops, 21 register-file macros and 44,100 um2
+       (make synth SYNTH_TOP=omq_agg), with the partial aggregates, key and
+       null bits of its update contexts in register-file copies in place of
+       the read-port context multiplexers.
        omq_hsh went from 212,000 to 174,000 cells. The run of omq_join after
        its change did not finish on the loaded machine, so its figure after
        is not measured. The whole-entry slot registers of the omq_agg update

@@ -323,11 +323,10 @@ The table below compares omq_hsh, omq_join and omq_agg before and after
 their area changes. Every figure comes from `make synth SYNTH_TOP=<unit>`.
 The omq_hsh figures before come from the earlier run that the unit table
 gave until this change, which predates the busy output of the clock gates.
-The omq_join and omq_agg figures before come from runs of the sources these
-changes start from, and the omq_agg run is the first one of its 24-context
-update engine. The runs of omq_join and omq_agg after the changes were
-stopped before they finished, because the machine was shared with other
-runs and each took over 90 minutes. omq_hsh keeps the key side FIFO (16 x 721) in
+The omq_join figures before come from a run of the sources its change
+starts from. The run of omq_join after its change was stopped before it
+finished, because the machine was shared with other runs and it took over
+90 minutes. omq_hsh keeps the key side FIFO (16 x 721) in
 register-file macros (omq_fifo_rf) instead of 7,210 flops. The build contexts of omq_join
 assemble their table write from the registers they already hold instead of
 a 256-bit write register each, and port 3 of the omq_agg update engine
@@ -342,29 +341,32 @@ figures of an earlier build (1.000, 1.000 and 0.987).
 A later change of omq_agg holds the partial aggregates, key and null bits of
 every update context in three register-file copies of 24 entries
 (Microarchitecture, section 8.4.3.1), one for each read port and one for
-the write of a new group. The omq_agg figures after come from the run of
-that change. The copies take 21 register-file macros and replace the
-partial aggregates of the contexts (6,984 flops), the multiplexers of the
-two read ports, which selected 423 bits of 24 contexts by the response tag,
-and the multiplexer of the port 2 write. Each macro counts as one cell, so
-the chip area of the flow's statistics (macros included) is the fairer
-measure. It is 44,053 um2 after the change, of which 5,780 um2 are the
-macros. No table request moves by a cycle, and agg rate and agg one_home
-give the same cycle counts, holds and waits on the sources before and
-after it. The new path from tbl_req_ready into the read of the create copy
-meets its budget by 97 ps, and the take into omq_tbl improved from -399 ps
-to -241 ps.
+the write of a new group. The omq_agg figures come from the runs of the
+sources before and after that change, and the first run of the 24-context
+update engine, before the shared port 3 multiplexer, gave 513,999 cells.
+The copies take 21 register-file macros and replace the partial aggregates
+of the contexts (6,984 flops), the multiplexers of the two read ports,
+which selected 423 bits of 24 contexts by the response tag, and the
+multiplexer of the port 2 write. Each macro counts as one cell, so the
+chip area of the flow's statistics (macros included) is given as well. It
+fell from 58,281 um2 to 44,053 um2, of which 5,780 um2 are the macros. No
+table request moves by a cycle. agg rate, agg one_home, top
+groupby_rate_1k, groupby_rate_8k and groupby_collide give the same cycle
+counts on the sources before and after the change. The new path from
+tbl_req_ready into the read of the create copy meets its budget by 97 ps,
+and the take into omq_tbl went from -318 ps to -241 ps.
 
 | Unit | Cells before | Cells after | Flops before | Flops after |
 |---|---|---|---|---|
 | omq_hsh | 212,219 | 174,076 | 24,255 | 17,041 |
 | omq_join | 227,715 | not measured | 29,262 | not measured |
-| omq_agg | 513,999 | 299,349 | 42,561 | 35,601 |
+| omq_agg | 501,026 | 299,349 | 42,561 | 35,601 |
 
 The five largest contributors of each unit are listed below, by instance
 from the Units and Kept blocks sections of the report and, inside an
 instance, by the flops of its registers in the netlist. The omq_hsh rows
-come from the run after, the others from the runs before.
+come from the run after and the omq_join rows from the run before. The
+omq_agg rows come from the runs before and after the context copies.
 
 | Unit | Contributor | Cells | Flops |
 |---|---|---|---|
@@ -378,11 +380,11 @@ come from the run after, the others from the runs before.
 | omq_join | Build contexts, write registers (ctx_wr_data_q, now removed) | in u_bld | 4,096 |
 | omq_join | Probe engine (u_prb without u_out) | 96,674 | 9,617 |
 | omq_join | Probe contexts, keys (ctx_key_q) | in u_prb | 4,096 |
-| omq_agg | Update engine (u_upd without u_rsp) | 314,186 | 25,804 |
+| omq_agg | Update engine (u_upd without u_rsp) | 295,904 | 25,804 |
 | omq_agg | Update contexts, slot registers (ctx_slot_q) | in u_upd | 12,288 |
-| omq_agg | Read responses and merge pipelines (u_upd/u_rsp) | 124,143 | 4,166 |
-| omq_agg | Group cache partial aggregates (u_cache/u_ent) | 32,162 | 4,752 |
-| omq_agg | Group cache without u_ent (u_cache) | 32,111 | 5,771 |
+| omq_agg | Read responses and merge pipelines (u_upd/u_rsp) | 129,419 | 4,166 |
+| omq_agg | Group cache without u_ent (u_cache) | 32,165 | 5,771 |
+| omq_agg | Group cache partial aggregates (u_cache/u_ent) | 32,141 | 4,752 |
 | omq_agg, after | Update engine (u_upd without u_rsp and the create copy) | 208,729 | 18,820 |
 | omq_agg, after | Group cache without u_ent (u_cache) | 32,712 | 5,771 |
 | omq_agg, after | Group cache partial aggregates (u_cache/u_ent) | 32,157 | 4,752 |
