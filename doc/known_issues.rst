@@ -147,7 +147,7 @@ target, with its reason.
        (-56 ps), because the room flag of the bitmap update queue is still a
        select of registers ahead of the offer. Timed against the same
        budgets, omq_join and omq_agg fail them at their take (-430 ps and
-       -241 ps), because the take also depends on cmd_phase_flush, which
+       -449 ps), because the take also depends on cmd_phase_flush, which
        keeps the 500 ps port delay. From tbl_alloc_valid alone the take
        leaves at 626 ps and 528 ps against 450 ps, and omq_join needs
        tbl_req_ready by 1,744 ps (-156 ps at its probe request queue). A
@@ -159,16 +159,16 @@ target, with its reason.
        longer and agg rate with 8,000 groups fell from 0.986 to 0.973 rows a
        cycle. The
        block is synthesized unit by unit, because one run of the whole block
-       takes over 100 minutes, and its units add up to about 1.94 million
+       takes over 100 minutes, and its units add up to about 1.95 million
        cells and 240,000 flops. omq_srt is the largest at 438,000 cells, of
        which run generation takes 282,000 cells and 41,000 flops, and
-       omq_agg follows at 299,000 cells.
+       omq_agg follows at 303,000 cells.
    * - Block area
      - The aim is below 1.4 million cells. The rows of the README unit
-       table add up to about 1.94 million cells and 240,000 flops (make
+       table add up to about 1.95 million cells and 240,000 flops (make
        synth, unit by unit), which sets the leakage of an idle instance.
        omq_agg went from 501,000 cells, 42,600 flops and 58,300 um2 to
-       299,000 cells, 35,600 flops, 21 register-file macros and 44,100 um2
+       303,000 cells, 35,600 flops, 21 register-file macros and 44,100 um2
        (make synth SYNTH_TOP=omq_agg), with the partial aggregates, key and
        null bits of its update contexts in register-file copies in place of
        the read-port context multiplexers.

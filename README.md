@@ -194,7 +194,7 @@ and no layout exists yet.
 | omq_hsh | 174,076 | 17,041 | 12 | +1,133 ps |
 | omq_tbl | 96,190 | 9,000 | 68 | -56 ps (tbl_alloc_valid budget; +428 ps inside) |
 | omq_join | 227,715 | 29,262 | 0 | -430 ps (the take into omq_tbl) |
-| omq_agg | 299,349 | 35,601 | 21 | -241 ps (the take into omq_tbl) |
+| omq_agg | 302,510 | 35,601 | 21 | -449 ps (the take into omq_tbl) |
 | omq_srt | 438,175 | 59,915 | 24 | +639 ps |
 | omq_wr | 173,542 | 23,121 | 12 | +528 ps |
 | omq_part | 40,030 | 7,266 | 2 | +1,407 ps |
@@ -349,18 +349,21 @@ of the contexts (6,984 flops), the multiplexers of the two read ports,
 which selected 423 bits of 24 contexts by the response tag, and the
 multiplexer of the port 2 write. Each macro counts as one cell, so the
 chip area of the flow's statistics (macros included) is given as well. It
-fell from 58,281 um2 to 44,053 um2, of which 5,780 um2 are the macros. No
+fell from 58,281 um2 to 44,092 um2, of which 5,780 um2 are the macros. No
 table request moves by a cycle. agg rate, agg one_home, top
 groupby_rate_1k, groupby_rate_8k and groupby_collide give the same cycle
 counts on the sources before and after the change. The new path from
-tbl_req_ready into the read of the create copy meets its budget by 97 ps,
-and the take into omq_tbl went from -318 ps to -241 ps.
+tbl_req_ready into the read of the create copy meets its budget by 128 ps.
+The take into omq_tbl, whose logic the change leaves alone, came out at
+-449 ps against -318 ps before. An earlier run of the same logic, which
+differed only in the start value of a loop index, gave -241 ps and 299,349
+cells, so the mapping of this path varies by about 200 ps between runs.
 
 | Unit | Cells before | Cells after | Flops before | Flops after |
 |---|---|---|---|---|
 | omq_hsh | 212,219 | 174,076 | 24,255 | 17,041 |
 | omq_join | 227,715 | not measured | 29,262 | not measured |
-| omq_agg | 501,026 | 299,349 | 42,561 | 35,601 |
+| omq_agg | 501,026 | 302,510 | 42,561 | 35,601 |
 
 The five largest contributors of each unit are listed below, by instance
 from the Units and Kept blocks sections of the report and, inside an
@@ -385,10 +388,10 @@ omq_agg rows come from the runs before and after the context copies.
 | omq_agg | Read responses and merge pipelines (u_upd/u_rsp) | 129,419 | 4,166 |
 | omq_agg | Group cache without u_ent (u_cache) | 32,165 | 5,771 |
 | omq_agg | Group cache partial aggregates (u_cache/u_ent) | 32,141 | 4,752 |
-| omq_agg, after | Update engine (u_upd without u_rsp and the create copy) | 208,729 | 18,820 |
+| omq_agg, after | Update engine (u_upd without u_rsp and the create copy) | 211,976 | 18,820 |
 | omq_agg, after | Group cache without u_ent (u_cache) | 32,712 | 5,771 |
 | omq_agg, after | Group cache partial aggregates (u_cache/u_ent) | 32,157 | 4,752 |
-| omq_agg, after | Read responses, merge pipelines and read-port copies (u_upd/u_rsp) | 14,345 | 4,190 |
+| omq_agg, after | Read responses, merge pipelines and read-port copies (u_upd/u_rsp) | 14,259 | 4,190 |
 | omq_agg, after | Unit logic outside u_upd and u_cache | 11,397 | 2,068 |
 
 The larger items below were not cut.
