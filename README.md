@@ -185,9 +185,9 @@ clients (tbl_alloc_valid must leave omq_tbl by 350 ps, the clients' takes by
 whole block, except the rows of omq_cmd, omq_rd, omq_flt, omq_like, omq_hsh,
 omq_tbl, omq_join, omq_agg, omq_srt, omq_wr and omq_part, which come from
 `make synth SYNTH_TOP=<unit>` after the last change of the unit. The omq_rd
-row includes its string stream at full rate. The omq_join and omq_agg rows
-come from runs of the sources before their latest area changes, because the
-runs after them had not finished (below). Since the feed-through budgets
+row includes its string stream at full rate. The omq_join row comes from a
+run of the sources before its latest area change, because the run after it
+had not finished (below). Since the feed-through budgets
 were added, omq_tbl, omq_join and omq_agg miss 2.5 ns on them (known issue),
 and no layout exists yet.
 
@@ -199,7 +199,7 @@ and no layout exists yet.
 | omq_hsh | 174,076 | 17,041 | 12 | +1,133 ps |
 | omq_tbl | 96,190 | 9,000 | 68 | -56 ps (tbl_alloc_valid budget; +428 ps inside) |
 | omq_join | 227,715 | 29,262 | 0 | -430 ps (the take into omq_tbl) |
-| omq_agg | 513,999 | 42,561 | 0 | -399 ps (the take into omq_tbl) |
+| omq_agg | 302,510 | 35,601 | 21 | -449 ps (the take into omq_tbl) |
 | omq_srt | 410,275 | 54,288 | 24 | +627 ps |
 | omq_wr | 173,542 | 23,121 | 12 | +528 ps |
 | omq_part | 40,030 | 7,266 | 2 | +1,407 ps |
@@ -376,11 +376,10 @@ The table below compares omq_hsh, omq_join and omq_agg before and after
 their area changes. Every figure comes from `make synth SYNTH_TOP=<unit>`.
 The omq_hsh figures before come from the earlier run that the unit table
 gave until this change, which predates the busy output of the clock gates.
-The omq_join and omq_agg figures before come from runs of the sources these
-changes start from, and the omq_agg run is the first one of its 24-context
-update engine. The runs of omq_join and omq_agg after the changes were
-stopped before they finished, because the machine was shared with other
-runs and each took over 90 minutes. omq_hsh keeps the key side FIFO (16 x 721) in
+The omq_join figures before come from a run of the sources its change
+starts from. The run of omq_join after its change was stopped before it
+finished, because the machine was shared with other runs and it took over
+90 minutes. omq_hsh keeps the key side FIFO (16 x 721) in
 register-file macros (omq_fifo_rf) instead of 7,210 flops. The build contexts of omq_join
 assemble their table write from the registers they already hold instead of
 a 256-bit write register each, and port 3 of the omq_agg update engine
@@ -392,16 +391,38 @@ changes. agg rate gives 1.000, 0.999 and 0.986 rows a cycle and the same
 context hold on the sources before and after them, slightly below the
 figures of an earlier build (1.000, 1.000 and 0.987).
 
+A later change of omq_agg holds the partial aggregates, key and null bits of
+every update context in three register-file copies of 24 entries
+(Microarchitecture, section 8.4.3.1), one for each read port and one for
+the write of a new group. The omq_agg figures come from the runs of the
+sources before and after that change, and the first run of the 24-context
+update engine, before the shared port 3 multiplexer, gave 513,999 cells.
+The copies take 21 register-file macros and replace the partial aggregates
+of the contexts (6,984 flops), the multiplexers of the two read ports,
+which selected 423 bits of 24 contexts by the response tag, and the
+multiplexer of the port 2 write. Each macro counts as one cell, so the
+chip area of the flow's statistics (macros included) is given as well. It
+fell from 58,281 um2 to 44,092 um2, of which 5,780 um2 are the macros. No
+table request moves by a cycle. agg rate, agg one_home, top
+groupby_rate_1k, groupby_rate_8k and groupby_collide give the same cycle
+counts on the sources before and after the change. The new path from
+tbl_req_ready into the read of the create copy meets its budget by 128 ps.
+The take into omq_tbl, whose logic the change leaves alone, came out at
+-449 ps against -318 ps before. An earlier run of the same logic, which
+differed only in the start value of a loop index, gave -241 ps and 299,349
+cells, so the mapping of this path varies by about 200 ps between runs.
+
 | Unit | Cells before | Cells after | Flops before | Flops after |
 |---|---|---|---|---|
 | omq_hsh | 212,219 | 174,076 | 24,255 | 17,041 |
 | omq_join | 227,715 | not measured | 29,262 | not measured |
-| omq_agg | 513,999 | not measured | 42,561 | not measured |
+| omq_agg | 501,026 | 302,510 | 42,561 | 35,601 |
 
 The five largest contributors of each unit are listed below, by instance
 from the Units and Kept blocks sections of the report and, inside an
 instance, by the flops of its registers in the netlist. The omq_hsh rows
-come from the run after, the others from the runs before.
+come from the run after and the omq_join rows from the run before. The
+omq_agg rows come from the runs before and after the context copies.
 
 | Unit | Contributor | Cells | Flops |
 |---|---|---|---|
@@ -415,23 +436,34 @@ come from the run after, the others from the runs before.
 | omq_join | Build contexts, write registers (ctx_wr_data_q, now removed) | in u_bld | 4,096 |
 | omq_join | Probe engine (u_prb without u_out) | 96,674 | 9,617 |
 | omq_join | Probe contexts, keys (ctx_key_q) | in u_prb | 4,096 |
-| omq_agg | Update engine (u_upd without u_rsp) | 314,186 | 25,804 |
+| omq_agg | Update engine (u_upd without u_rsp) | 295,904 | 25,804 |
 | omq_agg | Update contexts, slot registers (ctx_slot_q) | in u_upd | 12,288 |
-| omq_agg | Read responses and merge pipelines (u_upd/u_rsp) | 124,143 | 4,166 |
-| omq_agg | Group cache partial aggregates (u_cache/u_ent) | 32,162 | 4,752 |
-| omq_agg | Group cache without u_ent (u_cache) | 32,111 | 5,771 |
+| omq_agg | Read responses and merge pipelines (u_upd/u_rsp) | 129,419 | 4,166 |
+| omq_agg | Group cache without u_ent (u_cache) | 32,165 | 5,771 |
+| omq_agg | Group cache partial aggregates (u_cache/u_ent) | 32,141 | 4,752 |
+| omq_agg, after | Update engine (u_upd without u_rsp and the create copy) | 211,976 | 18,820 |
+| omq_agg, after | Group cache without u_ent (u_cache) | 32,712 | 5,771 |
+| omq_agg, after | Group cache partial aggregates (u_cache/u_ent) | 32,157 | 4,752 |
+| omq_agg, after | Read responses, merge pipelines and read-port copies (u_upd/u_rsp) | 14,259 | 4,190 |
+| omq_agg, after | Unit logic outside u_upd and u_cache | 11,397 | 2,068 |
 
 The larger items below were not cut.
 
 * The slot register of each omq_agg update context (24 x 512 bits) and the
   home and matched entries of each omq_join build context (16 x 512 bits)
   hold whole table entries, because a home write rewrites its whole entry
-  or pair with the new directory and the table port has no write mask.
-* The context multiplexers of the two read ports in u_upd/u_rsp select
-  423 bits (key, null bits and partial aggregates) of 24 contexts for the
-  key compare and the merge. Register-file copies of these fields would
-  replace them, but a read returns one cycle after the tag, so the key
-  compare and the LOOK decision would move into the first merge stage.
+  or pair with the new directory and the table port has no write mask. In
+  omq_agg both read ports write the slot registers and ports 2 and 3 read
+  them in one cycle, so register files would need four copies of 8 macros.
+* The slot multiplexers of ports 2 and 3 in u_upd (24 x 512 bits each)
+  select the context picked in the cycle that loads the port register. The
+  pick depends on the reads loaded in the same cycle, so a register-file
+  read a cycle ahead would change the picks.
+* The key and null bits of every omq_agg context stay in flops, because
+  the key check compares all 24 with the eviction in one cycle.
+* The owner check of u_upd compares the target of every context with the
+  slots held by the other 23 in every cycle, because the pickers of ports 0
+  and 1 need every context that may ask, not only one.
 * The key check of every omq_agg context against the eviction (24 x 132
   bits) was tried on the home slot and fingerprint instead. It added 12
   cycles of eviction wait on agg rate with 8,000 groups (0.986 to 0.985
