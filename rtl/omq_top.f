@@ -88,6 +88,7 @@ rtl/tbl/omq_tbl_walk.v
 rtl/join/omq_join.v
 rtl/join/omq_join_bld.v
 rtl/join/omq_join_bld_ctx.v
+rtl/join/omq_join_bld_ent.v
 rtl/join/omq_join_bld_high.v
 rtl/join/omq_join_bld_rsp.v
 rtl/join/omq_join_out.v

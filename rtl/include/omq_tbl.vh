@@ -34,6 +34,18 @@ localparam integer OMQ_ENT_PARK_HOME_LO = OMQ_ENT_DUP_LO;
 localparam integer OMQ_ENT_PARK_FP_LO   = OMQ_ENT_NEXT_FP_LO;
 
 // ============================================================================
+// Field groups of a join build write taken from the stored entry
+// ============================================================================
+
+localparam integer OMQ_JOIN_TAKE_W    = 6;
+localparam integer OMQ_JOIN_TAKE_REC  = 0;
+localparam integer OMQ_JOIN_TAKE_DUP  = 1;
+localparam integer OMQ_JOIN_TAKE_NEXT = 2;
+localparam integer OMQ_JOIN_TAKE_DIR0 = 3;
+localparam integer OMQ_JOIN_TAKE_DIR1 = 4;
+localparam integer OMQ_JOIN_TAKE_MORE = 5;
+
+// ============================================================================
 // Group slot of a group-by: entries e and e + 4, entry e in bits 255:0
 // ============================================================================
 

@@ -39,6 +39,7 @@ module omq_join_bld (
 );
 
   `include "omq_cfg.vh"
+  `include "omq_tbl.vh"
 
   localparam integer PORTS = OMQ_TBL_PORTS;
   localparam integer LANES = OMQ_KEY_LANES;
@@ -64,6 +65,8 @@ module omq_join_bld (
   localparam integer RD_PORTS = 2;
   localparam integer WR_PORTS = 2;
   localparam integer WR_BASE = 2;
+
+  localparam integer TAKE_W = OMQ_JOIN_TAKE_W;
 
   input wire clk;
   input wire rst_n;
@@ -100,99 +103,115 @@ module omq_join_bld (
   output wire bld_park_take_o;
 
   // Phase
-  reg                          bld_run_a_q;
-  reg                          bld_run_b_q;
-  reg                          bld_mode_b_q;
-  reg                          bld_last_q;
-  reg                          bld_drain_q;
-  reg                          bld_done_q;
-  reg                          bld_ack_q;
-  reg     [       COUNT_W-1:0] bld_parked_q;
-  wire                         bld_stop;
-  wire                         bld_busy;
-  wire                         bld_key_take;
-  wire    [         LANES-1:0] bld_row_keep;
-  wire                         bld_park_take;
-  reg     [       COUNT_W-1:0] bld_parked_new;
+  reg                           bld_run_a_q;
+  reg                           bld_run_b_q;
+  reg                           bld_mode_b_q;
+  reg                           bld_last_q;
+  reg                           bld_drain_q;
+  reg                           bld_done_q;
+  reg                           bld_ack_q;
+  reg     [        COUNT_W-1:0] bld_parked_q;
+  wire                          bld_stop;
+  wire                          bld_busy;
+  wire                          bld_key_take;
+  wire    [          LANES-1:0] bld_row_keep;
+  wire                          bld_park_take;
+  reg     [        COUNT_W-1:0] bld_parked_new;
 
   // Contexts
-  wire    [          CTXS-1:0] ctx_idle;
-  wire    [          CTXS-1:0] ctx_parked;
-  wire    [          CTXS-1:0] ctx_rd_req;
-  wire    [          CTXS-1:0] ctx_rd_lock;
-  wire    [    CTXS*IDX_W-1:0] ctx_rd_entry;
-  wire    [          CTXS-1:0] ctx_alloc_req;
-  wire    [          CTXS-1:0] ctx_wr_req;
-  wire    [    CTXS*IDX_W-1:0] ctx_wr_entry;
-  wire    [    CTXS*ENT_W-1:0] ctx_wr_data;
-  wire    [          CTXS-1:0] ctx_wr_unlock;
-  wire    [    CTXS*KEY_W-1:0] ctx_key;
-  wire    [    CTXS*IDX_W-1:0] ctx_home;
-  wire    [    CTXS*IDX_W-1:0] ctx_entry;
-  wire    [          CTXS-1:0] ctx_home_wait;
-  wire    [          CTXS-1:0] ctx_home_busy;
-  wire    [          CTXS-1:0] ctx_entry_held;
-  reg     [          CTXS-1:0] ctx_blocked_q;
-  wire    [     CTXS*CTXS-1:0] ctx_older;
-  wire    [          CTXS-1:0] ctx_assign_row;
-  wire    [          CTXS-1:0] ctx_assign_park;
-  wire    [          CTXS-1:0] ctx_rd_load;
-  wire    [          CTXS-1:0] ctx_rd_grant;
-  wire    [          CTXS-1:0] ctx_rsp_valid;
-  wire    [          CTXS-1:0] ctx_alloc_grant;
-  wire    [          CTXS-1:0] ctx_wr_load;
-  wire    [          CTXS-1:0] ctx_wr_grant;
+  wire    [           CTXS-1:0] ctx_idle;
+  wire    [           CTXS-1:0] ctx_parked;
+  wire    [           CTXS-1:0] ctx_rd_req;
+  wire    [           CTXS-1:0] ctx_rd_lock;
+  wire    [     CTXS*IDX_W-1:0] ctx_rd_entry;
+  wire    [           CTXS-1:0] ctx_alloc_req;
+  wire    [           CTXS-1:0] ctx_wr_req;
+  wire    [     CTXS*IDX_W-1:0] ctx_wr_entry;
+  wire    [     CTXS*ENT_W-1:0] ctx_wr_data;
+  wire    [    CTXS*TAKE_W-1:0] ctx_wr_take;
+  wire    [           CTXS-1:0] ctx_wr_file;
+  wire    [           CTXS-1:0] ctx_wr_need0;
+  wire    [           CTXS-1:0] ctx_wr_need1;
+  wire    [           CTXS-1:0] ctx_keep;
+  wire    [           CTXS-1:0] ctx_wr_unlock;
+  wire    [     CTXS*KEY_W-1:0] ctx_key;
+  wire    [     CTXS*IDX_W-1:0] ctx_home;
+  wire    [     CTXS*IDX_W-1:0] ctx_entry;
+  wire    [           CTXS-1:0] ctx_home_wait;
+  wire    [           CTXS-1:0] ctx_home_busy;
+  wire    [           CTXS-1:0] ctx_entry_held;
+  reg     [           CTXS-1:0] ctx_blocked_q;
+  wire    [      CTXS*CTXS-1:0] ctx_older;
+  wire    [           CTXS-1:0] ctx_assign_row;
+  wire    [           CTXS-1:0] ctx_assign_park;
+  wire    [           CTXS-1:0] ctx_rd_load;
+  wire    [           CTXS-1:0] ctx_rd_grant;
+  wire    [           CTXS-1:0] ctx_rsp_valid;
+  wire    [           CTXS-1:0] ctx_alloc_grant;
+  wire    [           CTXS-1:0] ctx_wr_load;
+  wire    [           CTXS-1:0] ctx_wr_grant;
 
   // Free contexts, lowest and highest
-  wire    [         CTX_W-1:0] idle_low;
-  wire    [         CTX_W-1:0] idle_high;
-  wire                         idle_any;
-  wire                         idle_two;
+  wire    [          CTX_W-1:0] idle_low;
+  wire    [          CTX_W-1:0] idle_high;
+  wire                          idle_any;
+  wire                          idle_two;
 
   // Read ports
-  reg     [      RD_PORTS-1:0] rq_valid_q;
-  reg     [      RD_PORTS-1:0] rq_lock_q;
-  reg     [RD_PORTS*IDX_W-1:0] rq_entry_q;
-  reg     [RD_PORTS*CTX_W-1:0] rq_ctx_q;
-  wire    [      RD_PORTS-1:0] rq_grant;
-  wire    [      RD_PORTS-1:0] rq_free;
-  wire    [          CTXS-1:0] rq_lock_b;
-  wire    [          CTXS-1:0] rq_cand0;
-  wire    [          CTXS-1:0] rq_cand1;
-  wire    [         CTX_W-1:0] rq_pick0;
-  wire    [         CTX_W-1:0] rq_pick1;
-  wire                         rq_any0;
-  wire                         rq_any1;
-  wire    [      RD_PORTS-1:0] rq_load;
+  reg     [       RD_PORTS-1:0] rq_valid_q;
+  reg     [       RD_PORTS-1:0] rq_lock_q;
+  reg     [ RD_PORTS*IDX_W-1:0] rq_entry_q;
+  reg     [ RD_PORTS*CTX_W-1:0] rq_ctx_q;
+  wire    [       RD_PORTS-1:0] rq_grant;
+  wire    [       RD_PORTS-1:0] rq_free;
+  wire    [           CTXS-1:0] rq_lock_b;
+  wire    [           CTXS-1:0] rq_cand0;
+  wire    [           CTXS-1:0] rq_cand1;
+  wire    [          CTX_W-1:0] rq_pick0;
+  wire    [          CTX_W-1:0] rq_pick1;
+  wire                          rq_any0;
+  wire                          rq_any1;
+  wire    [       RD_PORTS-1:0] rq_load;
 
   // Write ports
-  reg     [      WR_PORTS-1:0] wq_valid_q;
-  reg     [      WR_PORTS-1:0] wq_unlock_q;
-  reg     [WR_PORTS*IDX_W-1:0] wq_entry_q;
-  reg     [WR_PORTS*ENT_W-1:0] wq_data_q;
-  reg     [WR_PORTS*CTX_W-1:0] wq_ctx_q;
-  wire    [      WR_PORTS-1:0] wq_grant;
-  wire    [      WR_PORTS-1:0] wq_free;
-  wire    [         CTX_W-1:0] wq_pick0;
-  wire    [         CTX_W-1:0] wq_pick1;
-  wire                         wq_any;
-  wire    [      WR_PORTS-1:0] wq_load;
+  reg     [       WR_PORTS-1:0] wq_valid_q;
+  reg     [       WR_PORTS-1:0] wq_unlock_q;
+  reg     [ WR_PORTS*IDX_W-1:0] wq_entry_q;
+  reg     [ WR_PORTS*ENT_W-1:0] wq_data_q;
+  reg     [ WR_PORTS*CTX_W-1:0] wq_ctx_q;
+  reg     [WR_PORTS*TAKE_W-1:0] wq_take_q;
+  wire    [       WR_PORTS-1:0] wq_grant;
+  wire    [       WR_PORTS-1:0] wq_free;
+  wire    [           CTXS-1:0] wq_cand0;
+  wire    [           CTXS-1:0] wq_cand1;
+  wire    [          CTX_W-1:0] wq_pick0;
+  wire    [          CTX_W-1:0] wq_pick1;
+  wire    [          CTX_W-1:0] wq_pick1_file;
+  wire    [          CTX_W-1:0] wq_pick1_free;
+  wire                          wq_any0;
+  wire                          wq_any1;
+  wire    [       WR_PORTS-1:0] wq_load;
+  wire    [ WR_PORTS*ENT_W-1:0] wq_wdata;
+
+  // Entry files, one per read port
+  wire    [       RD_PORTS-1:0] ent_wr_en;
+  wire    [ RD_PORTS*CTX_W-1:0] ent_wr_ctx;
 
   // Allocator
-  wire    [         CTX_W-1:0] alloc_low;
-  wire    [         CTX_W-1:0] alloc_high;
-  wire                         alloc_any;
-  wire                         alloc_two;
-  wire    [         LANES-1:0] alloc_take;
+  wire    [          CTX_W-1:0] alloc_low;
+  wire    [          CTX_W-1:0] alloc_high;
+  wire                          alloc_any;
+  wire                          alloc_two;
+  wire    [          LANES-1:0] alloc_take;
 
   // Responses
-  wire                         rsp_busy;
-  wire    [      RD_PORTS-1:0] rsp_valid;
-  wire    [RD_PORTS*CTX_W-1:0] rsp_ctx;
-  wire    [RD_PORTS*ENT_W-1:0] rsp_data;
-  wire    [      RD_PORTS-1:0] rsp_eq;
+  wire                          rsp_busy;
+  wire    [       RD_PORTS-1:0] rsp_valid;
+  wire    [ RD_PORTS*CTX_W-1:0] rsp_ctx;
+  wire    [ RD_PORTS*ENT_W-1:0] rsp_data;
+  wire    [       RD_PORTS-1:0] rsp_eq;
 
-  integer                      bit_idx;
+  integer                       bit_idx;
 
   // ==========================================================================
   // Phase control
@@ -398,27 +417,53 @@ module omq_join_bld (
   assign rq_load[0] = rq_free[0] && rq_any0 && !bld_stop;
   assign rq_load[1] = rq_free[1] && rq_any1 && !bld_stop && !(rq_load[0] && rq_pick0 == rq_pick1);
 
+  // Write port q reads only entry file q. Port 3 serves the writes that need
+  // file 1 first, because port 2 can never take them.
+  genvar need_ctx;
+  generate
+    for (need_ctx = 0; need_ctx < CTXS; need_ctx = need_ctx + 1) begin : g_need
+      wire needs_file;
+
+      assign needs_file             = |ctx_wr_take[need_ctx*TAKE_W+:TAKE_W];
+      assign ctx_wr_need0[need_ctx] = needs_file && !ctx_wr_file[need_ctx];
+      assign ctx_wr_need1[need_ctx] = needs_file && ctx_wr_file[need_ctx];
+    end
+  endgenerate
+
+  assign wq_cand0 = ctx_wr_req & ~ctx_wr_need1;
+  assign wq_cand1 = ctx_wr_req & ~ctx_wr_need0;
+
   omq_prio_enc #(
     .N    (CTXS),
     .IDX_W(CTX_W)
   ) u_wq_pick0 (
-    .req_i  (ctx_wr_req),
+    .req_i  (wq_cand0),
     .idx_o  (wq_pick0),
-    .valid_o(wq_any)
+    .valid_o(wq_any0)
   );
 
   omq_join_bld_high #(
     .N    (CTXS),
     .IDX_W(CTX_W)
-  ) u_wq_pick1 (
-    .req_i(ctx_wr_req),
-    .idx_o(wq_pick1)
+  ) u_wq_pick1_file (
+    .req_i(ctx_wr_req & ctx_wr_need1),
+    .idx_o(wq_pick1_file)
   );
 
+  omq_join_bld_high #(
+    .N    (CTXS),
+    .IDX_W(CTX_W)
+  ) u_wq_pick1_free (
+    .req_i(wq_cand1),
+    .idx_o(wq_pick1_free)
+  );
+
+  assign wq_pick1   = |(ctx_wr_req & ctx_wr_need1) ? wq_pick1_file : wq_pick1_free;
+  assign wq_any1    = |wq_cand1;
   assign wq_grant   = wq_valid_q & tbl_req_ready_i[WR_BASE+:WR_PORTS];
   assign wq_free    = ~wq_valid_q | tbl_req_ready_i[WR_BASE+:WR_PORTS];
-  assign wq_load[0] = wq_free[0] && wq_any;
-  assign wq_load[1] = wq_free[1] && wq_any && !(wq_load[0] && wq_pick0 == wq_pick1);
+  assign wq_load[0] = wq_free[0] && wq_any0;
+  assign wq_load[1] = wq_free[1] && wq_any1 && !(wq_load[0] && wq_pick0 == wq_pick1);
 
   omq_prio_enc #(
     .N    (CTXS),
@@ -513,14 +558,18 @@ module omq_join_bld (
         .rd_load_i    (ctx_rd_load[ctx]),
         .rd_grant_i   (ctx_rd_grant[ctx]),
         .rsp_valid_i  (ctx_rsp_valid[ctx]),
+        .rsp_port_i   (rsp_port1),
         .rsp_data_i   (rsp_entry),
         .rsp_eq_i     (rsp_eq[rsp_port1]),
+        .keep_o       (ctx_keep[ctx]),
         .alloc_req_o  (ctx_alloc_req[ctx]),
         .alloc_grant_i(ctx_alloc_grant[ctx]),
         .alloc_entry_i(alloc_entry),
         .wr_req_o     (ctx_wr_req[ctx]),
         .wr_entry_o   (ctx_wr_entry[ctx*IDX_W+:IDX_W]),
         .wr_data_o    (ctx_wr_data[ctx*ENT_W+:ENT_W]),
+        .wr_take_o    (ctx_wr_take[ctx*TAKE_W+:TAKE_W]),
+        .wr_file_o    (ctx_wr_file[ctx]),
         .wr_unlock_o  (ctx_wr_unlock[ctx]),
         .wr_load_i    (ctx_wr_load[ctx]),
         .wr_grant_i   (ctx_wr_grant[ctx])
@@ -545,6 +594,7 @@ module omq_join_bld (
       wq_entry_q  <= {(WR_PORTS * IDX_W) {1'b0}};
       wq_data_q   <= {(WR_PORTS * ENT_W) {1'b0}};
       wq_ctx_q    <= {(WR_PORTS * CTX_W) {1'b0}};
+      wq_take_q   <= {(WR_PORTS * TAKE_W) {1'b0}};
     end else begin
       if (rq_load[0]) begin
         rq_valid_q[0]        <= 1'b1;
@@ -576,26 +626,30 @@ module omq_join_bld (
         wq_entry_q[0+:IDX_W] <= ctx_wr_entry[wq_pick0*IDX_W+:IDX_W];
         wq_data_q[0+:ENT_W]  <= ctx_wr_data[wq_pick0*ENT_W+:ENT_W];
         wq_ctx_q[0+:CTX_W]   <= wq_pick0;
+        wq_take_q[0+:TAKE_W] <= ctx_wr_take[wq_pick0*TAKE_W+:TAKE_W];
       end else if (wq_grant[0]) begin
         wq_valid_q[0]        <= 1'b0;
         wq_unlock_q[0]       <= 1'b0;
         wq_entry_q[0+:IDX_W] <= {IDX_W{1'b0}};
         wq_data_q[0+:ENT_W]  <= {ENT_W{1'b0}};
         wq_ctx_q[0+:CTX_W]   <= {CTX_W{1'b0}};
+        wq_take_q[0+:TAKE_W] <= {TAKE_W{1'b0}};
       end
 
       if (wq_load[1]) begin
-        wq_valid_q[1]            <= 1'b1;
-        wq_unlock_q[1]           <= ctx_wr_unlock[wq_pick1];
-        wq_entry_q[IDX_W+:IDX_W] <= ctx_wr_entry[wq_pick1*IDX_W+:IDX_W];
-        wq_data_q[ENT_W+:ENT_W]  <= ctx_wr_data[wq_pick1*ENT_W+:ENT_W];
-        wq_ctx_q[CTX_W+:CTX_W]   <= wq_pick1;
+        wq_valid_q[1]             <= 1'b1;
+        wq_unlock_q[1]            <= ctx_wr_unlock[wq_pick1];
+        wq_entry_q[IDX_W+:IDX_W]  <= ctx_wr_entry[wq_pick1*IDX_W+:IDX_W];
+        wq_data_q[ENT_W+:ENT_W]   <= ctx_wr_data[wq_pick1*ENT_W+:ENT_W];
+        wq_ctx_q[CTX_W+:CTX_W]    <= wq_pick1;
+        wq_take_q[TAKE_W+:TAKE_W] <= ctx_wr_take[wq_pick1*TAKE_W+:TAKE_W];
       end else if (wq_grant[1]) begin
-        wq_valid_q[1]            <= 1'b0;
-        wq_unlock_q[1]           <= 1'b0;
-        wq_entry_q[IDX_W+:IDX_W] <= {IDX_W{1'b0}};
-        wq_data_q[ENT_W+:ENT_W]  <= {ENT_W{1'b0}};
-        wq_ctx_q[CTX_W+:CTX_W]   <= {CTX_W{1'b0}};
+        wq_valid_q[1]             <= 1'b0;
+        wq_unlock_q[1]            <= 1'b0;
+        wq_entry_q[IDX_W+:IDX_W]  <= {IDX_W{1'b0}};
+        wq_data_q[ENT_W+:ENT_W]   <= {ENT_W{1'b0}};
+        wq_ctx_q[CTX_W+:CTX_W]    <= {CTX_W{1'b0}};
+        wq_take_q[TAKE_W+:TAKE_W] <= {TAKE_W{1'b0}};
       end
     end
   end
@@ -615,11 +669,39 @@ module omq_join_bld (
   };
   assign bld_req_wdata_o = {
     {(SLOT_W - ENT_W) {1'b0}},
-    wq_data_q[ENT_W+:ENT_W],
+    wq_wdata[ENT_W+:ENT_W],
     {(SLOT_W - ENT_W) {1'b0}},
-    wq_data_q[0+:ENT_W],
+    wq_wdata[0+:ENT_W],
     {(RD_PORTS * SLOT_W) {1'b0}}
   };
+
+  // ==========================================================================
+  // Entry files
+  // ==========================================================================
+
+  assign ent_wr_ctx = rsp_ctx;
+
+  genvar file;
+  generate
+    for (file = 0; file < RD_PORTS; file = file + 1) begin : g_ent_wr
+      assign ent_wr_en[file] = rsp_valid[file] && ctx_keep[rsp_ctx[file*CTX_W+:CTX_W]];
+    end
+  endgenerate
+
+  omq_join_bld_ent u_ent (
+    .clk       (clk),
+    .wr_en_i   (ent_wr_en),
+    .wr_ctx_i  (ent_wr_ctx),
+    .wr_data_i (rsp_data),
+    .wq_load_i (wq_load),
+    .wq_valid_i(wq_valid_q),
+    .wq_grant_i(wq_grant),
+    .wq_ctx_i  (wq_ctx_q),
+    .wq_pick_i ({wq_pick1, wq_pick0}),
+    .wq_take_i (wq_take_q),
+    .wq_data_i (wq_data_q),
+    .wq_wdata_o(wq_wdata)
+  );
 
   // ==========================================================================
   // Responses
