@@ -1,5 +1,5 @@
 // ============================================================================
-// omq_join_bind.sv : binds the join checkers to omq_join_prb
+// omq_join_bind.sv : binds the join checkers to omq_join_prb and omq_join_bld
 // ============================================================================
 
 bind omq_join_prb omq_join_chk u_omq_join_chk (
@@ -38,4 +38,34 @@ bind omq_join_prb omq_join_prb_chk u_omq_join_prb_chk (
   .rsp_entry1(rsp_entry_q[1]),
   .rsp_entry2(rsp_entry_q[2]),
   .rsp_entry3(rsp_entry_q[3])
+);
+
+bind omq_join_bld omq_join_bld_chk u_omq_join_bld_chk (
+  .clk             (clk),
+  .rst_n           (rst_n),
+  .bld_mode_b_q    (bld_mode_b_q),
+  .ctx_assign_row  (ctx_assign_row),
+  .ctx_assign_park (ctx_assign_park),
+  .ctx_wr_need0    (ctx_wr_need0),
+  .ctx_wr_need1    (ctx_wr_need1),
+  .rq_valid_q      (rq_valid_q),
+  .rq_lock_q       (rq_lock_q),
+  .ent_wr_en       (ent_wr_en),
+  .ent_wr_ctx      (ent_wr_ctx),
+  .rsp_data        (rsp_data),
+  .wq_load         (wq_load),
+  .wq_valid_q      (wq_valid_q),
+  .wq_grant        (wq_grant),
+  .wq_ctx_q        (wq_ctx_q),
+  .wq_pick0        (wq_pick0),
+  .wq_pick1        (wq_pick1),
+  .wq_take_q       (wq_take_q),
+  .wq_data_q       (wq_data_q),
+  .bld_req_valid_o (bld_req_valid_o),
+  .bld_req_write_o (bld_req_write_o),
+  .bld_req_lock_o  (bld_req_lock_o),
+  .bld_req_unlock_o(bld_req_unlock_o),
+  .bld_req_entry_o (bld_req_entry_o),
+  .bld_req_tag_o   (bld_req_tag_o),
+  .bld_req_wdata_o (bld_req_wdata_o)
 );

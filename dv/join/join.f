@@ -13,6 +13,7 @@ rtl/macros/fakeregfile_128x64.v
 dv/checkers/omq_stream_chk.sv
 dv/checkers/omq_join_chk.sv
 dv/checkers/omq_join_prb_chk.sv
+dv/checkers/omq_join_bld_chk.sv
 dv/checkers/omq_join_bind.sv
 dv/checkers/omq_tbl_chk.sv
 dv/join/join_binds.sv

@@ -671,6 +671,7 @@ module tb_join;
           fail($sformatf("%s: done before the last key transfer", what));
         key_on = 1'b0;
         ok     = 1'b1;
+        if (mode != OMQ_MODE_PROBE) $display("%s: done %0d cycles after start", what, waited);
       end
       CUT_FLUSH: begin
         if (done_count != 0)

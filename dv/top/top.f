@@ -49,6 +49,7 @@ dv/checkers/omq_tbl_chk.sv
 dv/checkers/omq_tbl_bind.sv
 dv/checkers/omq_join_chk.sv
 dv/checkers/omq_join_prb_chk.sv
+dv/checkers/omq_join_bld_chk.sv
 dv/checkers/omq_join_bind.sv
 dv/checkers/omq_agg_chk.sv
 dv/checkers/omq_agg_merge_chk.sv
