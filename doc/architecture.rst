@@ -1823,10 +1823,70 @@ chain or as a new displaced key (DIR0, DIR1, or after the DIR1 entry with
 MORE set). Every change to the displaced keys of a home is made while that
 home is locked, so the home lock orders them.
 
-The build engine keeps eight rows in flight, one per context, so the home
-locks and the allocator's locked entries together never exceed 16
-places of the lock table. Port 0 carries locking home reads, port 1 the other
-reads and ports 2 and 3 the writes.
+The build engine keeps 16 rows in flight, one per context, so the home
+locks and the allocator's locked entries together never exceed the 32
+places of the lock table. In BUILD_B port 0 carries the locking home reads
+and port 1 the other reads. In BUILD_A both read ports carry home reads.
+Ports 2 and 3 carry the writes.
+
+A context holds its row in flops (key, build row id, home, fingerprint,
+entry and the entry's own directory). The table entries it reads are held
+in two 1R1W register files of 16 x 256 bits, one per read port and
+addressed by context. The file of read port p is written with the response
+of port p in the cycle the response reaches its context, whenever the
+context keeps that entry. A home and a DIR1 entry are always kept and a
+DIR0 or chain entry only when its key matches. A parked entry is not kept,
+because its fields go to the context's flops. In BUILD_B the home therefore lies in file 0 and the matched or DIR1 entry
+(the aux entry) in file 1. In BUILD_A a flop per context records the file
+that holds its home. Each context also keeps the DIR1 valid bit and pointer
+of its home in flops, because they decide the read that follows DIR0.
+Each file holds exactly 4,096 bits, which omq_ram_1r1w would keep in flops,
+so the build engine sets the wrapper's flop limit to zero and each file
+takes four fakeregfile_128x64 macros, of which 16 of the 128 rows are used.
+
+Every table write takes at most one entry from a file, so write port q
+(table port 2 + q) reads only file q. A context presents its write as the
+word it builds from its own registers, a mask of the field groups that come
+from the stored entry, and the file it needs. Port 2 takes the lowest
+context whose write needs file 0 or no file. Port 3 takes the highest whose
+write needs file 1 or, when there is none, the highest that needs no file.
+In the cycle a port is loaded, its file is read at the context, and the
+request register takes the built word and the mask.
+tbl_req_wdata of the port takes each masked field group from the file's
+read data and every other bit from the request register. The grant clears
+the mask with the word, so the write data of a port without a request is
+zero, as the OR of the clients' requests in omq_top requires (8.3.1). A
+request that waits for its grant reads its context again in every cycle,
+because the macro returns no data in a cycle without a read.
+
+The field groups are REC (epoch, REC, PARKED, key and row), DUP (valid bit
+and pointer), NEXT, DIR0 and DIR1 (valid bit, pointer and fingerprint) and
+MORE. The table below gives the groups that each write takes from the
+stored entry. Writes not listed take no group and need no file.
+
+============ ========== ============= ==============================
+Write step   Plan       Entry         Groups from the entry
+============ ========== ============= ==============================
+Record       MOVE       Home          All
+Record       DUP_HOME   Home          DUP
+Record       DUP_KEY    Aux           DUP
+Record       CHAIN      Aux           NEXT
+Aux          DUP_KEY    Aux           All but DUP
+Aux          CHAIN      Aux           All but NEXT
+Home         NEW, MOVE  Home          DIR0, DIR1, MORE
+Home         DUP_HOME   Home          All but DUP
+Home         DIR0       Home          All but DIR0
+Home         DIR1       Home          All but DIR1 and MORE
+Home         CHAIN      Home          All but MORE
+Home         Others     Home          All
+============ ========== ============= ==============================
+
+A response written to a file in cycle S moves its context to WR_PREP or
+ALLOC in S+1, so the context's first write is loaded and the file read no
+earlier than S+2, and every read finds the entry written. A context has no
+read in flight while it writes, so a file is never written and read at the
+same context in one cycle. The request reaches the table in the cycle after
+the load, as it did when the request register held the whole word.
 
 The probe engine takes two rows a cycle from the key stream into 32
 contexts. A context reads its home and compares the key. On a match it
@@ -2648,6 +2708,7 @@ Read ROB           256 x 256, 1R1W         8 x fakeregfile_128x64
 Write combining    364 x 256, 1R1W         12 x fakeregfile_128x64
 Filter batches     32 x 621, 1R1W          10 x fakeregfile_128x64
 Key side FIFO      16 x 721, 1R1W          12 x fakeregfile_128x64
+Build entries      2 x 16 x 256, 1R1W      8 x fakeregfile_128x64
 Job-block staging  32 x 256, single port   fakeram7_256x256
 Hash table         8 banks of 2,048 x 256  64 x fakeram7_256x256
 Occupancy, parked  2 x 16,384 bits, 1R1W   4 x fakeregfile_128x64

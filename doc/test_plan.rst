@@ -161,6 +161,33 @@ of omq_rd and the other                       a_wr_flush_after_acks of
 units                                         omq_cmd_chk
 ============================ ================ ===========================
 
+The build checker (omq_join_bld_chk) is bound to the build engine of
+omq_join in the join and top benches. It keeps a shadow copy of the two
+entry files and requires the write data of table ports 2 and 3 to equal the
+shadow entry of the held context merged with the request word under the
+registered mask. A merged entry must have been written since its context
+took its row, a write port must never hold a write that needs the other
+file, a file must not be written and read at one context in one cycle, and
+in BUILD_B port 0 must carry only locking reads and port 1 only unlocked
+ones. Every request field of a port without a request must be zero, because
+omq_top ORs the requests of its clients. The join bench prints the length of
+every BUILD_A and BUILD_B phase.
+
+The write data and idle rules were seen to fail on copies of the tree with
+the faults below, and the unchanged design passes the same tests.
+
+============================ ================ ===========================
+Fault on the copy            Tests            Result
+============================ ================ ===========================
+The grant of port 2 leaves   join rand_inner, a_idle_zero fails on port 2
+the field mask of the        dup_chain,       in each test
+request set                  home_crowd,
+                             fill_table
+The entry file is read only  The same         a_wdata fails on port 2 or
+when a port is loaded, not                    3 in each test
+while a request waits
+============================ ================ ===========================
+
 Outside CI, make join-sweep runs rand_inner, rand_left, rand_semi and
 rand_anti of the join bench on 200 seeds from 1,000. Its +STALLS option
 draws a key-stream gap and a record-port stall for every job.
