@@ -130,8 +130,6 @@ module omq_join_bld (
   wire    [     CTXS*ENT_W-1:0] ctx_wr_data;
   wire    [    CTXS*TAKE_W-1:0] ctx_wr_take;
   wire    [           CTXS-1:0] ctx_wr_file;
-  wire    [           CTXS-1:0] ctx_wr_need0;
-  wire    [           CTXS-1:0] ctx_wr_need1;
   wire    [           CTXS-1:0] ctx_keep;
   wire    [           CTXS-1:0] ctx_wr_unlock;
   wire    [     CTXS*KEY_W-1:0] ctx_key;
@@ -180,16 +178,12 @@ module omq_join_bld (
   reg     [ WR_PORTS*ENT_W-1:0] wq_data_q;
   reg     [ WR_PORTS*CTX_W-1:0] wq_ctx_q;
   reg     [WR_PORTS*TAKE_W-1:0] wq_take_q;
+  reg     [       WR_PORTS-1:0] wq_file_q;
   wire    [       WR_PORTS-1:0] wq_grant;
   wire    [       WR_PORTS-1:0] wq_free;
-  wire    [           CTXS-1:0] wq_cand0;
-  wire    [           CTXS-1:0] wq_cand1;
   wire    [          CTX_W-1:0] wq_pick0;
   wire    [          CTX_W-1:0] wq_pick1;
-  wire    [          CTX_W-1:0] wq_pick1_file;
-  wire    [          CTX_W-1:0] wq_pick1_free;
-  wire                          wq_any0;
-  wire                          wq_any1;
+  wire                          wq_any;
   wire    [       WR_PORTS-1:0] wq_load;
   wire    [ WR_PORTS*ENT_W-1:0] wq_wdata;
 
@@ -417,53 +411,27 @@ module omq_join_bld (
   assign rq_load[0] = rq_free[0] && rq_any0 && !bld_stop;
   assign rq_load[1] = rq_free[1] && rq_any1 && !bld_stop && !(rq_load[0] && rq_pick0 == rq_pick1);
 
-  // Write port q reads only entry file q. Port 3 serves the writes that need
-  // file 1 first, because port 2 can never take them.
-  genvar need_ctx;
-  generate
-    for (need_ctx = 0; need_ctx < CTXS; need_ctx = need_ctx + 1) begin : g_need
-      wire needs_file;
-
-      assign needs_file             = |ctx_wr_take[need_ctx*TAKE_W+:TAKE_W];
-      assign ctx_wr_need0[need_ctx] = needs_file && !ctx_wr_file[need_ctx];
-      assign ctx_wr_need1[need_ctx] = needs_file && ctx_wr_file[need_ctx];
-    end
-  endgenerate
-
-  assign wq_cand0 = ctx_wr_req & ~ctx_wr_need1;
-  assign wq_cand1 = ctx_wr_req & ~ctx_wr_need0;
-
   omq_prio_enc #(
     .N    (CTXS),
     .IDX_W(CTX_W)
   ) u_wq_pick0 (
-    .req_i  (wq_cand0),
+    .req_i  (ctx_wr_req),
     .idx_o  (wq_pick0),
-    .valid_o(wq_any0)
+    .valid_o(wq_any)
   );
 
   omq_join_bld_high #(
     .N    (CTXS),
     .IDX_W(CTX_W)
-  ) u_wq_pick1_file (
-    .req_i(ctx_wr_req & ctx_wr_need1),
-    .idx_o(wq_pick1_file)
+  ) u_wq_pick1 (
+    .req_i(ctx_wr_req),
+    .idx_o(wq_pick1)
   );
 
-  omq_join_bld_high #(
-    .N    (CTXS),
-    .IDX_W(CTX_W)
-  ) u_wq_pick1_free (
-    .req_i(wq_cand1),
-    .idx_o(wq_pick1_free)
-  );
-
-  assign wq_pick1   = |(ctx_wr_req & ctx_wr_need1) ? wq_pick1_file : wq_pick1_free;
-  assign wq_any1    = |wq_cand1;
   assign wq_grant   = wq_valid_q & tbl_req_ready_i[WR_BASE+:WR_PORTS];
   assign wq_free    = ~wq_valid_q | tbl_req_ready_i[WR_BASE+:WR_PORTS];
-  assign wq_load[0] = wq_free[0] && wq_any0;
-  assign wq_load[1] = wq_free[1] && wq_any1 && !(wq_load[0] && wq_pick0 == wq_pick1);
+  assign wq_load[0] = wq_free[0] && wq_any;
+  assign wq_load[1] = wq_free[1] && wq_any && !(wq_load[0] && wq_pick0 == wq_pick1);
 
   omq_prio_enc #(
     .N    (CTXS),
@@ -595,6 +563,7 @@ module omq_join_bld (
       wq_data_q   <= {(WR_PORTS * ENT_W) {1'b0}};
       wq_ctx_q    <= {(WR_PORTS * CTX_W) {1'b0}};
       wq_take_q   <= {(WR_PORTS * TAKE_W) {1'b0}};
+      wq_file_q   <= {WR_PORTS{1'b0}};
     end else begin
       if (rq_load[0]) begin
         rq_valid_q[0]        <= 1'b1;
@@ -627,6 +596,7 @@ module omq_join_bld (
         wq_data_q[0+:ENT_W]  <= ctx_wr_data[wq_pick0*ENT_W+:ENT_W];
         wq_ctx_q[0+:CTX_W]   <= wq_pick0;
         wq_take_q[0+:TAKE_W] <= ctx_wr_take[wq_pick0*TAKE_W+:TAKE_W];
+        wq_file_q[0]         <= ctx_wr_file[wq_pick0];
       end else if (wq_grant[0]) begin
         wq_valid_q[0]        <= 1'b0;
         wq_unlock_q[0]       <= 1'b0;
@@ -634,6 +604,7 @@ module omq_join_bld (
         wq_data_q[0+:ENT_W]  <= {ENT_W{1'b0}};
         wq_ctx_q[0+:CTX_W]   <= {CTX_W{1'b0}};
         wq_take_q[0+:TAKE_W] <= {TAKE_W{1'b0}};
+        wq_file_q[0]         <= 1'b0;
       end
 
       if (wq_load[1]) begin
@@ -643,6 +614,7 @@ module omq_join_bld (
         wq_data_q[ENT_W+:ENT_W]   <= ctx_wr_data[wq_pick1*ENT_W+:ENT_W];
         wq_ctx_q[CTX_W+:CTX_W]    <= wq_pick1;
         wq_take_q[TAKE_W+:TAKE_W] <= ctx_wr_take[wq_pick1*TAKE_W+:TAKE_W];
+        wq_file_q[1]              <= ctx_wr_file[wq_pick1];
       end else if (wq_grant[1]) begin
         wq_valid_q[1]             <= 1'b0;
         wq_unlock_q[1]            <= 1'b0;
@@ -650,6 +622,7 @@ module omq_join_bld (
         wq_data_q[ENT_W+:ENT_W]   <= {ENT_W{1'b0}};
         wq_ctx_q[CTX_W+:CTX_W]    <= {CTX_W{1'b0}};
         wq_take_q[TAKE_W+:TAKE_W] <= {TAKE_W{1'b0}};
+        wq_file_q[1]              <= 1'b0;
       end
     end
   end
@@ -699,6 +672,7 @@ module omq_join_bld (
     .wq_ctx_i  (wq_ctx_q),
     .wq_pick_i ({wq_pick1, wq_pick0}),
     .wq_take_i (wq_take_q),
+    .wq_file_i (wq_file_q),
     .wq_data_i (wq_data_q),
     .wq_wdata_o(wq_wdata)
   );

@@ -13,6 +13,7 @@ module omq_join_bld_ent (
   wq_ctx_i,
   wq_pick_i,
   wq_take_i,
+  wq_file_i,
   wq_data_i,
   wq_wdata_o
 );
@@ -21,6 +22,7 @@ module omq_join_bld_ent (
   `include "omq_tbl.vh"
 
   localparam integer FILES = 2;
+  localparam integer PORTS = 2;
   localparam integer ENT_W = OMQ_TBL_ENTRY_W;
   localparam integer CTXS = OMQ_TBL_LOCKS / 2;
   localparam integer CTX_W = $clog2(CTXS);
@@ -38,47 +40,57 @@ module omq_join_bld_ent (
   input wire [FILES-1:0] wr_en_i;
   input wire [FILES*CTX_W-1:0] wr_ctx_i;
   input wire [FILES*ENT_W-1:0] wr_data_i;
-  input wire [FILES-1:0] wq_load_i;
-  input wire [FILES-1:0] wq_valid_i;
-  input wire [FILES-1:0] wq_grant_i;
-  input wire [FILES*CTX_W-1:0] wq_ctx_i;
-  input wire [FILES*CTX_W-1:0] wq_pick_i;
-  input wire [FILES*TAKE_W-1:0] wq_take_i;
-  input wire [FILES*ENT_W-1:0] wq_data_i;
-  output wire [FILES*ENT_W-1:0] wq_wdata_o;
+  input wire [PORTS-1:0] wq_load_i;
+  input wire [PORTS-1:0] wq_valid_i;
+  input wire [PORTS-1:0] wq_grant_i;
+  input wire [PORTS*CTX_W-1:0] wq_ctx_i;
+  input wire [PORTS*CTX_W-1:0] wq_pick_i;
+  input wire [PORTS*TAKE_W-1:0] wq_take_i;
+  input wire [PORTS-1:0] wq_file_i;
+  input wire [PORTS*ENT_W-1:0] wq_data_i;
+  output wire [PORTS*ENT_W-1:0] wq_wdata_o;
 
-  wire [      FILES-1:0] ent_rd_en;
-  wire [FILES*CTX_W-1:0] ent_rd_ctx;
-  wire [FILES*ENT_W-1:0] ent_rd_data;
+  wire [            PORTS-1:0] ent_rd_en;
+  wire [      PORTS*CTX_W-1:0] ent_rd_ctx;
+  wire [FILES*PORTS*ENT_W-1:0] ent_rd_data;
+  wire [      PORTS*ENT_W-1:0] ent_port_data;
 
   // ==========================================================================
   // Files
   // ==========================================================================
 
   // Each file holds 4,096 bits, the wrapper's flop limit, so the limit is set
-  // to zero to map them to register-file macros. The macro returns no data
+  // to zero to map them to register-file macros. A file has one copy per
+  // write port, so either port can take any write. The macro returns no data
   // in a cycle without a read, so a held request reads its context again.
   genvar file;
+  genvar copy;
   generate
-    for (file = 0; file < FILES; file = file + 1) begin : g_file
-      assign ent_rd_en[file] = wq_load_i[file] || (wq_valid_i[file] && !wq_grant_i[file]);
-      assign ent_rd_ctx[file*CTX_W+:CTX_W] = wq_load_i[file] ? wq_pick_i[file*CTX_W+:CTX_W] :
-                                                                wq_ctx_i[file*CTX_W+:CTX_W];
+    for (copy = 0; copy < PORTS; copy = copy + 1) begin : g_read
+      assign ent_rd_en[copy] = wq_load_i[copy] || (wq_valid_i[copy] && !wq_grant_i[copy]);
+      assign ent_rd_ctx[copy*CTX_W+:CTX_W] = wq_load_i[copy] ? wq_pick_i[copy*CTX_W+:CTX_W] :
+                                                                wq_ctx_i[copy*CTX_W+:CTX_W];
+      assign ent_port_data[copy*ENT_W+:ENT_W] = wq_file_i[copy] ?
+          ent_rd_data[(PORTS+copy)*ENT_W+:ENT_W] : ent_rd_data[copy*ENT_W+:ENT_W];
+    end
 
-      omq_ram_1r1w #(
-        .WIDTH    (ENT_W),
-        .DEPTH    (CTXS),
-        .ADDR_W   (CTX_W),
-        .FLOP_BITS(0)
-      ) u_ram (
-        .clk      (clk),
-        .wr_en_i  (wr_en_i[file]),
-        .wr_addr_i(wr_ctx_i[file*CTX_W+:CTX_W]),
-        .wr_data_i(wr_data_i[file*ENT_W+:ENT_W]),
-        .rd_en_i  (ent_rd_en[file]),
-        .rd_addr_i(ent_rd_ctx[file*CTX_W+:CTX_W]),
-        .rd_data_o(ent_rd_data[file*ENT_W+:ENT_W])
-      );
+    for (file = 0; file < FILES; file = file + 1) begin : g_file
+      for (copy = 0; copy < PORTS; copy = copy + 1) begin : g_copy
+        omq_ram_1r1w #(
+          .WIDTH    (ENT_W),
+          .DEPTH    (CTXS),
+          .ADDR_W   (CTX_W),
+          .FLOP_BITS(0)
+        ) u_ram (
+          .clk      (clk),
+          .wr_en_i  (wr_en_i[file]),
+          .wr_addr_i(wr_ctx_i[file*CTX_W+:CTX_W]),
+          .wr_data_i(wr_data_i[file*ENT_W+:ENT_W]),
+          .rd_en_i  (ent_rd_en[copy]),
+          .rd_addr_i(ent_rd_ctx[copy*CTX_W+:CTX_W]),
+          .rd_data_o(ent_rd_data[(file*PORTS+copy)*ENT_W+:ENT_W])
+        );
+      end
     end
   endgenerate
 
@@ -89,7 +101,7 @@ module omq_join_bld_ent (
   genvar port;
   genvar ent_bit;
   generate
-    for (port = 0; port < FILES; port = port + 1) begin : g_port
+    for (port = 0; port < PORTS; port = port + 1) begin : g_port
       for (ent_bit = 0; ent_bit < ENT_W; ent_bit = ent_bit + 1) begin : g_bit
         localparam integer GROUP = (ent_bit >= REC_HI_LO) ? OMQ_JOIN_TAKE_REC :
                                    (ent_bit >= MORE_LO) ? OMQ_JOIN_TAKE_MORE :
@@ -99,7 +111,7 @@ module omq_join_bld_ent (
                                    (ent_bit >= DUP_LO) ? OMQ_JOIN_TAKE_DUP : OMQ_JOIN_TAKE_REC;
 
         assign wq_wdata_o[port*ENT_W+ent_bit] = wq_take_i[port*TAKE_W+GROUP] ?
-            ent_rd_data[port*ENT_W+ent_bit] : wq_data_i[port*ENT_W+ent_bit];
+            ent_port_data[port*ENT_W+ent_bit] : wq_data_i[port*ENT_W+ent_bit];
       end
     end
   endgenerate
