@@ -1836,28 +1836,30 @@ addressed by context. The file of read port p is written with the response
 of port p in the cycle the response reaches its context, whenever the
 context keeps that entry. A home and a DIR1 entry are always kept and a
 DIR0 or chain entry only when its key matches. A parked entry is not kept,
-because its fields go to the context's flops. In BUILD_B the home therefore lies in file 0 and the matched or DIR1 entry
-(the aux entry) in file 1. In BUILD_A a flop per context records the file
+because its fields go to the context's flops. In BUILD_B the home
+therefore lies in file 0 and the matched or DIR1 entry (the aux entry) in
+file 1. In BUILD_A a flop per context records the file
 that holds its home. Each context also keeps the DIR1 valid bit and pointer
 of its home in flops, because they decide the read that follows DIR0.
-Each file holds exactly 4,096 bits, which omq_ram_1r1w would keep in flops,
-so the build engine sets the wrapper's flop limit to zero and each file
-takes four fakeregfile_128x64 macros, of which 16 of the 128 rows are used.
+Each file has one copy per write port, and both copies take the same
+writes. A copy holds exactly 4,096 bits, which omq_ram_1r1w would keep in
+flops, so the build engine sets the wrapper's flop limit to zero and each
+copy takes four fakeregfile_128x64 macros, of which 16 of the 128 rows are
+used.
 
-Every table write takes at most one entry from a file, so write port q
-(table port 2 + q) reads only file q. A context presents its write as the
-word it builds from its own registers, a mask of the field groups that come
-from the stored entry, and the file it needs. Port 2 takes the lowest
-context whose write needs file 0 or no file. Port 3 takes the highest whose
-write needs file 1 or, when there is none, the highest that needs no file.
-In the cycle a port is loaded, its file is read at the context, and the
-request register takes the built word and the mask.
-tbl_req_wdata of the port takes each masked field group from the file's
-read data and every other bit from the request register. The grant clears
-the mask with the word, so the write data of a port without a request is
-zero, as the OR of the clients' requests in omq_top requires (8.3.1). A
-request that waits for its grant reads its context again in every cycle,
-because the macro returns no data in a cycle without a read.
+Every table write takes at most one entry from a file. A context presents
+its write as the word it builds from its own registers, a mask of the field
+groups that come from the stored entry, and the file it needs. Port 2 takes
+the lowest context with a write and port 3 the highest, as they would
+without the files. In the cycle a write port is loaded, its copies of both
+files are read at the context, and the request register takes the built
+word, the mask and the file. tbl_req_wdata of the port takes each masked
+field group from the read data of that file and every other bit from the
+request register. The grant clears the mask with the word, so the write
+data of a port without a request is zero, as the OR of the clients'
+requests in omq_top requires (8.3.1). A request that waits for its grant
+reads its context again in every cycle, because the macro returns no data
+in a cycle without a read.
 
 The field groups are REC (epoch, REC, PARKED, key and row), DUP (valid bit
 and pointer), NEXT, DIR0 and DIR1 (valid bit, pointer and fingerprint) and
@@ -1886,7 +1888,8 @@ ALLOC in S+1, so the context's first write is loaded and the file read no
 earlier than S+2, and every read finds the entry written. A context has no
 read in flight while it writes, so a file is never written and read at the
 same context in one cycle. The request reaches the table in the cycle after
-the load, as it did when the request register held the whole word.
+the load, as it did when the request register held the whole word, and
+the build runs cycle for cycle as it did before the files.
 
 The probe engine takes two rows a cycle from the key stream into 32
 contexts. A context reads its home and compares the key. On a match it
@@ -2708,7 +2711,7 @@ Read ROB           256 x 256, 1R1W         8 x fakeregfile_128x64
 Write combining    364 x 256, 1R1W         12 x fakeregfile_128x64
 Filter batches     32 x 621, 1R1W          10 x fakeregfile_128x64
 Key side FIFO      16 x 721, 1R1W          12 x fakeregfile_128x64
-Build entries      2 x 16 x 256, 1R1W      8 x fakeregfile_128x64
+Build entries      4 x 16 x 256, 1R1W      16 x fakeregfile_128x64
 Job-block staging  32 x 256, single port   fakeram7_256x256
 Hash table         8 banks of 2,048 x 256  64 x fakeram7_256x256
 Occupancy, parked  2 x 16,384 bits, 1R1W   4 x fakeregfile_128x64

@@ -164,12 +164,11 @@ units                                         omq_cmd_chk
 The build checker (omq_join_bld_chk) is bound to the build engine of
 omq_join in the join and top benches. It keeps a shadow copy of the two
 entry files and requires the write data of table ports 2 and 3 to equal the
-shadow entry of the held context merged with the request word under the
-registered mask. A merged entry must have been written since its context
-took its row, a write port must never hold a write that needs the other
-file, a file must not be written and read at one context in one cycle, and
-in BUILD_B port 0 must carry only locking reads and port 1 only unlocked
-ones. Every request field of a port without a request must be zero, because
+shadow entry of the held context, in the file the request names, merged
+with the request word under the registered mask. A merged entry must have
+been written since its context took its row, a file must not be written and
+read at one context in one cycle, and in BUILD_B port 0 must carry only
+locking reads and port 1 only unlocked ones. Every request field of a port without a request must be zero, because
 omq_top ORs the requests of its clients. The join bench prints the length of
 every BUILD_A and BUILD_B phase.
 

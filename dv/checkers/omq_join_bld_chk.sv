@@ -8,8 +8,6 @@ module omq_join_bld_chk (
   input logic          bld_mode_b_q,
   input logic [  15:0] ctx_assign_row,
   input logic [  15:0] ctx_assign_park,
-  input logic [  15:0] ctx_wr_need0,
-  input logic [  15:0] ctx_wr_need1,
   input logic [   1:0] rq_valid_q,
   input logic [   1:0] rq_lock_q,
   input logic [   1:0] ent_wr_en,
@@ -22,6 +20,7 @@ module omq_join_bld_chk (
   input logic [   3:0] wq_pick0,
   input logic [   3:0] wq_pick1,
   input logic [  11:0] wq_take_q,
+  input logic [   1:0] wq_file_q,
   input logic [ 511:0] wq_data_q,
   input logic [   3:0] bld_req_valid_o,
   input logic [   3:0] bld_req_write_o,
@@ -98,8 +97,8 @@ module omq_join_bld_chk (
 
     always_comb begin
       for (int ent_bit = 0; ent_bit < ENT_W; ent_bit++) begin
-        expect_wdata[ent_bit] = take[take_group(ent_bit)] ? shadow_q[port][held_ctx][ent_bit] :
-            wq_data_q[port*ENT_W+ent_bit];
+        expect_wdata[ent_bit] = take[take_group(ent_bit)] ?
+            shadow_q[wq_file_q[port]][held_ctx][ent_bit] : wq_data_q[port*ENT_W+ent_bit];
       end
     end
 
@@ -110,14 +109,16 @@ module omq_join_bld_chk (
 
     a_fresh :
     assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
-      (wq_valid_q[port] && take != '0) |-> fresh_q[port][held_ctx])
+      (wq_valid_q[port] && take != '0) |-> fresh_q[wq_file_q[port]][held_ctx])
     else $error("omq_join_bld_chk: port %0d rebuilds an entry of an earlier row", 2 + port);
 
-    a_same_ctx :
-    assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
-      (ent_wr_en[port] && (wq_load[port] || (wq_valid_q[port] && !wq_grant[port]))) |->
-        ent_wr_ctx[port*4+:4] != rd_ctx)
-    else $error("omq_join_bld_chk: file %0d written and read at one context in a cycle", port);
+    for (genvar file = 0; file < 2; file++) begin : g_file
+      a_same_ctx :
+      assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
+        (ent_wr_en[file] && (wq_load[port] || (wq_valid_q[port] && !wq_grant[port]))) |->
+          ent_wr_ctx[file*4+:4] != rd_ctx)
+      else $error("omq_join_bld_chk: file %0d written and read at one context in a cycle", file);
+    end
   end
 
   // omq_top ORs the request fields of the clients, so every field of a port
@@ -130,16 +131,6 @@ module omq_join_bld_chk (
         bld_req_tag_o[port*6+:6] == '0 && bld_req_wdata_o[port*SLOT_W+:SLOT_W] == '0))
     else $error("omq_join_bld_chk: request fields on port %0d without a request", port);
   end
-
-  a_load0_file :
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
-    wq_load[0] |-> !ctx_wr_need1[wq_pick0])
-  else $error("omq_join_bld_chk: port 2 loaded a write that needs file 1");
-
-  a_load1_file :
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
-    wq_load[1] |-> !ctx_wr_need0[wq_pick1])
-  else $error("omq_join_bld_chk: port 3 loaded a write that needs file 0");
 
   // ==========================================================================
   // Read ports
