@@ -1851,9 +1851,13 @@ Every table write takes at most one entry from a file. A context presents
 its write as the word it builds from its own registers, a mask of the field
 groups that come from the stored entry, and the file it needs. Port 2 takes
 the lowest context with a write and port 3 the highest, as they would
-without the files. In the cycle a write port is loaded, its copies of both
-files are read at the context, and the request register takes the built
-word, the mask and the file. tbl_req_wdata of the port takes each masked
+without the files. A write port reads its copies of both files whenever it
+holds a request or any context has a write, at the held context while the
+request waits for its grant and at the context it would take otherwise.
+The address therefore depends only on the port's own ready, which arrives
+late (section 10), and a port that does not load after all has read for
+nothing. When a port is loaded, the request register takes the built word,
+the mask and the file. tbl_req_wdata of the port takes each masked
 field group from the read data of that file and every other bit from the
 request register. The grant clears the mask with the word, so the write
 data of a port without a request is zero, as the OR of the clients'

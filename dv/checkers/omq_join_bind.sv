@@ -52,6 +52,7 @@ bind omq_join_bld omq_join_bld_chk u_omq_join_bld_chk (
   .ent_wr_ctx      (ent_wr_ctx),
   .rsp_data        (rsp_data),
   .wq_load         (wq_load),
+  .wq_any          (wq_any),
   .wq_valid_q      (wq_valid_q),
   .wq_grant        (wq_grant),
   .wq_ctx_q        (wq_ctx_q),

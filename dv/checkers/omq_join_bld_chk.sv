@@ -14,6 +14,7 @@ module omq_join_bld_chk (
   input logic [   7:0] ent_wr_ctx,
   input logic [ 511:0] rsp_data,
   input logic [   1:0] wq_load,
+  input logic          wq_any,
   input logic [   1:0] wq_valid_q,
   input logic [   1:0] wq_grant,
   input logic [   7:0] wq_ctx_q,
@@ -92,8 +93,8 @@ module omq_join_bld_chk (
     logic [TAKE_W-1:0] take;
 
     assign held_ctx = wq_ctx_q[port*4+:4];
-    assign take     = wq_take_q[port*TAKE_W+:TAKE_W];
-    assign rd_ctx   = !wq_load[port] ? held_ctx : (port == 0) ? wq_pick0 : wq_pick1;
+    assign take = wq_take_q[port*TAKE_W+:TAKE_W];
+    assign rd_ctx   = (wq_valid_q[port] && !wq_grant[port]) ? held_ctx : (port == 0) ? wq_pick0 : wq_pick1;
 
     always_comb begin
       for (int ent_bit = 0; ent_bit < ENT_W; ent_bit++) begin
@@ -115,7 +116,7 @@ module omq_join_bld_chk (
     for (genvar file = 0; file < 2; file++) begin : g_file
       a_same_ctx :
       assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
-        (ent_wr_en[file] && (wq_load[port] || (wq_valid_q[port] && !wq_grant[port]))) |->
+        (ent_wr_en[file] && (wq_any || (wq_valid_q[port] && !wq_grant[port]))) |->
           ent_wr_ctx[file*4+:4] != rd_ctx)
       else $error("omq_join_bld_chk: file %0d written and read at one context in a cycle", file);
     end

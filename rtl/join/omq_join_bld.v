@@ -666,7 +666,7 @@ module omq_join_bld (
     .wr_en_i   (ent_wr_en),
     .wr_ctx_i  (ent_wr_ctx),
     .wr_data_i (rsp_data),
-    .wq_load_i (wq_load),
+    .wq_any_i  (wq_any),
     .wq_valid_i(wq_valid_q),
     .wq_grant_i(wq_grant),
     .wq_ctx_i  (wq_ctx_q),

@@ -7,7 +7,7 @@ module omq_join_bld_ent (
   wr_en_i,
   wr_ctx_i,
   wr_data_i,
-  wq_load_i,
+  wq_any_i,
   wq_valid_i,
   wq_grant_i,
   wq_ctx_i,
@@ -40,7 +40,7 @@ module omq_join_bld_ent (
   input wire [FILES-1:0] wr_en_i;
   input wire [FILES*CTX_W-1:0] wr_ctx_i;
   input wire [FILES*ENT_W-1:0] wr_data_i;
-  input wire [PORTS-1:0] wq_load_i;
+  input wire wq_any_i;
   input wire [PORTS-1:0] wq_valid_i;
   input wire [PORTS-1:0] wq_grant_i;
   input wire [PORTS*CTX_W-1:0] wq_ctx_i;
@@ -63,13 +63,15 @@ module omq_join_bld_ent (
   // to zero to map them to register-file macros. A file has one copy per
   // write port, so either port can take any write. The macro returns no data
   // in a cycle without a read, so a held request reads its context again.
+  // The address follows only the port's own ready, which arrives late. A
+  // port that does not load after all reads its pick for nothing.
   genvar file;
   genvar copy;
   generate
     for (copy = 0; copy < PORTS; copy = copy + 1) begin : g_read
-      assign ent_rd_en[copy] = wq_load_i[copy] || (wq_valid_i[copy] && !wq_grant_i[copy]);
-      assign ent_rd_ctx[copy*CTX_W+:CTX_W] = wq_load_i[copy] ? wq_pick_i[copy*CTX_W+:CTX_W] :
-                                                                wq_ctx_i[copy*CTX_W+:CTX_W];
+      assign ent_rd_en[copy] = wq_any_i || (wq_valid_i[copy] && !wq_grant_i[copy]);
+      assign ent_rd_ctx[copy*CTX_W+:CTX_W] = (wq_valid_i[copy] && !wq_grant_i[copy]) ?
+          wq_ctx_i[copy*CTX_W+:CTX_W] : wq_pick_i[copy*CTX_W+:CTX_W];
       assign ent_port_data[copy*ENT_W+:ENT_W] = wq_file_i[copy] ?
           ent_rd_data[(PORTS+copy)*ENT_W+:ENT_W] : ent_rd_data[copy*ENT_W+:ENT_W];
     end
