@@ -182,9 +182,10 @@ The grant of port 2 leaves   join rand_inner, a_idle_zero fails on port 2
 the field mask of the        dup_chain,       in each test
 request set                  home_crowd,
                              fill_table
-The entry file is read only  The same         a_wdata fails on port 2 or
-when a port is loaded, not                    3 in each test
-while a request waits
+The entry file copies are    The same         a_wdata fails on port 2 or
+read only while a context                     3 in each test
+has a write, not while a
+request waits for its grant
 ============================ ================ ===========================
 
 Outside CI, make join-sweep runs rand_inner, rand_left, rand_semi and
