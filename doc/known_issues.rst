@@ -146,7 +146,7 @@ target, with its reason.
        tbl_alloc_valid leaves at 406 ps against its budget of 350 ps
        (-56 ps), because the room flag of the bitmap update queue is still a
        select of registers ahead of the offer. Timed against the same
-       budgets, omq_join and omq_agg fail them at their take (-430 ps and
+       budgets, omq_join and omq_agg fail them at their take (-285 ps and
        -399 ps), because the take also depends on cmd_phase_flush, which
        keeps the 500 ps port delay. From tbl_alloc_valid alone the take
        leaves at 626 ps and 528 ps against 450 ps, and omq_join needs
@@ -159,22 +159,25 @@ target, with its reason.
        longer and agg rate with 8,000 groups fell from 0.986 to 0.973 rows a
        cycle. The
        block is synthesized unit by unit, because one run of the whole block
-       takes over 100 minutes, and its units add up to about 2.16 million
-       cells and 248,000 flops. omq_agg is the largest at 514,000 cells, and
+       takes over 100 minutes, and its units add up to about 2.11 million
+       cells and 235,000 flops. omq_agg is the largest at 514,000 cells, and
        omq_srt follows at 434,000 cells, of which run generation takes
        282,000 cells and 41,000 flops.
    * - Block area
      - The aim is below 1.4 million cells. The rows of the README unit
-       table add up to about 2.16 million cells and 248,000 flops (make
+       table add up to about 2.11 million cells and 235,000 flops (make
        synth, unit by unit), which sets the leakage of an idle instance.
        omq_agg is the largest unit at 514,000 cells and 42,600 flops in the
        first run of its 24-context update engine, against 340,000 cells
-       with 16 contexts. omq_hsh went from 212,000 to 174,000 cells. The
-       runs of omq_join and omq_agg after their changes did not finish on
-       the loaded machine, so their figures after are not measured. The
-       read-port context multiplexers of omq_agg (u_upd/u_rsp, 124,000
-       cells) and the whole-entry registers of the omq_agg update contexts
-       and the omq_join build contexts have not been reduced. omq_flt went
+       with 16 contexts. omq_hsh went from 212,000 to 174,000 cells.
+       omq_join went from 214,000 cells and 24,900 flops to 185,000 cells
+       and 17,000 flops with the table entries of its build contexts in
+       register files, and its probe context keys and response registers
+       stay in flops (README, Synthesis). The run of omq_agg after its
+       change did not finish on the loaded machine, so its figure after is
+       not measured. The read-port context multiplexers of omq_agg
+       (u_upd/u_rsp, 124,000 cells) and the whole-entry registers of the
+       omq_agg update contexts have not been reduced. omq_flt went
        from 180,000 to 139,000 cells and omq_wr from 192,000 to 174,000.
        omq_rd (286,000 cells) is not reduced, because its staging registers
        are read two beats a column a cycle and a shallower bitmap stage lost

@@ -137,7 +137,7 @@ selectivity, against the requirement of 90 percent of the read port.
 | Join probe, 8,192 distinct INT64 build keys (50 % load), 65,536 probe rows all present | 1.6 rows a cycle | 1.999 rows a cycle | top join_probe_rate |
 | SRAM reads per probe row on the same run (bank read enables during PROBE) | 1.25 | 1.229 | top join_probe_rate |
 | The same build with half of the probe keys absent | 1.6 rows a cycle | 2.000 rows a cycle, 1.108 reads a row | top join_probe_half |
-| omq_tbl and omq_join alone, all probe keys present, two rows offered a cycle | 1.6 rows a cycle, 1.25 reads | 1.999 rows a cycle, 1.217 reads | join probe_rate |
+| omq_tbl and omq_join alone, all probe keys present, two rows offered a cycle | 1.6 rows a cycle, 1.25 reads | 1.999 rows a cycle, 1.214 reads | join probe_rate |
 | Group-by, 65,536 rows of one group, INT64 key and SUM | 1 row a cycle | 1.000 | top groupby_rate_one |
 | The same with 1,000 groups | 1 row a cycle | 0.973 (known issue) | top groupby_rate_1k |
 | The same with 8,000 groups | 1 row a cycle | 0.947 (known issue) | top groupby_rate_8k |
@@ -180,9 +180,9 @@ clients (tbl_alloc_valid must leave omq_tbl by 350 ps, the clients' takes by
 whole block, except the rows of omq_cmd, omq_rd, omq_flt, omq_like, omq_hsh,
 omq_tbl, omq_join, omq_agg, omq_srt, omq_wr and omq_part, which come from
 `make synth SYNTH_TOP=<unit>` after the last change of the unit. The omq_rd
-row includes its string stream at full rate. The omq_join and omq_agg rows
-come from runs of the sources before their latest area changes, because the
-runs after them had not finished (below). Since the feed-through budgets
+row includes its string stream at full rate. The omq_agg row comes from a
+run of the sources before its latest area change, because the run after it
+had not finished (below). Since the feed-through budgets
 were added, omq_tbl, omq_join and omq_agg miss 2.5 ns on them (known issue),
 and no layout exists yet.
 
@@ -193,7 +193,7 @@ and no layout exists yet.
 | omq_flt | 139,204 | 11,437 | 11 | +1,064 ps |
 | omq_hsh | 174,076 | 17,041 | 12 | +1,133 ps |
 | omq_tbl | 96,190 | 9,000 | 68 | -56 ps (tbl_alloc_valid budget; +428 ps inside) |
-| omq_join | 227,715 | 29,262 | 0 | -430 ps (the take into omq_tbl) |
+| omq_join | 184,617 | 17,002 | 16 | -285 ps (the take into omq_tbl) |
 | omq_agg | 513,999 | 42,561 | 0 | -399 ps (the take into omq_tbl) |
 | omq_srt | 438,175 | 59,915 | 24 | +639 ps |
 | omq_wr | 173,542 | 23,121 | 12 | +528 ps |
@@ -325,9 +325,10 @@ The omq_hsh figures before come from the earlier run that the unit table
 gave until this change, which predates the busy output of the clock gates.
 The omq_join and omq_agg figures before come from runs of the sources these
 changes start from, and the omq_agg run is the first one of its 24-context
-update engine. The runs of omq_join and omq_agg after the changes were
-stopped before they finished, because the machine was shared with other
-runs and each took over 90 minutes. omq_hsh keeps the key side FIFO (16 x 721) in
+update engine. The run of omq_agg after the changes was stopped before it
+finished, because the machine was shared with other runs and it took over
+90 minutes. The omq_join figures after come from a later run of the same
+sources, which is also the run before the change of the next section. omq_hsh keeps the key side FIFO (16 x 721) in
 register-file macros (omq_fifo_rf) instead of 7,210 flops. The build contexts of omq_join
 assemble their table write from the registers they already hold instead of
 a 256-bit write register each, and port 3 of the omq_agg update engine
@@ -342,7 +343,7 @@ figures of an earlier build (1.000, 1.000 and 0.987).
 | Unit | Cells before | Cells after | Flops before | Flops after |
 |---|---|---|---|---|
 | omq_hsh | 212,219 | 174,076 | 24,255 | 17,041 |
-| omq_join | 227,715 | not measured | 29,262 | not measured |
+| omq_join | 227,715 | 214,406 | 29,262 | 24,942 |
 | omq_agg | 513,999 | not measured | 42,561 | not measured |
 
 The five largest contributors of each unit are listed below, by instance
@@ -370,10 +371,9 @@ come from the run after, the others from the runs before.
 
 The larger items below were not cut.
 
-* The slot register of each omq_agg update context (24 x 512 bits) and the
-  home and matched entries of each omq_join build context (16 x 512 bits)
-  hold whole table entries, because a home write rewrites its whole entry
-  or pair with the new directory and the table port has no write mask.
+* The slot register of each omq_agg update context (24 x 512 bits) holds
+  whole table entries, because a home write rewrites its whole entry or
+  pair with the new directory and the table port has no write mask.
 * The context multiplexers of the two read ports in u_upd/u_rsp select
   423 bits (key, null bits and partial aggregates) of 24 contexts for the
   key compare and the merge. Register-file copies of these fields would
@@ -388,7 +388,73 @@ The larger items below were not cut.
   file. The hash FIFO of omq_hsh (1,280 bits) and its partition record FIFO
   (3,420 bits) are below the 4,096 bits at which omq_ram_1r1w maps to a
   macro.
-* The probe context keys of omq_join are read by four response ports a
-  cycle, and the group cache entries of omq_agg are read and updated in a
-  one-cycle loop, which a register file with a registered read cannot
-  close.
+* The group cache entries of omq_agg are read and updated in a one-cycle
+  loop, which a register file with a registered read cannot close.
+
+### Join build engine
+
+The build contexts of omq_join hold their rows in flops and the table
+entries they read in two register files of 16 x 256 bits, one per read
+port, each with a copy for each of the two write ports (Microarchitecture,
+section 8.3.3). A write carries the word built from the context's registers
+and a mask of the field groups taken from a file. Before, each context held
+a home and a matched entry of 256 bits and built its whole write word. The
+table below compares `make synth SYNTH_TOP=omq_join` on the sources before
+this change and on the change. Chip area is the flow's synthesis area with
+the macros included.
+
+| Figure | Before | After |
+|---|---|---|
+| Cells | 214,406 | 184,617 |
+| Flops | 24,942 | 17,002 |
+| Macros | 0 | 16 fakeregfile_128x64 |
+| Chip area | 27,445 um2 | 26,548 um2 |
+| Build engine (u_bld), cells and flops | 112,171 and 14,795 | 80,801 and 6,855 |
+| Worst setup slack of u_bld | +121 ps | +95 ps |
+| Worst setup slack | -329 ps | -285 ps |
+
+In both runs the worst path goes from cmd_phase_flush_i to
+join_alloc_take_o. The take must leave by 450 ps while the flush arrives
+at the 500 ps input delay, and the change leaves the logic of this path as
+it was. Each file copy uses 16 of the 128 rows of its four macros, and the
+16 macros take 4,403 um2 against 2,389 um2 for the 8,192 flops they replace
+(liberty areas of fakeregfile_128x64 and DFFHQNx1_ASAP7_75t_R), so the
+area falls through the logic alone. A version with two files, in which
+write port q read only file q, needed eight macros (24,222 um2 in all), but
+it lengthened the spilled join from 481,453 to 481,872 cycles (top
+join_spill_rate 3.676 cycles a row), so it was not kept. With the copies
+the build runs cycle for cycle as before. The join bench gives the same
+BUILD_A and BUILD_B phase lengths, probe cycles and bank reads in all its
+tests, and top join_probe_rate, join_probe_half and join_spill_rate give
+the same cycle counts and figures as before (1.999 rows a cycle and 1.229
+reads a probe, 2.000 rows a cycle and 1.108 reads, and 3.673 cycles a
+row).
+
+The five largest contributors before the change are listed below, by
+instance from the report and, inside an instance, by the flops of its
+registers in the netlist.
+
+| Contributor | Cells before | Flops before | Flops after |
+|---|---|---|---|
+| Build engine (u_bld) | 112,171 | 14,795 | 6,855 |
+| Probe engine (u_prb without u_out) | 97,620 | 9,617 | 9,617 |
+| Build contexts, home and matched entries (ctx_home_data_q, ctx_aux_data_q) | in u_bld | 8,192 | 0 (files) |
+| Probe contexts, keys (ctx_key_q) | in u_prb | 4,096 | 4,096 |
+| Build contexts, keys (ctx_key_q) | in u_bld | 2,048 | 2,048 |
+
+The larger items below were not cut.
+
+* The probe context keys (32 x 128 bits) are written by two lanes and read
+  by four response ports a cycle. The response tag arrives a cycle before
+  the compare, so a registered read would serve, but 1R1W files would need
+  eight copies of 32 x 128 bits for 4,096 flops.
+* The probe response registers (rsp_entry_q, 952 flops) hold the entry for
+  the key compare, which keeps its inputs still outside PROBE (operand
+  isolation, Microarchitecture, section 7.3). A compare on the response
+  itself would save the 512 key bits and toggle on every build read.
+* The build context keys (16 x 128 bits) are compared with every build
+  read response by its tag and go into the record word, and the two
+  response stages of u_bld/u_rsp (2 x 2 x 256 bits) feed both the files and
+  the context registers.
+* The probe context rows and build rows (2 x 32 x 32 bits) are read by the
+  two lanes of the match stream stage in every cycle.
