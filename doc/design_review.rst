@@ -839,3 +839,67 @@ were found, and each design was changed or measured as given.
        as omq_srt_grp, omq_srt_sub and omq_srt do.
      - srt_run tree16, tree8, tree_equal, tree_ties and tree_sep with the
        leaves as built, and srt_run run_several.
+
+10. Port 3 pick of the update engine
+====================================
+
+The round-robin pick of home writes and unlock requests on table port 3
+(Microarchitecture, section 8.4.3) was worked through cycle by cycle before
+its RTL was written. The cases were a home write and an unlock request of
+one context or of one slot in one cycle, a request held in port register 3
+while tbl_req_ready is low, updates of one group under the owner check, a
+merge write that takes port 3 without a home request, a stop, a phase flush
+and a reset in mid-operation, the pointer across jobs, a closed clock gate,
+and the logic added on the tbl_req_ready path and ahead of the port 3 slot
+multiplexer. No fault of the pick was found. The findings below concern how
+the pick is checked and described.
+
+.. list-table:: Port 3 pick of the update engine
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 67
+     - With its pointer held at 0 the arbiter picks exactly as the
+       lowest-index encoder it replaces. No functional rule depends on the
+       pick order, and agg rate enforces its rate target only up to 1,000
+       groups, so the agg bench, which passes on the old pick, could not
+       tell a pointer that never moves from a working one.
+     - medium
+     - omq_agg_upd_chk checks the turn order. A context that asks for
+       port 3 keeps asking until it is loaded, every load takes exactly one
+       asking context, and no context sees more than 23 loads of other
+       contexts while it asks. The agg bench monitor prints the most loads
+       seen ahead of one context, which shows the bound being approached.
+     - a_home_turn, a_home_ask_hold and a_home_one in every agg and
+       top-level test. With the pointer held still, a_home_turn fails in
+       agg one_home, rate and rate_groups_first (Test Plan, section 2).
+   * - 68
+     - The known issue on the group-by rate put the long context holds on
+       the lowest-numbered pick of port 3, and the README gave its omq_agg
+       synthesis row as coming after the last change of the unit. Both go
+       stale with this change. The statement that the pick reaches the
+       24 x 512-bit slot multiplexer of port 3 one 2:1 multiplexer later
+       rested on no synthesis run.
+     - low
+     - The known issue gives the figures of agg rate_groups_first after the
+       change. Microarchitecture, section 8.4.3, states that the slack of
+       that path has not been measured, and the README marks its omq_agg
+       row as older than the change.
+     - agg rate_groups_first, agg rate and agg one_home (figures). make
+       synth SYNTH_TOP=omq_agg was not run after the change.
+   * - 69
+     - The bound of 23 loads of other contexts holds, but the text read as
+       a bound on the wait in cycles. A request in port register 3 still
+       loses its banks to ports 0 to 2, and a merge write that creates a
+       group at its home also waits for room in the bitmap update queue.
+       Every asking context waits behind it, whatever the pick.
+     - low
+     - Microarchitecture, section 8.4.3, states that the bound counts loads
+       and what a request in port register 3 still waits for, and gives the
+       measured longest wait in place of the figures of the old pick.
+     - agg rate_groups_first (monitor figures). Not a directed test.
