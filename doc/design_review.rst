@@ -812,8 +812,12 @@ were found, and each design was changed or measured as given.
        home writes over ports 2 and 3, so port 2 can become the bound of
        BUILD_B and hold the home lock of a crowded home longer.
      - low
-     - None, because no figure of the README covers BUILD_B alone. The
-       BUILD_B phase lengths are compared before and after the change.
+     - Measured first. With one file per read port, top join_spill_rate
+       went from 3.673 to 3.676 cycles a row, so each file was given one
+       copy per write port (four copies of 16 x 256 bits) and the earlier
+       arbitration of home writes over ports 2 and 3 was restored. The
+       BUILD_A and BUILD_B phase lengths are then the same as before the
+       change.
      - BUILD_B phase lengths printed by the join bench (join probe_rate,
        probe_rate_miss, fill_table, home_crowd and dup_chain) and top
        join_spill_rate. Not a directed test.
@@ -825,7 +829,10 @@ were found, and each design was changed or measured as given.
        overstates it.
      - low
      - The change is judged by the chip area of make synth
-       SYNTH_TOP=omq_join with the macros included, before and after.
+       SYNTH_TOP=omq_join with the macros included, before and after. With
+       the copies of row 64 the files take 16 macros (4,403 um2) in place
+       of the 8,192 flops, and the unit falls from 27,445 um2 to 26,548 um2
+       through the logic removed around them.
      - make synth SYNTH_TOP=omq_join. Not a directed test.
    * - 66
      - A leaf parameter for end and separator bits was planned for the
