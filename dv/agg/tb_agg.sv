@@ -323,6 +323,12 @@ module tb_agg;
   wire occ_ev_wait = u_agg.u_upd.agg_ev_valid_i && u_agg.u_upd.agg_ev_group_i &&
                      u_agg.u_upd.upd_go && !u_agg.u_upd.agg_ev_ready_o;
 
+  // Longest unbroken wait of one context to ask for a read, an unlock, a
+  // write and a home write
+  localparam int ASKS = 4;
+  int occ_ask_run[CTXS] [ASKS];
+  int occ_ask_max[ASKS];
+
   function automatic real occ_share(input longint part, input longint whole);
     return whole == 0 ? 0.0 : 100.0 * real'(part) / real'(whole);
   endfunction
@@ -344,6 +350,8 @@ module tb_agg;
     foreach (occ_hold_bin[bin]) occ_hold_bin[bin] = 0;
     foreach (occ_busy_bin[bin]) occ_busy_bin[bin] = 0;
     foreach (occ_live[ctx]) occ_live[ctx] = 1'b0;
+    foreach (occ_ask_run[ctx, ask]) occ_ask_run[ctx][ask] = 0;
+    foreach (occ_ask_max[ask]) occ_ask_max[ask] = 0;
   endtask
 
   task automatic occupancy_report(input string what);
@@ -383,6 +391,8 @@ module tb_agg;
         "%s: busy context cycles asking for a slot %0.1f%%, a write %0.1f%%, a home port %0.1f%%",
         what, occ_share(occ_wait_alloc, busy_cycles), occ_share(occ_wait_write, busy_cycles),
         occ_share(occ_wait_home, busy_cycles));
+    $display("%s: longest wait to ask for a read %0d, an unlock %0d, a write %0d, a home port %0d",
+             what, occ_ask_max[0], occ_ask_max[1], occ_ask_max[2], occ_ask_max[3]);
     $display("%s: eviction held %0d cycles with no idle context, %0d with its key busy", what,
              occ_ev_no_ctx, occ_ev_key_busy);
     $display("%s: write port cycles held %0d, of them %0d for bitmap queue room", what,
@@ -426,6 +436,14 @@ module tb_agg;
       occ_wait_alloc += $countones(occ_alloc_req);
       occ_wait_write += $countones(occ_wr_req);
       occ_wait_home += $countones(occ_home_req);
+      for (int ctx = 0; ctx < CTXS; ctx++) begin
+        bit asking[ASKS];
+        asking = '{occ_lock_req[ctx], occ_rel_req[ctx], occ_wr_req[ctx], occ_home_req[ctx]};
+        for (int ask = 0; ask < ASKS; ask++) begin
+          occ_ask_run[ctx][ask] = asking[ask] ? occ_ask_run[ctx][ask] + 1 : 0;
+          if (occ_ask_run[ctx][ask] > occ_ask_max[ask]) occ_ask_max[ask] = occ_ask_run[ctx][ask];
+        end
+      end
       for (int port = 2; port < OMQ_TBL_PORTS; port++) begin
         if (req_valid[port] && req_write[port] && !tbl_req_ready[port]) begin
           occ_write_held++;
