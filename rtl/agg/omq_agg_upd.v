@@ -191,6 +191,8 @@ module omq_agg_upd (
   wire    [        CTXS-1:0] home_cand;
   wire    [       CTX_W-1:0] home_pick;
   wire                       home_any;
+  wire    [        CTXS-1:0] home_grant;
+  wire                       home_advance;
   wire    [        CTXS-1:0] spare_cand;
   wire    [        CTXS-1:0] spare_clear;
   wire    [        CTXS-1:0] spare_flip;
@@ -537,19 +539,26 @@ module omq_agg_upd (
     .valid_o(spare_seen)
   );
 
-  assign spare_pick = CTX_LAST - (spare_clear_any ? spare_clear_flip : spare_any_flip);
-  assign spare_any  = spare_seen && !(grp_any && spare_pick == grp_pick);
+  assign spare_pick   = CTX_LAST - (spare_clear_any ? spare_clear_flip : spare_any_flip);
+  assign spare_any    = spare_seen && !(grp_any && spare_pick == grp_pick);
 
-  // Home writes and unlock requests share port 3
-  assign home_cand  = ctx_home_req | ctx_rel_req;
+  // Home writes and unlock requests share port 3 in turn. Port 3 loses
+  // its bank to every other port, so a fixed order kept the high contexts
+  // waiting while they held their home slots.
+  assign home_cand    = ctx_home_req | ctx_rel_req;
+  assign home_advance = rq_load[P_HOME] && home_any;
 
-  omq_prio_enc #(
+  omq_rr_arb #(
     .N    (CTXS),
     .IDX_W(CTX_W)
   ) u_home_pick (
-    .req_i  (home_cand),
-    .idx_o  (home_pick),
-    .valid_o(home_any)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .req_i        (home_cand),
+    .advance_i    (home_advance),
+    .grant_o      (home_grant),
+    .grant_idx_o  (home_pick),
+    .grant_valid_o(home_any)
   );
 
   omq_prio_enc #(
@@ -849,7 +858,7 @@ module omq_agg_upd (
         .mrg_seen_i(rsp_mrg_seen[mrg_sel*AGGS+:AGGS]),
         .create_home_o(ctx_create_home[ctx]),
         .rel_req_o(ctx_rel_req[ctx]),
-        .rel_load_i(rq_load[P_HOME] && home_any && home_pick == ID && home_release),
+        .rel_load_i(home_advance && home_grant[ctx] && home_release),
         .alloc_req_o(ctx_alloc_req[ctx]),
         .alloc_grant_i(alloc_take && alloc_pick == ID),
         .alloc_slot_i(alloc_slot),
@@ -859,7 +868,7 @@ module omq_agg_upd (
         .wr_load_i((rq_load[P_GRP] && grp_pick == ID) || (spare_load && spare_pick == ID)),
         .wr_grant_i(rq_grant[P_GRP] && rq_grp_new_q && rq_ctx_q[P_GRP*CTX_W+:CTX_W] == ID),
         .home_req_o(ctx_home_req[ctx]),
-        .home_load_i(rq_load[P_HOME] && home_any && home_pick == ID && !home_release)
+        .home_load_i(home_advance && home_grant[ctx] && !home_release)
       );
     end
   endgenerate
