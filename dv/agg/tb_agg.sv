@@ -320,14 +320,21 @@ module tb_agg;
   wire [CTXS-1:0] occ_alloc_req = u_agg.u_upd.ctx_alloc_req;
   wire [CTXS-1:0] occ_wr_req = u_agg.u_upd.ctx_wr_req;
   wire [CTXS-1:0] occ_home_req = u_agg.u_upd.ctx_home_req;
+  wire [CTXS-1:0] occ_home_cand = u_agg.u_upd.home_cand;
+  wire [CTXS-1:0] occ_home_grant = u_agg.u_upd.home_grant;
+  wire occ_home_load = u_agg.u_upd.home_advance;
   wire occ_ev_wait = u_agg.u_upd.agg_ev_valid_i && u_agg.u_upd.agg_ev_group_i &&
                      u_agg.u_upd.upd_go && !u_agg.u_upd.agg_ev_ready_o;
 
   // Longest unbroken wait of one context to ask for a read, an unlock, a
   // write and a home write
   localparam int ASKS = 4;
-  int occ_ask_run[CTXS] [ASKS];
-  int occ_ask_max[ASKS];
+  int occ_ask_run         [CTXS] [ASKS];
+  int occ_ask_max         [ASKS];
+
+  // Most port 3 loads of other contexts while one context asks for port 3
+  int occ_home_passed     [CTXS];
+  int occ_home_passed_max;
 
   function automatic real occ_share(input longint part, input longint whole);
     return whole == 0 ? 0.0 : 100.0 * real'(part) / real'(whole);
@@ -352,6 +359,8 @@ module tb_agg;
     foreach (occ_live[ctx]) occ_live[ctx] = 1'b0;
     foreach (occ_ask_run[ctx, ask]) occ_ask_run[ctx][ask] = 0;
     foreach (occ_ask_max[ask]) occ_ask_max[ask] = 0;
+    foreach (occ_home_passed[ctx]) occ_home_passed[ctx] = 0;
+    occ_home_passed_max = 0;
   endtask
 
   task automatic occupancy_report(input string what);
@@ -393,6 +402,8 @@ module tb_agg;
         occ_share(occ_wait_home, busy_cycles));
     $display("%s: longest wait to ask for a read %0d, an unlock %0d, a write %0d, a home port %0d",
              what, occ_ask_max[0], occ_ask_max[1], occ_ask_max[2], occ_ask_max[3]);
+    $display("%s: most port 3 loads of other contexts ahead of an asking context %0d", what,
+             occ_home_passed_max);
     $display("%s: eviction held %0d cycles with no idle context, %0d with its key busy", what,
              occ_ev_no_ctx, occ_ev_key_busy);
     $display("%s: write port cycles held %0d, of them %0d for bitmap queue room", what,
@@ -442,6 +453,13 @@ module tb_agg;
         for (int ask = 0; ask < ASKS; ask++) begin
           occ_ask_run[ctx][ask] = asking[ask] ? occ_ask_run[ctx][ask] + 1 : 0;
           if (occ_ask_run[ctx][ask] > occ_ask_max[ask]) occ_ask_max[ask] = occ_ask_run[ctx][ask];
+        end
+        if (!occ_home_cand[ctx] || (occ_home_load && occ_home_grant[ctx])) begin
+          occ_home_passed[ctx] = 0;
+        end else if (occ_home_load) begin
+          occ_home_passed[ctx]++;
+          occ_home_passed_max = occ_home_passed[ctx] > occ_home_passed_max ?
+                                occ_home_passed[ctx] : occ_home_passed_max;
         end
       end
       for (int port = 2; port < OMQ_TBL_PORTS; port++) begin

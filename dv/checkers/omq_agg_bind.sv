@@ -44,6 +44,7 @@ bind omq_agg_upd omq_agg_upd_chk u_omq_agg_upd_chk (
   .clk            (clk),
   .rst_n          (rst_n),
   .run_i          (upd_run_q),
+  .stop_i         (upd_stop),
   .cfg_func_i     (cfg_func_i),
   .cfg_used_i     (cfg_used_i),
   .assign_i       (upd_assign),
@@ -61,5 +62,8 @@ bind omq_agg_upd omq_agg_upd_chk u_omq_agg_upd_chk (
   .tbl_rsp_tag_i  (tbl_rsp_tag_i),
   .copy0_i        (u_rsp.g_lock[0].copy),
   .copy1_i        (u_rsp.g_lock[1].copy),
-  .req_wdata_i    (upd_req_wdata_o)
+  .req_wdata_i    (upd_req_wdata_o),
+  .home_cand_i    (home_cand),
+  .home_grant_i   (home_grant),
+  .home_load_i    (home_advance)
 );

@@ -1,11 +1,12 @@
 // ============================================================================
-// omq_agg_upd_chk.sv : update context copies hold their assignment
+// omq_agg_upd_chk.sv : update context copies and port 3 turn order
 // ============================================================================
 
 module omq_agg_upd_chk (
   input logic          clk,
   input logic          rst_n,
   input logic          run_i,
+  input logic          stop_i,
   input logic [   8:0] cfg_func_i,
   input logic [   2:0] cfg_used_i,
   input logic          assign_i,
@@ -23,7 +24,10 @@ module omq_agg_upd_chk (
   input logic [  31:0] tbl_rsp_tag_i,
   input logic [ 422:0] copy0_i,
   input logic [ 422:0] copy1_i,
-  input logic [2047:0] req_wdata_i
+  input logic [2047:0] req_wdata_i,
+  input logic [  23:0] home_cand_i,
+  input logic [  23:0] home_grant_i,
+  input logic          home_load_i
 );
 
   `include "omq_cfg.vh"
@@ -157,5 +161,46 @@ module omq_agg_upd_chk (
   assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     rq_valid_i[P_GRP] && rq_grp_new_i |-> grp_wdata == grp_model)
   else $error("omq_agg_upd_chk: create write of context %0d is not its assignment", grp_ctx);
+
+  // ==========================================================================
+  // Port 3 turn order
+  // ==========================================================================
+
+  // Loads of other contexts on port 3 while a context asks for it
+  int unsigned home_passed[CTXS];
+  logic        home_one;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      home_passed <= '{default: 0};
+    end else begin
+      for (int ctx = 0; ctx < CTXS; ctx++) begin
+        if (stop_i || !home_cand_i[ctx] || (home_load_i && home_grant_i[ctx])) begin
+          home_passed[ctx] <= 0;
+        end else if (home_load_i) begin
+          home_passed[ctx] <= home_passed[ctx] + 1;
+        end
+      end
+    end
+  end
+
+  assign home_one = $onehot(home_grant_i & home_cand_i);
+
+  a_home_one :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) home_load_i |-> home_one)
+  else $error("omq_agg_upd_chk: port 3 load without exactly one asking context");
+
+  for (genvar ctx = 0; ctx < CTXS; ctx++) begin : g_home
+    a_home_ask_hold :
+    assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
+      home_cand_i[ctx] && !(home_load_i && home_grant_i[ctx]) && !stop_i |=> home_cand_i[ctx])
+    else $error("omq_agg_upd_chk: context %0d stopped asking for port 3 before its load", ctx);
+
+    a_home_turn :
+    assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
+      home_passed[ctx] <= CTXS - 1)
+    else
+      $error("omq_agg_upd_chk: context %0d passed over by %0d port 3 loads", ctx, home_passed[ctx]);
+  end
 
 endmodule
