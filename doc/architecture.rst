@@ -2104,14 +2104,18 @@ write or an unlock request, so an asking context is loaded after at most 23
 loads of other contexts. The pick is the lowest asking context at or above
 the pointer, or the lowest of all when none is at or above it. A merge write
 takes port 3 only in a cycle without a home write or unlock request, picks
-the highest-numbered candidate as before and leaves the pointer alone.
+the highest-numbered candidate and leaves the pointer alone.
 
-Port 3 comes last in the bank order of omq_tbl, so its register often waits,
-and a context waiting for it holds its home slot against the reads of other
-contexts. With the lowest-numbered pick used before, agg rate_groups_first
-with 8,000 groups left contexts 17 to 23 waiting up to 4,941 cycles to load
-a home write, and other contexts waited up to 1,818 cycles in the owner
-check behind them (bench context monitor).
+A fixed order would let the low contexts keep port 3, because port 3 comes
+last in the bank order of omq_tbl and its register often waits, and a
+context waiting for it holds its home slot against the reads of others. The
+bound counts loads, not cycles. A request in port register 3 still waits
+for its banks, which reads on ports 0 and 1 and a write on port 2 win, and
+a merge write that creates a group at its home also waits for room in the
+bitmap update queue. The asking contexts wait behind it meanwhile. In agg
+rate_groups_first with 8,000 groups, a context waited at most 50 cycles to
+load a home write or unlock request, and at most 22 other contexts were
+loaded ahead of it (bench context monitor).
 
 The cycles of one port 3 load are listed below.
 
@@ -2128,18 +2132,19 @@ L+1        The register holds the request, and the pointer stands at the
 ========== ================================================================
 
 The mask of the pointer is decoded from its register alongside the context
-states, so the pick reaches the port 3 slot multiplexer one 2:1 multiplexer
-of the context number later than the single encoder did. tbl_req_ready
-reaches the pointer only through its load enable. The pointer is not
-cleared by a stop, because any value of it is a valid start.
+states, so the pick reaches the port 3 slot multiplexer through the two
+encoders, which work in parallel, and one 2:1 multiplexer of the context
+number. The slack of that path has not been measured, because synthesis
+was not run after this change. tbl_req_ready reaches the pointer only
+through its load enable. The pointer is not cleared by a stop, because any
+value of it is a valid start.
 
 The other pickers keep their fixed order. Port 0 takes the lowest-numbered
 asking read and port 1 the highest, and a group write goes to port 2 by the
 lowest number or to port 3 by the highest, so a context in the middle can
 wait behind both ends. In the same run the longest wait of a context to
-load a group write was 356 cycles, and a temporary count of context states
-put the long read waits in the owner check, not in the pick. These pickers
-were left alone.
+load a group write was 396 cycles and to load a read 196 cycles, which
+includes its wait in the owner check.
 
 Every write of the engine sets tbl_req_lock except the write of a group
 created at its home, so the bitmap update queue (8.3.2) sees only those

@@ -58,21 +58,23 @@ target, with its reason.
        cycles and for the context of its own group in 156. agg
        rate_groups_first sends one row of every group ahead of the others,
        as the top-level generator does, and measures 0.959 rows a cycle
-       with 8,000 groups against 0.986 for agg rate. Its context monitor
-       gives a longest hold of 5,076 cycles and 9.0 percent of busy context
-       cycles asking for the home port, against 250 cycles and 2.2 percent
-       in agg rate. A temporary count of context states in the same run put
-       the long holds in the wait to load a home write on table port 3,
-       which goes to the lowest-numbered asking context. It also showed
-       contexts waiting up to 1,818 cycles to ask for a locking read, which
-       the owner check holds back while another context holds the slot.
+       with 8,000 groups against 0.986 for agg rate. Table port 3 now takes
+       home writes and unlock requests in turn (Microarchitecture, section
+       8.4.3). In this test that cut the longest context hold from 5,076 to
+       409 cycles and the longest wait to load a home write from 4,941 to
+       50 cycles, but the run became only 35 cycles shorter (41,694
+       cycles). Its eviction still waits 1,573 cycles for a free update
+       context, the mean hold is 19.2 cycles against 17.6 in agg rate, and
+       9.1 percent of busy context cycles ask for port 3 against 2.1
+       percent. Why the holds are longer in this order has not been
+       found.
    * - Group-by with many groups on one home
      - The groups of one home are now updated in parallel, but a context
        follows the home's NEXT chain one locking read at a time, about
        seven cycles a step, so a group deep in a long chain holds its
        context for hundreds of cycles and the 24 contexts limit the rate.
        agg one_home (46 groups on one home slot, 3,908 rows) takes about
-       59,000 cycles a round, 15 cycles a row. In top groupby_collide the
+       57,000 cycles a round, 15 cycles a row. In top groupby_collide the
        round with the 3,908-row one-home job and a 3,608-row bank-pair job
        ends in 48,621 cycles against its limit of 250,320 (make test).
    * - Lost join records in one omq_join unit-bench run

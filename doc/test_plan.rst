@@ -165,8 +165,9 @@ agg       omq_tbl and omq_agg driven directly with hash values chosen
           six points while
           contexts walk two crowded homes, and PART_OVERFLOW with walks in
           flight on four crowded homes, each followed by an exact job. A
-          monitor reports the update context hold, the busy contexts and
-          the waits of every AGGREGATE
+          monitor reports the update context hold, the busy contexts,
+          the waits and the longest wait to load each kind of request
+          of every AGGREGATE
 srt_bnet  omq_srt_cfg, omq_srt_rec and omq_srt_bnet: record encoding of
           every type and order against the bench's own encoder, doubles,
           null bits, zero rows, mixed light and heavy batches, blocks of
@@ -329,6 +330,24 @@ The create copy is read      agg distinct,    a_create_data fails in each
 only in the cycle that       bank_pair, rate, test
 loads port register 2        random
 ============================ ================ ===========================
+
+The same checker follows the turn order of table port 3 (Microarchitecture,
+section 8.4.3). A context that asks for port 3 with a home write or an
+unlock request must keep asking until it is loaded, every load must take
+exactly one asking context, and no context may see more than 23 loads of
+other contexts while it asks. The agg bench monitor prints the most loads
+seen ahead of one context in every AGGREGATE, 22 in agg rate_groups_first
+and 19 in agg rate with 8,000 groups, so the bound is approached. The rule
+was seen to fail on a copy of the tree with the fault below, and the
+unchanged design passes the same tests.
+
+============================ ===================== ======================
+Fault on the copy            Tests                 Result
+============================ ===================== ======================
+The pointer of the port 3    agg one_home, rate,   a_home_turn fails in
+arbiter never moves          rate_groups_first     each test
+The same                     agg random            Passes
+============================ ===================== ======================
 
 The completion record checker (omq_cmpl_chk) is bound to omq_top in every
 top-level test. When the AW of a completion record is issued, every data
