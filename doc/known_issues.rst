@@ -47,15 +47,17 @@ target, with its reason.
        covers the first 1,805 cycles of the window, and no eviction is
        applied while it runs. By the first row after the sweep 1,770
        cycles are lost with 1,000 groups (1,792 in all) and 1,769 with
-       8,000 groups (3,643 in all). Before the clock gates the sweep started at reset, about 760 cycles
+       8,000 groups (3,651 in all). Before the clock gates the sweep started at reset, about 760 cycles
        earlier in this test. That is close to the 752 and 795 cycles by
        which the two tests slowed from 0.984 and 0.958 when the gates came
-       in, but that build was not run again. The other 1,874 cycles of the
-       8,000-group loss are held by omq_agg after the sweep, 1,098 of them
-       up to row 8,000, where every row so far has created a group, and 776
-       after it. A temporary count in the same test found the eviction at
-       the head of the stream waiting for a free update context in 1,730
-       cycles and for the context of its own group in 156. agg
+       in, but that build was not run again. The other 1,882 cycles of the
+       8,000-group loss are held by omq_agg after the sweep, 1,145 of them
+       up to row 8,000, where every row so far has created a group, and 737
+       after it (1,874, 1,098 and 776 before the turn order of port 3
+       below). A temporary count in the same test, before that change,
+       found the eviction at the head of the stream waiting for a free
+       update context in 1,730 cycles and for the context of its own group
+       in 156. agg
        rate_groups_first sends one row of every group ahead of the others,
        as the top-level generator does, and measures 0.959 rows a cycle
        with 8,000 groups against 0.986 for agg rate. Table port 3 now takes
@@ -76,7 +78,9 @@ target, with its reason.
        agg one_home (46 groups on one home slot, 3,908 rows) takes about
        57,000 cycles a round, 15 cycles a row. In top groupby_collide the
        round with the 3,908-row one-home job and a 3,608-row bank-pair job
-       ends in 48,621 cycles against its limit of 250,320 (make test).
+       takes 44,618 cycles from its posting to the next, against its limit
+       of 250,320 (make test), and 46,795 before port 3 took its requests
+       in turn.
    * - Lost join records in one omq_join unit-bench run
      - One run of a random test of the join unit bench reported 212 records
        missing. Its test and seed were not recorded. It ran while RTL files

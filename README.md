@@ -144,7 +144,8 @@ selectivity, against the requirement of 90 percent of the read port.
 | The same with 8,000 groups | 1 row a cycle | 0.947 (known issue) | top groupby_rate_8k |
 | omq_tbl and omq_agg alone, one, 1,000 and 8,000 groups, two rows offered a cycle | 1 row a cycle | 1.000, 0.999, 0.986 | agg rate |
 | The same with one row of every group sent first, as in the top-level tests | 1 row a cycle | 1.000, 1.000, 0.959 | agg rate_groups_first |
-| Update context hold on the same 8,000-group run, from assignment to release (24 contexts) | none stated | 17.5 cycles on average, 17.2 contexts busy | agg rate |
+| Update context hold on the same 8,000-group run, from assignment to release (24 contexts) | none stated | 17.6 cycles on average, 17.3 contexts busy | agg rate |
+| Longest update context hold and longest wait to load a home write or unlock request on table port 3, 8,000 groups with one row of every group first | none stated | 409 and 50 cycles, at most 22 other contexts loaded ahead | agg rate_groups_first |
 | Group-by, 46 groups on one home slot, 3,908 rows | none stated | about 15 cycles a row | agg one_home |
 | Sort run generation, 32,768 rows of one INT64 key | 1 record a cycle | 0.985 (known issue) | top sort_rate_runs |
 | Sort final merge pass of 16 runs, random keys | 1 record a cycle | 0.919 (known issue) | top sort_rate_merge |
@@ -187,9 +188,11 @@ omq_tbl, omq_join, omq_agg, omq_srt, omq_wr and omq_part, which come from
 `make synth SYNTH_TOP=<unit>` after the last change of the unit. The omq_rd
 row includes its string stream at full rate. The omq_join row comes from a
 run of the sources before its latest area change, because the run after it
-had not finished (below). Since the feed-through budgets
-were added, omq_tbl, omq_join and omq_agg miss 2.5 ns on them (known issue),
-and no layout exists yet.
+had not finished (below). The omq_agg row comes from the sources before
+the round-robin pick of table port 3 in its update engine (Microarchitecture,
+section 8.4.3), because synthesis was not rerun for that change. Since the
+feed-through budgets were added, omq_tbl, omq_join and omq_agg miss 2.5 ns
+on them (known issue), and no layout exists yet.
 
 | Unit | Cells | Flops | Macros | Worst slack at 2.5 ns |
 |---|---|---|---|---|
