@@ -45,8 +45,7 @@ module omq_srt_buf (
   localparam integer ADDR_W = OMQ_SRT_ROWADDR_W;
   localparam integer PAGE_W = OMQ_SRT_PAGE_W;
 
-  // The 16-way tree has two read ports, even leaves on port 0 and odd
-  // leaves on port 1
+  // Two read ports of the 16-way tree
   localparam integer A_PORTS = 2;
   localparam integer A_SLOT_W = A_PORTS * SLOT_W;
   localparam integer A_TAG_W = A_PORTS * TAG_A_W;

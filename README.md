@@ -216,7 +216,9 @@ records per leaf in the leaf FIFOs of run generation instead of 64 records
 of their own, and the row buffers of the sub-run writer and the register
 slice in front of them hold 229 bits of a record instead of 258. The sort
 rates (top sort_rate_runs, sort_rate_merge and sort_rate_equal, srt rate_run
-and rate_merge, srt_run run_rate and run_rate_full) measure as before.
+and rate_merge, srt_run run_rate and run_rate_full) measure as before. A
+later run of the sources before the narrowing of the merge trees below,
+which also hold the operand isolation of omq_srt, gave 438,175 cells.
 
 | Unit | Cells before | Cells after | Flops before | Flops after |
 |---|---|---|---|---|
