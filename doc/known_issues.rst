@@ -69,7 +69,9 @@ target, with its reason.
        context, the mean hold is 19.2 cycles against 17.6 in agg rate, and
        9.1 percent of busy context cycles ask for port 3 against 2.1
        percent. Why the holds are longer in this order has not been
-       found.
+       found. A sweep that grants requests to rows it has already passed,
+       or one that runs while the engine is idle, would remove most of the
+       loss at the first table phase and is not built.
    * - Group-by with many groups on one home
      - The groups of one home are now updated in parallel, but a context
        follows the home's NEXT chain one locking read at a time, about
