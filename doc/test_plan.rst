@@ -563,7 +563,11 @@ inside the reset, or leaves it low through the release where a test checks
 that the block stays stopped. The bench checks this rule on its own
 stimulus at every reset. The check fired at each of the six resets of top
 reset on a copy of the bench that keeps the earlier stimulus of that test,
-QREQn high through the reset or lowered one to five cycles into it.
+QREQn high through the reset or lowered one to five cycles into it. It also
+failed top qch_job_start, qch_tail_write, qch_abort and qch_write_sweep,
+which reset between their offsets through the bring-up task with QREQn
+high. That task now resets the controller with the block, and the block
+leaves reset stopped before the controller takes it to run.
 
 The +MUTATE option of the top-level bench makes one expected value of the
 SORT jobs wrong before the comparison, so that a run shows that the checks

@@ -544,8 +544,12 @@ module tb_top;
   // Common sequences
   // ==========================================================================
 
+  // The Q-channel controller is reset with the block and drives QREQn low,
+  // so a reset taken in run follows Interface Specification, section 9.1, and
+  // the block leaves it stopped
   task automatic reset_dut(input int unsigned cycles = 10);
-    rst_n <= 1'b0;
+    rst_n       <= 1'b0;
+    u_qch.qreqn <= 1'b0;
     repeat (cycles) @(posedge clk);
     rst_n <= 1'b1;
   endtask
