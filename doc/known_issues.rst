@@ -222,12 +222,12 @@ target, with its reason.
        Synthesis).
    * - CI time
      - CI aims at ten minutes. The last clean-clone run of .ci/run on eight
-       cores took 1,596 s, with lint, elab, test and mutants side by side
-       (123 s, 105 s, 1,311 s and 1,075 s), and about 8,900 CPU seconds in
-       all (test 4,769, mutants 4,083), which comes to about 75 minutes on
-       two cores. The test stage ran 431 tests, and the mutant stage 58
-       rows, 7 of them as proofs (about 1,850 CPU seconds). Most of the
-       rest is C++ compilation of the top-level bench, whose tests are
+       cores took 2,320 s, with lint, elab, test and mutants side by side
+       (127 s, 148 s, 1,750 s and 1,569 s), and about 11,650 CPU seconds in
+       all (test 6,286, mutants 5,270), which comes to about 97 minutes on
+       two cores. The test stage ran 438 tests, and the mutant stage 58
+       rows, 7 of them as proofs. Most of the rest is C++ compilation of the
+       top-level bench (743 s, 960 CPU seconds in that run), whose tests are
        inlined into one initial block, the long top-level tests and the
        mutant rows on the top-level bench. The test time limit is on CPU
        seconds, because on a loaded machine long top-level tests ran into a
