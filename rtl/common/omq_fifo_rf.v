@@ -42,8 +42,9 @@ module omq_fifo_rf #(
   // The head that remains after this cycle's pop is read in every cycle, so
   // the register file output shows it in the next one and no output
   // register is needed. An entry is read only from the cycle after its
-  // write, and it is never the row being written, because the level stays
-  // below ROWS.
+  // write. The row read is never the row written, because that would need
+  // a full FIFO, which takes no write, or a pop at level one, which reads
+  // nothing.
   assign fifo_rd_en   = (fifo_level_q != {LEVEL_W{1'b0}}) &&
                         !(fifo_pop && (fifo_level_q == LEVEL_ONE));
   assign fifo_rd_addr = fifo_pop ? fifo_rd_ptr_q + ADDR_ONE : fifo_rd_ptr_q;
