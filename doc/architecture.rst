@@ -1346,7 +1346,7 @@ register keeps its value. An AXI4-Lite valid raises qactive in the next
 cycle and nothing else. On q high, omq_qch moves to RUN, qacceptn rises and
 the enables follow 7.2 from the same cycle. A valid that waited through
 STOPPED raised the cmd enable in the cycle before, so the transfer is taken
-in the first RUN cycle.
+in the first RUN cycle after an accept, and in the second after reset.
 
 qactive is a flop in omq_pwr, set in the cycle after any of cmd_job,
 cmd_work, cmd_lite_busy or an AXI4-Lite valid. In STOPPED only the valid can

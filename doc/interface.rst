@@ -36,7 +36,8 @@ clk        in    1     Clock. Every port is sampled on its rising edge.
 rst_n      in    1     Asynchronous reset, active low. Release is
                        synchronized inside the block.
 irq        out   1     Level interrupt. High while any enabled bit of
-                       INT_STATUS is set. Low during reset.
+                       INT_STATUS is set. It follows INT_STATUS and
+                       INT_ENABLE one cycle later. Low during reset.
 ========== ===== ===== ======================================================
 
 2.2 AXI4 master
@@ -86,7 +87,8 @@ m_axi_rvalid   in    1
 m_axi_rready   out   1
 ============== ===== ===== ==================================================
 
-Every burst lies within one aligned 128-byte block. Column data is read in
+Every burst lies within one aligned 128-byte block. Every AxADDR is a
+multiple of 32. Column data is read in
 whole aligned 128-byte bursts (ARLEN 3), so up to 127 bytes past the end of an
 input buffer, inside the same aligned block, are read and ignored. Descriptors
 and job blocks are read in bursts of one to four beats. Each ARID is used by
@@ -147,7 +149,8 @@ slave, except for the second half of a write (section 9.2).
 The block has an AMBA low-power Q-channel for its one clock domain. It
 accepts a request only when the block is idle and nothing is outstanding on
 either bus, and while stopped every clock of the block except the Q-channel
-logic is gated. The table below lists the signals.
+logic is gated. clk must keep running in the stopped state. The block gates
+its own units. The table below lists the signals.
 
 ========= ===== ===== =======================================================
 Port      Dir   Width Description
@@ -178,8 +181,10 @@ Offset Name         Type Description
 0x008  CTRL         RW   Bit 0 RUN: the arbiter starts jobs only while set.
                          Reset 0.
 0x00C  STATUS       RO   Bit 0 BUSY (a job is running), bits 2:1 the ring of
-                         the running job, bit 3 PENDING (an enabled ring
-                         holds descriptors), bits 15:8 the running opcode
+                         the running job, or of the last job while none
+                         runs (zero after reset), bit 3 PENDING (an enabled
+                         ring holds descriptors), bits 15:8 the running
+                         opcode, zero until its descriptor has been read
 0x010  INT_STATUS   W1C  Bits 3:0 DONE, one per ring: a completion record of
                          the ring was written. Bits 7:4 ERR, one per ring: a
                          completion record write of the ring failed.
@@ -188,7 +193,7 @@ Offset Name         Type Description
                          bit 4 LIKE, bit 5 Q-channel power control, bit 6
                          PARTITION (partitioned JOIN and GROUPBY). A set
                          bit means the feature is present in the build.
-                         This release reads 0x0000006F.
+                         This release reads 0x0000007F.
 ====== ============ ==== =================================================
 
 Each ring n (0 to 3) has the registers below at 0x100 + 0x40 x n plus the
@@ -240,7 +245,9 @@ A running job is never preempted.
 
 When a job ends, the engine writes its completion record at CMPL + 32 x index
 and, after the write response, advances HEAD by one and sets the ring's DONE
-bit in INT_STATUS. Completion records of one ring are written in index order.
+bit in INT_STATUS. HEAD, DONE, ERR, ENABLE and STATUS change within four
+cycles after the record's B handshake. Completion records of one ring are
+written in index order.
 
 A ring can hold at most 2^LOG2 - 1 descriptors. A TAIL equal to HEAD means the
 ring is empty.
@@ -255,11 +262,13 @@ commits when the address of its completion record is issued on AW. An abort
 after the commit, or of a ring without a running job, only clears ENABLE.
 
 A write that sets ABORT and ENABLE together leaves ENABLE clear. An abort
-that arrives while the descriptor is being read takes effect once it has
-been read, so the ABORTED record carries OPCODE and USER_TAG.
+that arrives while the descriptor or the job block is being read takes
+effect once that read has completed, so the ABORTED record carries OPCODE
+and USER_TAG.
 
 Reads and writes that the aborted job had issued complete on the AXI4 port
-before the record is written, and no new ones are issued. The contents of the
+before the record is written. Bursts that the job's units had already
+queued may still be issued, inside the job's own regions, and no others. The contents of the
 job's output regions are undefined after an abort.
 
 3.4 Failed completion write
@@ -304,6 +313,15 @@ in progress                                     9.2). A TAIL or CTRL write
 Register access presented while the Q-channel   Not taken until the run state
 is in Request or Stopped                        is reached again (section
                                                 9.2).
+CTRL (ENABLE or PRIORITY) written in the cycle  The arbiter uses either value.
+the arbiter decides
+CTRL written as a failed record clears ENABLE   ENABLE ends clear if the write
+                                                lands in the same cycle or
+                                                earlier, and as written if
+                                                later. PRIORITY takes the
+                                                written value.
+ERR cleared in the cycle a failed record loads  ERR holds the new failure.
+it
 =============================================== =============================
 
 4. Descriptor
@@ -376,14 +394,17 @@ Offset Bytes Field        Description
 4      4     CAPACITY     Output capacity in records
 8      8     OUT_ADDR     Primary output address: selection vector (FILTER),
                           join output (JOIN), group records (GROUPBY),
-                          sorted row ids (SORT)
+                          sorted row ids (SORT). It must be 128-byte
+                          aligned.
 16     8     COL_TYPE     One byte per column: bits 3:0 type, bit 4
-                          NULLABLE, bit 5 PROJECT (FILTER only)
+                          NULLABLE, bit 5 PROJECT (FILTER only). Bytes of
+                          columns at or above NCOLS are not checked.
 24     8     COL_SCALE    One byte per column: decimal scale, not used by
                           the engine
 ====== ===== ============ ===================================================
 
-With NLEAVES = 0 every row is selected and NNODES and ROOT are ignored.
+With NLEAVES = 0 every row is selected, NNODES must be zero and ROOT is
+ignored.
 
 5.3 Column table
 ----------------
@@ -429,7 +450,7 @@ A decimal constant is given at the column's scale. A constant outside the
 range of a narrow integer column is compared as the full 64-bit signed
 value, so that, for example, an INT8 column is never equal to 300. ROOT may
 name a leaf even when nodes are present, and nodes that the root does not
-reach are ignored.
+reach are not evaluated, but their references are checked (section 7).
 
 Tree node i occupies bytes 4 x (i mod 8) to 4 x (i mod 8) + 3 of section
 25 + i / 8. Byte 0 bit 0 is the operator (0 AND, 1 OR). Byte 1 is the left
@@ -467,7 +488,8 @@ JOIN     0      1     KEYS: key column count k, 1 to 4. Build keys are
 GROUPBY  0      1     KEYS: key column count k, 1 to 4 (columns 0 to k - 1)
 GROUPBY  1      1     NAGGS: aggregate count, 0 to 3
 GROUPBY  4      3     One byte per aggregate: bits 2:0 function (0 COUNT(*),
-                      1 COUNT, 2 SUM, 3 MIN, 4 MAX), bits 6:4 column
+                      1 COUNT, 2 SUM, 3 MIN, 4 MAX), bits 6:4 column,
+                      below NCOLS (ignored for COUNT(*))
 SORT     0      1     KEYS: key count, 1 to 4
 SORT     4      4     One byte per key: bits 2:0 column, bit 4 descending,
                       bit 5 nulls first
@@ -723,13 +745,19 @@ Code Name               Case
                         is not present.
 0x04 BAD_JOB            Job block unusable: JOB_LEN zero, not a multiple
                         of 32 or above 2048, JOB_ADDR not 32-byte aligned,
-                        or an address at or above 2^48 in the descriptor.
+                        or an address at or above 2^48 in the descriptor,
+                        SCRATCH_ADDR included for JOIN, GROUPBY and SORT
+                        whether or not the job uses its scratch area.
 0x05 TOO_MANY_COLS      NCOLS above 8.
 0x06 TOO_MANY_LEAVES    NLEAVES above 16.
 0x07 PATTERN_LONG       A LIKE or ILIKE leaf with a pattern length above 64.
 0x08 KEY_WIDE           JOIN or GROUPBY key columns wider than 16 bytes in
-                        all.
-0x09 SORT_KEY_WIDE      SORT key columns wider than 24 bytes in all.
+                        all, over the first min(KEYS, 4) key columns, a
+                        STRING key or a type code above 7 counting zero
+                        bytes.
+0x09 SORT_KEY_WIDE      SORT key columns wider than 24 bytes in all, over
+                        the first min(KEYS, 4) key columns, a STRING key or
+                        a type code above 7 counting zero bytes.
 0x0A SUM_ON_DOUBLE      A SUM aggregate on a DOUBLE column.
 0x0B SCRATCH_SMALL      The scratch area is smaller than section 6.7
                         requires (checked only for a partitioned JOIN, a
@@ -764,8 +792,9 @@ Code Name               Case
 ==== ================== =====================================================
 
 Doubles are filtered and sorted but not summed in this release: a SUM on a
-DOUBLE column is rejected with SUM_ON_DOUBLE. MIN and MAX on a column that is
-not INT64 or DECIMAL64 is BAD_JOB.
+DOUBLE column is rejected with SUM_ON_DOUBLE. SUM on a column that is not
+INT64, DECIMAL64 or DOUBLE, and MIN and MAX on a column that is not INT64 or
+DECIMAL64, is BAD_JOB.
 
 When a job ends with a code other than OK, its output regions are undefined
 and memory outside them and the completion record is not written. An output
@@ -856,7 +885,8 @@ on either bus. Every register, ``irq`` and the contents of every memory are
 kept. An AXI4-Lite valid raises ``qactive`` in the next cycle, and the
 transfer is taken only after the exit. When the block sees ``qreqn`` high,
 ``qacceptn`` rises and the block resumes where it stopped. A transfer
-that waited through the stopped state is taken in the first run cycle.
+that waited through the stopped state is taken in the first run cycle
+after an accept, and in the second after reset.
 
 ``qactive`` is high in the cycle after a job runs, an enabled ring holds
 work, an AXI4-Lite transfer is in progress or an AXI4-Lite valid is high.

@@ -115,7 +115,8 @@ Test Plan, section 5.2.
 ## Measured results
 
 The figures below were measured by `make test` (the bench and test are named
-in each row) on a 200-cycle AXI4 memory model. Bandwidth is R beats accepted
+in each row) on an AXI4 memory model with 200 cycles of read latency and 20
+cycles of write-response latency. Bandwidth is R beats accepted
 per cycle from the first data AR to the last data R beat, at 25 percent
 selectivity, against the requirement of 90 percent of the read port.
 
@@ -167,7 +168,10 @@ the table sweep, those in which no row was offered and those held by
 omq_agg after the sweep. Sort records a cycle are counted from the first
 to the last write burst of the phase (scratch runs for run generation, row
 ids for the final pass), less the records of the first burst.
-Partition figures are taken with a 200-cycle memory. A SCATTER rate is the
+Partition figures are taken with the same memory, 200 cycles of read latency
+and 20 of write-response latency. The SCATTER rates depend on the write
+response, and with a 200-cycle B they fall to about 0.6 beats a cycle
+(Microarchitecture, section 8.6.3). A SCATTER rate is the
 W beats accepted on the AXI4 port from the start of the phase to the start
 of the next one, over the cycles between them.
 String stream rates count the bytes of rows that are not null from the
