@@ -833,6 +833,25 @@ omq_flt with the 128-beat buffer and the 128-entry mask queue, against
 change costs 13,847 cells and 2,437 flops. Both keep the ten macros and
 meet 2.5 ns before placement (+1,173 ps and +1,139 ps).
 
+5.4 Leaf compare
+----------------
+
+Each leaf compares one field of every lane with its constants in a 64-bit
+unsigned compare tree. The lanes carry their fields in order-preserving
+form, in which the sign bit of every integer field is inverted and a double
+is mapped as in section 8.5.1. Bytes outside the leaf's field compare equal.
+
+The constants are prepared in three stages when the leaf's section arrives
+on the configuration bus. Stage 1 takes the raw section. Stage 2 puts
+CONST_A and CONST_B in order-preserving form at the width of the leaf's
+column and keeps only the field's bytes. It also finds whether each
+constant lies below, inside or above the signed range of an INT8, INT16,
+INT32 or DATE column. Stage 3 moves the constants to the field's slot and
+stores them with two range flags each. A constant above the range is
+greater than every field and one below is less than every field, so the
+leaf forces its less-than and equal results for that constant. A null field
+still gives unknown.
+
 6. Write engine
 ===============
 

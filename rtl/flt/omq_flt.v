@@ -92,6 +92,10 @@ module omq_flt (
   wire [    OMQ_MAX_LEAVES*OMQ_OPER_W-1:0] flt_leaf_oper;
   wire [    OMQ_MAX_LEAVES*OMQ_LANE_W-1:0] flt_leaf_const_a;
   wire [    OMQ_MAX_LEAVES*OMQ_LANE_W-1:0] flt_leaf_const_b;
+  wire [               OMQ_MAX_LEAVES-1:0] flt_leaf_above_a;
+  wire [               OMQ_MAX_LEAVES-1:0] flt_leaf_below_a;
+  wire [               OMQ_MAX_LEAVES-1:0] flt_leaf_above_b;
+  wire [               OMQ_MAX_LEAVES-1:0] flt_leaf_below_b;
   wire [               OMQ_MAX_LEAVES-1:0] flt_like_leaf;
   wire                                     flt_like_job;
   wire                                     flt_select_all;
@@ -162,6 +166,10 @@ module omq_flt (
     .cfg_leaf_oper_o     (flt_leaf_oper),
     .cfg_leaf_const_a_o  (flt_leaf_const_a),
     .cfg_leaf_const_b_o  (flt_leaf_const_b),
+    .cfg_leaf_above_a_o  (flt_leaf_above_a),
+    .cfg_leaf_below_a_o  (flt_leaf_below_a),
+    .cfg_leaf_above_b_o  (flt_leaf_above_b),
+    .cfg_leaf_below_b_o  (flt_leaf_below_b),
     .cfg_like_leaf_o     (flt_like_leaf),
     .cfg_like_job_o      (flt_like_job),
     .cfg_select_all_o    (flt_select_all),
@@ -325,6 +333,10 @@ module omq_flt (
       .leaf_oper_i    (flt_leaf_oper[leaf*4+:4]),
       .leaf_const_a_i (flt_leaf_const_a[leaf*64+:64]),
       .leaf_const_b_i (flt_leaf_const_b[leaf*64+:64]),
+      .leaf_above_a_i (flt_leaf_above_a[leaf]),
+      .leaf_below_a_i (flt_leaf_below_a[leaf]),
+      .leaf_above_b_i (flt_leaf_above_b[leaf]),
+      .leaf_below_b_i (flt_leaf_below_b[leaf]),
       .leaf_value_o   (flt_leaves_s4[leaf*16+:16])
     );
   end

@@ -14,6 +14,10 @@ module omq_flt_cfg (
   cfg_leaf_oper_o,
   cfg_leaf_const_a_o,
   cfg_leaf_const_b_o,
+  cfg_leaf_above_a_o,
+  cfg_leaf_below_a_o,
+  cfg_leaf_above_b_o,
+  cfg_leaf_below_b_o,
   cfg_like_leaf_o,
   cfg_like_job_o,
   cfg_select_all_o,
@@ -48,6 +52,10 @@ module omq_flt_cfg (
   output reg [OMQ_MAX_LEAVES*OPER_W-1:0] cfg_leaf_oper_o;
   output reg [OMQ_MAX_LEAVES*OMQ_LANE_W-1:0] cfg_leaf_const_a_o;
   output reg [OMQ_MAX_LEAVES*OMQ_LANE_W-1:0] cfg_leaf_const_b_o;
+  output reg [OMQ_MAX_LEAVES-1:0] cfg_leaf_above_a_o;
+  output reg [OMQ_MAX_LEAVES-1:0] cfg_leaf_below_a_o;
+  output reg [OMQ_MAX_LEAVES-1:0] cfg_leaf_above_b_o;
+  output reg [OMQ_MAX_LEAVES-1:0] cfg_leaf_below_b_o;
   output reg [OMQ_MAX_LEAVES-1:0] cfg_like_leaf_o;
   output reg cfg_like_job_o;
   output reg cfg_select_all_o;
@@ -111,6 +119,10 @@ module omq_flt_cfg (
   reg     [ 1:0] cfg_prep_wclass_s2;
   reg     [63:0] cfg_prep_const_a_s2;
   reg     [63:0] cfg_prep_const_b_s2;
+  reg            cfg_prep_above_a_s2;
+  reg            cfg_prep_below_a_s2;
+  reg            cfg_prep_above_b_s2;
+  reg            cfg_prep_below_b_s2;
 
   wire           cfg_is_header;
   wire           cfg_is_last_col;
@@ -125,6 +137,10 @@ module omq_flt_cfg (
   wire    [63:0] cfg_prep_width_mask;
   wire    [63:0] cfg_prep_ord_a;
   wire    [63:0] cfg_prep_ord_b;
+  wire           cfg_prep_above_a;
+  wire           cfg_prep_below_a;
+  wire           cfg_prep_above_b;
+  wire           cfg_prep_below_b;
   wire    [ 2:0] cfg_prep_shift;
   wire    [ 7:0] cfg_prep_bytes;
   wire    [63:0] cfg_prep_shifted_a;
@@ -144,6 +160,23 @@ module omq_flt_cfg (
         OMQ_WCLASS_4B: flt_width_bytes = 8'h0F;
         default:       flt_width_bytes = 8'hFF;
       endcase
+    end
+  endfunction
+
+  // Constant against the signed range of the field: {above, below}. The low
+  // seven bits never decide, so they are not passed.
+  function automatic [1:0] flt_range;
+    input [63:7] value;
+    input [1:0] wclass;
+    reg in_range;
+    begin
+      case (wclass)
+        OMQ_WCLASS_1B: in_range = (&value[63:7]) || !(|value[63:7]);
+        OMQ_WCLASS_2B: in_range = (&value[63:15]) || !(|value[63:15]);
+        OMQ_WCLASS_4B: in_range = (&value[63:31]) || !(|value[63:31]);
+        default:       in_range = 1'b1;
+      endcase
+      flt_range = {!in_range && !value[63], !in_range && value[63]};
     end
   endfunction
 
@@ -229,7 +262,7 @@ module omq_flt_cfg (
     end
   end
 
-  // Stage 2: order encoding at the field width
+  // Stage 2: range check and order encoding at the field width
   assign cfg_prep_type        = cfg_types_q[cfg_prep_column_s1*4+:4];
   assign cfg_prep_wclass      = cfg_wclass_q[cfg_prep_column_s1*2+:2];
   assign cfg_prep_width_bytes = flt_width_bytes(cfg_prep_wclass);
@@ -238,6 +271,13 @@ module omq_flt_cfg (
   for (byte_idx = 0; byte_idx < 8; byte_idx = byte_idx + 1) begin : g_width_mask
     assign cfg_prep_width_mask[byte_idx*8+:8] = {8{cfg_prep_width_bytes[byte_idx]}};
   end
+
+  assign {cfg_prep_above_a, cfg_prep_below_a} = flt_range(
+      cfg_prep_const_a_s1[63:7], cfg_prep_wclass
+  );
+  assign {cfg_prep_above_b, cfg_prep_below_b} = flt_range(
+      cfg_prep_const_b_s1[63:7], cfg_prep_wclass
+  );
 
   omq_flt_ord u_ord_a (
     .ord_value_i (cfg_prep_const_a_s1),
@@ -270,6 +310,10 @@ module omq_flt_cfg (
       cfg_prep_wclass_s2  <= cfg_prep_wclass;
       cfg_prep_const_a_s2 <= cfg_prep_ord_a & cfg_prep_width_mask;
       cfg_prep_const_b_s2 <= cfg_prep_ord_b & cfg_prep_width_mask;
+      cfg_prep_above_a_s2 <= cfg_prep_above_a;
+      cfg_prep_below_a_s2 <= cfg_prep_below_a;
+      cfg_prep_above_b_s2 <= cfg_prep_above_b;
+      cfg_prep_below_b_s2 <= cfg_prep_below_b;
     end
   end
 
@@ -281,15 +325,23 @@ module omq_flt_cfg (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cfg_leaf_beat_o  <= 48'd0;
-      cfg_leaf_slot_o  <= 48'd0;
-      cfg_leaf_bytes_o <= 128'd0;
-      cfg_leaf_oper_o  <= 64'd0;
+      cfg_leaf_beat_o    <= 48'd0;
+      cfg_leaf_slot_o    <= 48'd0;
+      cfg_leaf_bytes_o   <= 128'd0;
+      cfg_leaf_oper_o    <= 64'd0;
+      cfg_leaf_above_a_o <= 16'd0;
+      cfg_leaf_below_a_o <= 16'd0;
+      cfg_leaf_above_b_o <= 16'd0;
+      cfg_leaf_below_b_o <= 16'd0;
     end else if (cfg_prep_valid_s2) begin
       cfg_leaf_beat_o[cfg_prep_leaf_s2*3+:3]  <= cfg_prep_beat_s2;
       cfg_leaf_slot_o[cfg_prep_leaf_s2*3+:3]  <= cfg_prep_slot_s2;
       cfg_leaf_bytes_o[cfg_prep_leaf_s2*8+:8] <= cfg_prep_bytes;
       cfg_leaf_oper_o[cfg_prep_leaf_s2*4+:4]  <= cfg_prep_oper_s2;
+      cfg_leaf_above_a_o[cfg_prep_leaf_s2]    <= cfg_prep_above_a_s2;
+      cfg_leaf_below_a_o[cfg_prep_leaf_s2]    <= cfg_prep_below_a_s2;
+      cfg_leaf_above_b_o[cfg_prep_leaf_s2]    <= cfg_prep_above_b_s2;
+      cfg_leaf_below_b_o[cfg_prep_leaf_s2]    <= cfg_prep_below_b_s2;
     end
   end
 

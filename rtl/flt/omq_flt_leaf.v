@@ -15,6 +15,10 @@ module omq_flt_leaf (
   leaf_oper_i,
   leaf_const_a_i,
   leaf_const_b_i,
+  leaf_above_a_i,
+  leaf_below_a_i,
+  leaf_above_b_i,
+  leaf_below_b_i,
   leaf_value_o
 );
 
@@ -33,6 +37,10 @@ module omq_flt_leaf (
   input wire [OMQ_OPER_W-1:0] leaf_oper_i;
   input wire [OMQ_LANE_W-1:0] leaf_const_a_i;
   input wire [OMQ_LANE_W-1:0] leaf_const_b_i;
+  input wire leaf_above_a_i;
+  input wire leaf_below_a_i;
+  input wire leaf_above_b_i;
+  input wire leaf_below_b_i;
   output reg [OMQ_FLT_VAL_W-1:0] leaf_value_o;
 
   wire    [ 7:0] leaf_lt_a;
@@ -86,11 +94,14 @@ module omq_flt_leaf (
     );
   end
 
+  // The compare sees only the field's bytes of a constant. A constant
+  // outside the field's range lies above or below every field, so the
+  // result is forced.
   always @(posedge clk) begin
-    leaf_lt_a_s3 <= leaf_lt_a;
-    leaf_eq_a_s3 <= leaf_eq_a;
-    leaf_lt_b_s3 <= leaf_lt_b;
-    leaf_eq_b_s3 <= leaf_eq_b;
+    leaf_lt_a_s3 <= (leaf_lt_a & ~{OMQ_LANES{leaf_below_a_i}}) | {OMQ_LANES{leaf_above_a_i}};
+    leaf_eq_a_s3 <= leaf_eq_a & ~{OMQ_LANES{leaf_above_a_i || leaf_below_a_i}};
+    leaf_lt_b_s3 <= (leaf_lt_b & ~{OMQ_LANES{leaf_below_b_i}}) | {OMQ_LANES{leaf_above_b_i}};
+    leaf_eq_b_s3 <= leaf_eq_b & ~{OMQ_LANES{leaf_above_b_i || leaf_below_b_i}};
     leaf_null_s3 <= leaf_null;
     leaf_hit_s3  <= (leaf_beat_s2_i == leaf_beat_i);
   end
