@@ -440,6 +440,16 @@ filter_directed  Every type with every operator, nulls, NaN, -0 and +0,
                  and UNSUPPORTED case
 filter_random    Random jobs with backpressure, out-of-order and
                  interleaved returns, compared with the model byte for byte
+flt_const_*      Eight FILTER jobs of four equal rows in one projected
+                 column under one leaf whose constant lies outside the
+                 column's range: INT8 44 = 300 (int8_eq) and <> 300
+                 (int8_ne), INT8 -128 > -256 (int8_gt), INT16 0x144D =
+                 0xD0A0F295A019144D (int16_eq), INT16 10 < that constant
+                 (int16_lt), INT16 -1 BETWEEN -65,536 and 65,535
+                 (int16_between), INT32 5 = 0x100000005 (int32_eq) and DATE
+                 7 = 0x100000007 (date_eq). The record, selection vector and
+                 projected values are checked by NumPy, because the
+                 reference model narrows the constant to the column's width
 rings            Priorities, round-robin among equals, ring wrap
 abort            Abort at random cycles, then a job on another ring
 abort_commit     Abort in each cycle around the completion record's AW and B
