@@ -357,6 +357,12 @@ String bytes 16 + c First the offsets block that holds offset[ROWS_A], then
                     unp_str_limit - 1, for the streamed column only
 =================== =====================================================
 
+The string-bytes blocks run from unp_str_first / 128 up to unp_str_limit /
+128 rounded up, and the requester and the string side count them by this one
+rule. An empty range that starts inside a block (offset[0] not a multiple
+of 128) therefore reads that block, and the string side walks and pops it
+without sending a byte of it.
+
 The string-bytes context must hold its reserve of two tags from the phase
 start. Its first tag is the offsets block that holds offset[ROWS_A], of
 which the unpacker reads one beat and pops the tag at once. The offsets

@@ -139,7 +139,12 @@ rd        omq_rd unit bench: contexts, reorder buffer, tags, flush,
           1, 5 in one transfer (str_pack_empty_null). The read of the
           block of offset[ROWS_A] ahead of the walk is checked, and
           str_rate_8, str_rate_100 and str_rate_geo measure the stream
-          rate. bw_like_int64x3 measures the port with three INT64
+          rate. str_ranges and str_first_sweep place ranges that are
+          empty, start or end inside a 128-byte block, hold only null
+          rows over empty spans or go down, with offset[0] from 0 to 255
+          and at 1,000. After each phase they check that exactly the
+          blocks of the range were read and that no tag is held.
+          bw_like_int64x3 measures the port with three INT64
           columns beside constant 4-byte strings (32,768 rows, 200-cycle
           memory) and fails below 90 percent
 hsh       omq_hsh unit bench: keys, hash and aggregate inputs of random
@@ -552,6 +557,13 @@ restart          selects about 8,860 rows, so it restarts partitioned and
 like_rings       Random FILTER jobs with LIKE and ILIKE leaves on the four
                  rings with stalls and out-of-order returns, compared with
                  the model byte for byte
+ring_like_empty  FILTER jobs whose LIKE or ILIKE column holds no byte: two
+                 rows at offset 23 under '', '%', 'a%', '_' and '%%', 1 to
+                 45 empty rows at 13 offsets from 0 to 255 and 45 at 149,
+                 null rows over empty spans and offsets that go down, under
+                 LIKE and ILIKE. Each job must leave its record within
+                 10,000 cycles and match the model, whose selected row
+                 counts are checked against counts worked out by hand
 ================ ==========================================================
 
 Every test that pulses rst_n follows the rule of the Interface

@@ -288,6 +288,177 @@ task automatic test_str_rate(input string name, input int style, input int lengt
 endtask
 
 // ============================================================================
+// String ranges
+// ============================================================================
+
+localparam int RANGE_EMPTY = 0;
+localparam int RANGE_NULL_EMPTY = 1;
+localparam int RANGE_DOWN_EMPTY = 2;
+localparam int RANGE_ONE_BYTE = 3;
+localparam int RANGE_TO_BOUNDARY = 4;
+localparam int RANGE_INSIDE = 5;
+localparam int RANGE_DOWN_MIXED = 6;
+localparam int RANGE_NULL_SPAN = 7;
+localparam int RANGE_SHAPES = 8;
+
+string range_names[RANGE_SHAPES] = '{
+    "empty",
+    "null_empty",
+    "down_empty",
+    "one_byte",
+    "to_boundary",
+    "inside",
+    "down_mixed",
+    "null_span"
+};
+
+// Ascending offsets from first to first + span in rows steps
+function automatic void range_split(ref int unsigned offsets[$], input int unsigned first,
+                                    input int unsigned span, input int unsigned rows);
+  int unsigned cuts[$];
+  for (int unsigned r = 1; r < rows; r++) cuts.push_back($urandom_range(span));
+  cuts.sort();
+  offsets.push_back(first);
+  foreach (cuts[i]) offsets.push_back(first + cuts[i]);
+  offsets.push_back(first + span);
+endfunction
+
+// Offsets, nulls and string bytes of column 0 in one shape. The memory of
+// the job is generated first and then overwritten here.
+function automatic void range_place(input int shape, input int unsigned first,
+                                    input int unsigned rows);
+  int unsigned offsets[$];
+  int unsigned high;
+  case (shape)
+    RANGE_EMPTY, RANGE_NULL_EMPTY: repeat (rows + 1) offsets.push_back(first);
+    RANGE_DOWN_EMPTY: begin
+      offsets.push_back(first);
+      for (int unsigned r = 1; r < rows; r++) offsets.push_back($urandom_range(first));
+      offsets.push_back(chance(50) ? first : $urandom_range(first));
+    end
+    RANGE_ONE_BYTE: begin
+      repeat (rows) offsets.push_back(first);
+      offsets.push_back(first + 1);
+    end
+    RANGE_TO_BOUNDARY: range_split(offsets, first, 128 * ((first + 128) / 128) - first, rows);
+    RANGE_INSIDE, RANGE_NULL_SPAN: begin
+      int unsigned span;
+      do span = $urandom_range(1, 300); while ((first + span) % 128 == 0);
+      range_split(offsets, first, span, rows);
+    end
+    default: begin
+      int unsigned offset = first;
+      offsets.push_back(offset);
+      for (int unsigned r = 0; r < rows; r++) begin
+        if (chance(30)) offset -= $urandom_range(offset < 40 ? offset : 40);
+        else offset += $urandom_range(0, 40);
+        offsets.push_back(offset);
+      end
+    end
+  endcase
+
+  high = first;
+  foreach (offsets[r]) begin
+    mem_wr(job_values[0] + 4 * r, 64'(offsets[r]), 4);
+    if (offsets[r] > high) high = offsets[r];
+  end
+  job_strings[0] = alloc(high + 256);
+  fill_blocks(job_strings[0], high + 256);
+
+  // Every row null, or some rows null in the other shapes
+  if (shape == RANGE_NULL_EMPTY || shape == RANGE_NULL_SPAN) begin
+    job_nullable[0] = 1'b1;
+    for (int unsigned b = 0; b < (rows + 7) / 8; b++) mem_wr8(job_nulls[0] + b, 8'h00);
+  end
+endfunction
+
+// Blocks of string bytes from the one that holds offset[0] to the largest
+// offset rounded up to a block. An empty range inside a block reads that
+// block (Microarchitecture, section 4.3).
+function automatic longint unsigned range_blocks();
+  longint unsigned first;
+  longint unsigned limit;
+  first = mem_rd(job_values[0], 4);
+  limit = first;
+  for (int unsigned r = 1; r <= job_rows; r++)
+  if (mem_rd(job_values[0] + 4 * r, 4) > limit) limit = mem_rd(job_values[0] + 4 * r, 4);
+  return ((job_strings[0] + limit + 127) >> 7) - ((job_strings[0] + first) >> 7);
+endfunction
+
+// After the phase: exactly those blocks read and no tag held
+function automatic void range_check(input string name);
+  longint unsigned expected;
+  expected = range_blocks();
+  if (done_count != 1) fail($sformatf("%s: the phase did not end (%s)", name, job_text()));
+  foreach (regions[i]) begin
+    if (regions[i].name != "strings 0") continue;
+    if (regions[i].next - regions[i].first != expected)
+      fail($sformatf(
+           "%s: %0d string-bytes blocks read, expected %0d (offset[0] %0d, %s)",
+           name,
+           regions[i].next - regions[i].first,
+           expected,
+           mem_rd(
+               job_values[0], 4
+           ),
+           job_text()
+           ));
+  end
+  if (u_dut.u_eng.u_omq_rd_chk.tag_held_q != '0)
+    fail($sformatf(
+         "%s: tags %016h still held after the phase", name, u_dut.u_eng.u_omq_rd_chk.tag_held_q));
+endfunction
+
+task automatic range_scan(input int shape, input int unsigned first, input int unsigned rows,
+                          input int knobs);
+  string name;
+  name = $sformatf("str_range_%s_%0d_%0d", range_names[shape], first, rows);
+  like_job(chance(25) ? 2 : 1, 0, rows, chance(50), 0);
+  prepare_job();
+  range_place(shape, first, rows);
+  set_knobs(knobs);
+  run_scan(name, 1'b1);
+  range_check(name);
+endtask
+
+// Every shape at offsets inside, at the start and at the end of a block
+task automatic test_str_ranges();
+  int unsigned firsts[] = '{
+      0,
+      1,
+      5,
+      17,
+      23,
+      32,
+      46,
+      64,
+      100,
+      127,
+      128,
+      129,
+      149,
+      255,
+      256,
+      383,
+      1000
+  };
+  int unsigned rows[] = '{1, 2, 3, 7, 8, 9, 16, 17, 45};
+  foreach (firsts[f])
+    for (int shape = 0; shape < RANGE_SHAPES; shape++)
+      range_scan(shape, firsts[f], rows[(f+shape)%rows.size()], 2);
+  range_scan(RANGE_EMPTY, 149, 45, 2);
+  range_scan(RANGE_DOWN_EMPTY, 46, 3, 2);
+endtask
+
+// offset[0] from 0 to 255, each with empty rows and with one other shape
+task automatic test_str_first_sweep();
+  for (int unsigned first = 0; first < 256; first++) begin
+    range_scan(RANGE_EMPTY, first, 1 + first % 45, first % 4 == 0 ? 2 : 1);
+    range_scan(1 + first % (RANGE_SHAPES - 1), first, 1 + (first * 7) % 45, first % 4 == 1 ? 2 : 1);
+  end
+endtask
+
+// ============================================================================
 // Reorder buffer and tags
 // ============================================================================
 
@@ -947,6 +1118,8 @@ task automatic run_test(input string test);
     "str_rate_8":      test_str_rate("const_8", 4, 8, 1'b0, 16384, 1'b1);
     "str_rate_100":    test_str_rate("const_100", 4, 100, 1'b0, 2048, 1'b1);
     "str_rate_geo":    test_str_rate("geo_8_null_25", 5, 0, 1'b1, 16384, 1'b0);
+    "str_ranges":      test_str_ranges();
+    "str_first_sweep": test_str_first_sweep();
     "rob_order":       test_rob();
     "reserve_x8":      test_reserve();
     "err_slverr":      test_error(OMQ_RESP_SLVERR);

@@ -166,7 +166,6 @@ module omq_rd_str (
   reg  [                   2:0] final_q;
   reg  [            SBLK_W-1:0] byte_block_q;
   reg  [            SBLK_W-1:0] limit_blocks_q;
-  reg                           limit_empty_q;
   reg  [          OFFSET_W-1:0] limit_pick;
 
   // --------------------------------------------------------------------------
@@ -407,14 +406,12 @@ module omq_rd_str (
       final_q        <= 3'd0;
       byte_block_q   <= {SBLK_W{1'b0}};
       limit_blocks_q <= {SBLK_W{1'b0}};
-      limit_empty_q  <= 1'b1;
     end else if (clear_i || start_i) begin
       first_seen_q   <= 1'b0;
       ahead_valid_q  <= 1'b0;
       final_q        <= 3'd0;
       byte_block_q   <= {SBLK_W{1'b0}};
       limit_blocks_q <= {SBLK_W{1'b0}};
-      limit_empty_q  <= 1'b1;
     end else begin
       first_seen_q <= first_valid;
       if (fill_i[DEST_AHEAD]) begin
@@ -422,7 +419,6 @@ module omq_rd_str (
       end
       final_q        <= {final_q[1:0], setup_done};
       limit_blocks_q <= {1'b0, limit_q[31:7]} + {{(SBLK_W - 1) {1'b0}}, (limit_q[6:0] != 7'd0)};
-      limit_empty_q  <= (limit_q == first);
       if (byte_load) begin
         byte_block_q <= {1'b0, first[31:7]};
       end else if (byte_walk_evt) begin
@@ -442,9 +438,11 @@ module omq_rd_str (
     end
   end
 
-  // The stream ends once every block up to the final limit has been popped
+  // The stream ends once every block up to the final limit has been popped.
+  // An empty range that starts inside a block still ends at the end of that
+  // block, because the requester reads it.
   assign str_done_o = out_done && final_q[2] && !ahead_pending_q &&
-                      (limit_empty_q || (byte_block_q >= limit_blocks_q)) && off_finished && bm_finished;
+                      (byte_block_q >= limit_blocks_q) && off_finished && bm_finished;
 
   assign unp_str_valid_o = first_seen_q;
   assign unp_str_first_o = first;

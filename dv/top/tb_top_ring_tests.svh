@@ -1,0 +1,175 @@
+// ============================================================================
+// tb_top_ring_tests.svh : ring register and read response tests of tb_top
+// ============================================================================
+
+// ==========================================================================
+// One job at a time on ring 0
+// ==========================================================================
+
+longint unsigned ring_job_limit = 10_000;
+
+// Runs the jobs posted since the last call. A job that leaves no record
+// within ring_job_limit cycles is reported with STATUS, then aborted so
+// that the next case finds an idle ring.
+task automatic ring_run(input string tag);
+  longint unsigned        start;
+  bit              [31:0] head;
+  bit              [31:0] status;
+  bit                     done;
+  int unsigned            mask;
+  mask  = (1 << u_host.ring_log2[0]) - 1;
+  start = cycle;
+  u_host.write_tail(0);
+  do begin
+    u_host.wait_cycles(40);
+    u_host.read32(u_host.ring_reg(0, OMQ_RING_HEAD), head);
+    done = ((head ^ u_host.ring_tail[0]) & mask) == 0;
+  end while (!done && cycle - start < ring_job_limit);
+  if (done) begin
+    u_host.wait_cycles(20);
+    void'(check_jobs(tag));
+  end else begin
+    u_host.read32(OMQ_REG_STATUS, status);
+    tb_error($sformatf(
+             "%s: no record after %0d cycles, STATUS 0x%08h, %0d reads and %0d writes outstanding",
+             tag,
+             ring_job_limit,
+             status,
+             ar_count - r_count,
+             aw_count - b_count
+             ));
+    u_host.ring_abort(0);
+    wait_drain();
+    u_host.ring_ctrl(0, 0, 1'b1);
+  end
+  head_seen = u_host.ring_tail[0];
+  expect_clear();
+  jobs.delete();
+  mem_clear_data();
+endtask
+
+// ==========================================================================
+// LIKE over string columns without a byte
+// ==========================================================================
+
+function automatic void ring_add_offset(input int unsigned offset, input bit is_null = 1'b0);
+  like_offsets.push_back(offset);
+  like_nulls.push_back(is_null);
+endfunction
+
+// rows empty rows at offset[0] = first, all null when nulls is set
+function automatic void ring_empty_rows(input int unsigned first, input int unsigned rows,
+                                        input bit nulls = 1'b0);
+  like_rows_clear(first);
+  repeat (rows) ring_add_offset(first, nulls);
+endfunction
+
+// FILTER of the rows above, column 0 STRING with one LIKE or ILIKE leaf and
+// column 1 INT32 projected. The record and output come from the model.
+// want_rows, when not negative, is the selected row count worked out by
+// hand, which the model must give too.
+task automatic ring_like_job(input string tag, input string pattern, input byte unsigned oper,
+                             input int want_rows = -1);
+  string name;
+  name = $sformatf("%s '%s'", tag, pattern);
+  like_pattern(pattern);
+  like_post(name, oper, 0, 2);
+  if (want_rows >= 0 && jobs[$].rows_out != want_rows)
+    tb_error(
+        $sformatf(
+        "%s: the model selects %0d rows, %0d worked out by hand", name, jobs[$].rows_out, want_rows
+        ));
+  ring_run(name);
+endtask
+
+task automatic test_ring_like_empty();
+  string       patterns [] = '{"", "%", "a%", "_", "%%"};
+  int          selected [] = '{2, 2, 0, 0, 2};
+  int unsigned firsts   [] = '{0, 1, 5, 17, 23, 32, 46, 64, 100, 127, 128, 149, 255};
+  int unsigned row_picks[] = '{1, 2, 7, 8, 9, 16, 33, 45};
+
+  like_bring_up();
+  memory_stress(5);
+  u_mem.rd_latency = 40;
+  max_cycles       = 20_000_000;
+
+  // Two empty rows at offset 23 under each pattern, LIKE and ILIKE
+  foreach (patterns[k]) begin
+    ring_empty_rows(23, 2);
+    ring_like_job("offsets 23 23 23 like", patterns[k], OMQ_CMP_LIKE, selected[k]);
+    ring_empty_rows(23, 2);
+    ring_like_job("offsets 23 23 23 ilike", patterns[k], OMQ_CMP_ILIKE, selected[k]);
+  end
+
+  // Empty rows at offset[0] inside, at the start and at the end of a block
+  foreach (firsts[f])
+    for (int pick = 0; pick < 2; pick++) begin
+      int unsigned rows;
+      int          k;
+      rows = row_picks[(2*f+pick)%row_picks.size()];
+      k    = (f + 3 * pick) % patterns.size();
+      ring_empty_rows(firsts[f], rows);
+      ring_like_job(
+          $sformatf("%0d empty rows at %0d", rows, firsts[f]), patterns[k],
+          pick ? OMQ_CMP_ILIKE : OMQ_CMP_LIKE,
+          patterns[k] == "" || patterns[k] == "%" || patterns[k] == "%%" ? int'(rows) : 0);
+    end
+  ring_empty_rows(149, 45);
+  ring_like_job("45 empty rows at 149", "", OMQ_CMP_LIKE, 45);
+  ring_empty_rows(149, 45);
+  ring_like_job("45 empty rows at 149", "%", OMQ_CMP_ILIKE, 45);
+
+  // Every row null over empty spans selects nothing
+  foreach (firsts[f]) begin
+    if (f % 3 != 1) continue;
+    ring_empty_rows(firsts[f], 1 + f * 3, 1'b1);
+    ring_like_job($sformatf("null rows at %0d", firsts[f]), patterns[f%patterns.size()],
+                  OMQ_CMP_LIKE, 0);
+  end
+
+  // Offsets that go down, so that every row is empty
+  foreach (patterns[k]) begin
+    like_rows_clear(46);
+    ring_add_offset(20);
+    ring_add_offset(10);
+    ring_add_offset(46);
+    ring_like_job("offsets 46 20 10 46", patterns[k], OMQ_CMP_LIKE, selected[k] == 0 ? 0 : 3);
+  end
+  like_rows_clear(100);
+  ring_add_offset(0);
+  ring_add_offset(99);
+  ring_add_offset(50, 1'b1);
+  ring_add_offset(100);
+  ring_like_job("offsets 100 0 99 50 100", "%", OMQ_CMP_LIKE, 3);
+  like_rows_clear(127);
+  ring_add_offset(3);
+  ring_like_job("offsets 127 3", "", OMQ_CMP_ILIKE, 1);
+  like_rows_clear(5);
+  for (int offset = 4; offset >= 0; offset--) ring_add_offset(offset);
+  ring_like_job("offsets 5 down to 0", "_", OMQ_CMP_LIKE, 0);
+
+  // One byte among empty rows at offset 23
+  like_rows_clear(23);
+  like_add("");
+  like_add("a");
+  like_add("");
+  ring_like_job("one byte at 23", "a%", OMQ_CMP_LIKE, 1);
+endtask
+
+// ==========================================================================
+// Dispatch
+// ==========================================================================
+
+function automatic bit ring_test_known(input string name);
+  case (name)
+    "ring_like_empty": return 1'b1;
+    default:           return 1'b0;
+  endcase
+endfunction
+
+task automatic test_ring_named(input string name);
+  case (name)
+    "ring_like_empty": test_ring_like_empty();
+    default:           tb_error({"unknown test ", name});
+  endcase
+endtask
