@@ -293,6 +293,9 @@ reading takes the pool, which avoids a stall at every run change when keys
 are equal. These decisions are registered. One tag always stays out of the
 pool, so a merge cannot deadlock.
 
+A data beat with any RRESP other than OKAY pulses rd_err with READ_DECERR
+for DECERR and READ_SLVERR for SLVERR or EXOKAY.
+
 A flush stops AR issue in the cycle it arrives. An AR already valid on the bus
 stays until it is accepted, and requests queued behind it are dropped and
 their tags freed.

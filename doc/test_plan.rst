@@ -144,7 +144,8 @@ rd        omq_rd unit bench: contexts, reorder buffer, tags, flush,
           rows over empty spans or go down, with offset[0] from 0 to 255
           and at 1,000. After each phase they check that exactly the
           blocks of the range were read and that no tag is held.
-          bw_like_int64x3 measures the port with three INT64
+          err_exokay answers one burst with EXOKAY, which must give
+          READ_SLVERR. bw_like_int64x3 measures the port with three INT64
           columns beside constant 4-byte strings (32,768 rows, 200-cycle
           memory) and fails below 90 percent
 hsh       omq_hsh unit bench: keys, hash and aggregate inputs of random
@@ -564,6 +565,10 @@ ring_like_empty  FILTER jobs whose LIKE or ILIKE column holds no byte: two
                  LIKE and ILIKE. Each job must leave its record within
                  10,000 cycles and match the model, whose selected row
                  counts are checked against counts worked out by hand
+ring_exokay      RRESP EXOKAY on the first burst of a values column, on a
+                 bitmap, in mid-column, on the descriptor and on the job
+                 block, each ending with READ_SLVERR and followed by a job
+                 that must match the model
 ================ ==========================================================
 
 Every test that pulses rst_n follows the rule of the Interface

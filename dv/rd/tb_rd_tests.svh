@@ -514,7 +514,7 @@ endtask
 
 task automatic test_error(input bit [1:0] resp);
   bit [7:0] code;
-  code = resp == OMQ_RESP_SLVERR ? OMQ_ST_READ_SLVERR : OMQ_ST_READ_DECERR;
+  code = resp == OMQ_RESP_DECERR ? OMQ_ST_READ_DECERR : OMQ_ST_READ_SLVERR;
   for (int i = 0; i < 16; i++) begin
     int              pick;
     longint unsigned block;
@@ -1124,6 +1124,7 @@ task automatic run_test(input string test);
     "reserve_x8":      test_reserve();
     "err_slverr":      test_error(OMQ_RESP_SLVERR);
     "err_decerr":      test_error(OMQ_RESP_DECERR);
+    "err_exokay":      test_error(OMQ_RESP_EXOKAY);
     "flush_random":    test_flush();
     "bw_int64":        test_bw("int64", OMQ_TYPE_INT64, 1, 1'b0, 32768, 1'b1);
     "bw_int8x8":       test_bw("int8x8", OMQ_TYPE_INT8, 8, 1'b0, 32768, 1'b0);

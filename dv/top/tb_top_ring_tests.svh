@@ -157,19 +157,83 @@ task automatic test_ring_like_empty();
 endtask
 
 // ==========================================================================
+// EXOKAY on reads
+// ==========================================================================
+
+// RRESP EXOKAY on every beat of one burst ends the job with READ_SLVERR
+// (Interface Specification, section 7). The first case is the first burst
+// of the values of column 0, then the bitmap of column 0, a burst in the
+// middle of column 2, the descriptor and the job block. Each is followed by
+// a clean job on the same ring that must match the model.
+task automatic test_ring_exokay();
+  omq_gen_info_t info;
+  job_t          job;
+  bring_up(4);
+  memory_stress(5);
+  for (int kind = 0; kind < 5; kind++) begin
+    longint unsigned addr;
+    bit              desc_read;
+    expect_clear();
+    mem_clear_data();
+    jobs.delete();
+    err_clear();
+    omq_gen_uniform(tb_mem, used, knobs, next_desc(0), kind == 0 ? 300 : omq_gen_range(300, 3000),
+                    3, OMQ_TYPE_INT32, 1'b1, 1'b1, info);
+    desc_read = 1'b1;
+    case (kind)
+      0:       addr = info.values_addr[0];
+      1:       addr = info.nulls_addr[0];
+      2:       addr = info.values_addr[2] + 128;
+      3: begin
+        addr      = next_desc(0);
+        desc_read = 1'b0;
+      end
+      default: addr = info.job_addr;
+    endcase
+    err_add(addr, 128, 2'b01, 1'b0);
+
+    job.ring      = 0;
+    job.index     = u_host.ring_tail[0];
+    job.slot      = u_host.ring_slot(0, job.index);
+    job.desc_addr = next_desc(0);
+    job.status    = OMQ_ST_READ_SLVERR;
+    job.rows_out  = 0;
+    job.text      = $sformatf("EXOKAY at 0x%0h (case %0d): %s", addr, kind, info.text);
+    omq_ref_out_regions(tb_mem, job.desc_addr, dontcare);
+    omq_ref_record(tb_mem, job.desc_addr, 0, job.slot, u_host.ring_cmpl[0], job.status, 0,
+                   desc_read, exp_data, exp_mask);
+    jobs.push_back(job);
+    u_host.ring_tail[0]++;
+    u_host.write_tail(0);
+    wait_drain();
+    void'(check_jobs(job.text));
+
+    // Clean job afterwards
+    err_clear();
+    expect_clear();
+    jobs.delete();
+    omq_gen_filter(tb_mem, used, knobs, next_desc(0), info);
+    post_job(0, info);
+    wait_drain();
+    void'(check_jobs($sformatf("job after EXOKAY case %0d", kind)));
+  end
+endtask
+
+// ==========================================================================
 // Dispatch
 // ==========================================================================
 
 function automatic bit ring_test_known(input string name);
   case (name)
-    "ring_like_empty": return 1'b1;
-    default:           return 1'b0;
+    "ring_like_empty", "ring_exokay": return 1'b1;
+    default:                          return 1'b0;
   endcase
 endfunction
 
 task automatic test_ring_named(input string name);
   case (name)
     "ring_like_empty": test_ring_like_empty();
+    "ring_exokay":     test_ring_exokay();
     default:           tb_error({"unknown test ", name});
   endcase
 endtask

@@ -251,7 +251,7 @@ module omq_rd_tags (
     end else begin
       rd_r2_valid_q    <= rd_r1_accept;
       rd_r2_complete_q <= rd_r1_complete;
-      rd_r2_err_q      <= rd_r1_accept && rd_r1_resp_q[1] && !rd_ctl[rd_r1_id_q];
+      rd_r2_err_q      <= rd_r1_accept && (rd_r1_resp_q != OMQ_RESP_OKAY) && !rd_ctl[rd_r1_id_q];
     end
   end
 
