@@ -565,6 +565,10 @@ ring_like_empty  FILTER jobs whose LIKE or ILIKE column holds no byte: two
                  LIKE and ILIKE. Each job must leave its record within
                  10,000 cycles and match the model, whose selected row
                  counts are checked against counts worked out by hand
+ring_head_log2   BASE, CMPL and SIZE rewritten with ENABLE clear while the
+                 ring's job runs at index 7 of 8: the record goes to the
+                 captured CMPL and HEAD becomes 0, a failed record write
+                 puts index 7 in ERR, and a job on the new values follows
 ring_exokay      RRESP EXOKAY on the first burst of a values column, on a
                  bitmap, in mid-column, on the descriptor and on the job
                  block, each ending with READ_SLVERR and followed by a job

@@ -447,6 +447,7 @@ module omq_cmd_chk (
 
   logic [ 1:0] job_ring_q;
   logic [15:0] job_index_q;
+  logic [15:0] job_mask_q;
   logic [47:0] job_cmpl_addr_q;
   logic [15:0] take_head;
   logic [15:0] take_mask;
@@ -460,6 +461,7 @@ module omq_cmd_chk (
     if (seq_take) begin
       job_ring_q      <= arb_grant_ring;
       job_index_q     <= take_head & take_mask;
+      job_mask_q      <= take_mask;
       job_cmpl_addr_q <= {take_cmpl, 5'd0} + {27'd0, take_head & take_mask, 5'd0};
     end
   end
@@ -481,8 +483,8 @@ module omq_cmd_chk (
     seq_end |-> seq_end_ring == job_ring_q && seq_end_index == job_index_q);
 
   for (genvar ring = 0; ring < 4; ring++) begin : g_ring
-    // HEAD moves by one past the finished job, modulo the ring size, or by
-    // software while disabled
+    // HEAD moves by one past the finished job, modulo the ring size taken
+    // with the job, or by software while disabled
     a_head_moves :
     assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) regs_head[ring*16+:16] != $past(
         regs_head[ring*16+:16]
@@ -492,14 +494,14 @@ module omq_cmd_chk (
         seq_end && seq_end_ok && seq_end_ring == ring
     ) && regs_head[ring*16+:16] == (($past(
         seq_end_index
-    ) + 16'd1) & ~(16'hffff << regs_log2[ring*4+:4]))));
+    ) + 16'd1) & job_mask_q)));
 
     a_end_advances :
     assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
       seq_end && seq_end_ok && seq_end_ring == ring |=>
         regs_head[ring*16+:16] == (($past(
         seq_end_index
-    ) + 16'd1) & ~(16'hffff << regs_log2[ring*4+:4])));
+    ) + 16'd1) & job_mask_q));
   end
 
 endmodule

@@ -157,6 +157,119 @@ task automatic test_ring_like_empty();
 endtask
 
 // ==========================================================================
+// HEAD after a job whose ring was reprogrammed while it ran
+// ==========================================================================
+
+// Ring 0 holds 2^3 entries with HEAD written 15, so the job runs at index 7.
+// While it runs, ENABLE is cleared and BASE, CMPL and SIZE (LOG2 5) are
+// written. The record goes to the CMPL captured at the start, and HEAD
+// becomes 7 + 1 modulo 2^3. On the second pass the record write fails, and
+// ERR holds index 7 with HEAD left in place. A job on the new ring values
+// follows each pass.
+task automatic test_ring_head_log2();
+  omq_gen_info_t          info;
+  job_t                   job;
+  longint unsigned        new_base;
+  longint unsigned        new_cmpl;
+  longint unsigned        record_addr;
+  longint unsigned        start;
+  bit              [31:0] data;
+  bit              [31:0] head;
+  int unsigned            next_head;
+
+  bring_up(4);
+  memory_stress(5);
+  u_mem.rd_latency = 100;
+  for (int pass = 0; pass < 2; pass++) begin
+    expect_clear();
+    mem_clear_data();
+    jobs.delete();
+    err_clear();
+    clear_done();
+    u_host.ring_ctrl(0, 0, 1'b0);
+    u_host.ring_setup(0, ring_base_addr(0), 3, ring_cmpl_addr(0), 0, 15, 1'b1);
+    new_base = ring_base_addr(0) + 64'h4_0000;
+    new_cmpl = ring_cmpl_addr(0) + 64'h4_0000;
+
+    omq_gen_uniform(tb_mem, used, knobs, next_desc(0), 20000, 3, OMQ_TYPE_INT32, 1'b1, 1'b1, info);
+    expect_job(0, info.text, job);
+    if (job.slot != 7) tb_error($sformatf("head log2: job at slot %0d, not 7", job.slot));
+    u_host.ring_tail[0] = 0;
+    if (pass == 1) begin
+      record_addr = u_host.ring_cmpl[0] + 32 * job.slot;
+      err_add(record_addr, 32, 2'b10, 1'b1);
+      exp_data.delete(record_addr >> 5);
+      exp_mask.delete(record_addr >> 5);
+      dontcare.push_back('{record_addr, 32});
+    end
+    u_host.write_tail(0);
+
+    // Reprogram the ring once its job runs
+    start = cycle;
+    do
+    u_host.read32(u_host.ring_reg(0, OMQ_RING_CTRL), data);
+    while (!data[OMQ_RCTRL_ACTIVE] && cycle - start < 20_000);
+    u_host.ring_ctrl(0, 0, 1'b0);
+    u_host.write32(u_host.ring_reg(0, OMQ_RING_BASE_LO), new_base[31:0]);
+    u_host.write32(u_host.ring_reg(0, OMQ_RING_BASE_HI), 32'(new_base[47:32]));
+    u_host.write32(u_host.ring_reg(0, OMQ_RING_CMPL_LO), new_cmpl[31:0]);
+    u_host.write32(u_host.ring_reg(0, OMQ_RING_CMPL_HI), 32'(new_cmpl[47:32]));
+    u_host.write32(u_host.ring_reg(0, OMQ_RING_SIZE), 32'd5);
+    u_host.read32(u_host.ring_reg(0, OMQ_RING_CTRL), data);
+    if (!data[OMQ_RCTRL_ACTIVE])
+      tb_error("head log2: the job ended before the ring was reprogrammed");
+    u_host.expect32(u_host.ring_reg(0, OMQ_RING_SIZE), 32'd5);
+
+    // Job end
+    start = cycle;
+    do
+    u_host.read32(u_host.ring_reg(0, OMQ_RING_CTRL), data);
+    while (data[OMQ_RCTRL_ACTIVE] && cycle - start < 200_000);
+    u_host.wait_cycles(50);
+    u_host.read32(u_host.ring_reg(0, OMQ_RING_HEAD), head);
+    if (pass == 0) begin
+      next_head = (job.index + 1) % (1 << 3);
+      if (head != next_head)
+        tb_error($sformatf(
+                 "head log2: HEAD reads %0d after the record of index %0d, expected %0d",
+                 head,
+                 job.index,
+                 next_head
+                 ));
+      u_host.expect32(OMQ_REG_INT_STATUS, 32'h1, 32'hff);
+      u_host.expect32(u_host.ring_reg(0, OMQ_RING_ERR), 32'h0);
+    end else begin
+      next_head = 15;
+      if ((head & 7) != 7)
+        tb_error($sformatf("head log2: HEAD reads %0d after a failed record write", head));
+      u_host.expect32(u_host.ring_reg(0, OMQ_RING_ERR), {
+                      1'b1, 7'd0, OMQ_ST_WRITE_SLVERR, 16'(job.slot)});
+      u_host.expect32(OMQ_REG_INT_STATUS, 32'h10, 32'hff);
+      u_host.write32(u_host.ring_reg(0, OMQ_RING_ERR), 32'h8000_0000);
+    end
+    void'(check_jobs($sformatf("head log2 pass %0d", pass)));
+
+    // A job on the new base, completion area and size
+    err_clear();
+    expect_clear();
+    jobs.delete();
+    clear_done();
+    if (head != next_head) u_host.write32(u_host.ring_reg(0, OMQ_RING_HEAD), next_head);
+    u_host.ring_base[0] = new_base;
+    u_host.ring_cmpl[0] = new_cmpl;
+    u_host.ring_log2[0] = 5;
+    u_host.ring_tail[0] = next_head;
+    omq_gen_filter(tb_mem, used, knobs, next_desc(0), info);
+    expect_job(0, info.text, job);
+    u_host.write_tail(0);
+    u_host.ring_ctrl(0, 0, 1'b1);
+    wait_drain();
+    void'(check_jobs($sformatf("head log2 pass %0d, next job", pass)));
+    u_host.expect32(u_host.ring_reg(0, OMQ_RING_HEAD), (job.index + 1) % 32);
+  end
+endtask
+
+// ==========================================================================
 // EXOKAY on reads
 // ==========================================================================
 
@@ -225,14 +338,15 @@ endtask
 
 function automatic bit ring_test_known(input string name);
   case (name)
-    "ring_like_empty", "ring_exokay": return 1'b1;
-    default:                          return 1'b0;
+    "ring_like_empty", "ring_head_log2", "ring_exokay": return 1'b1;
+    default:                                            return 1'b0;
   endcase
 endfunction
 
 task automatic test_ring_named(input string name);
   case (name)
     "ring_like_empty": test_ring_like_empty();
+    "ring_head_log2":  test_ring_head_log2();
     "ring_exokay":     test_ring_exokay();
     default:           tb_error({"unknown test ", name});
   endcase

@@ -306,6 +306,31 @@ module omq_cmd_regs (
   assign regs_run_o = run_q;
 
   // ==========================================================================
+  // Ring size of the running job
+  // ==========================================================================
+
+  // LOG2 is captured in the cycle the job goes active, the cycle in which
+  // omq_cmd_fetch takes its BASE, CMPL and index, because SIZE can be
+  // written once ENABLE is cleared while the job runs
+  reg                       job_live_q;
+  reg  [        LOG2_W-1:0] job_log2_q;
+  wire [OMQ_RING_IDX_W-1:0] job_size_mask;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_live_q <= 1'b0;
+      job_log2_q <= {LOG2_W{1'b0}};
+    end else begin
+      job_live_q <= seq_active_i;
+      if (seq_active_i && !job_live_q) begin
+        job_log2_q <= regs_log2_o[seq_ring_i*LOG2_W+:LOG2_W];
+      end
+    end
+  end
+
+  assign job_size_mask = ~({OMQ_RING_IDX_W{1'b1}} << job_log2_q);
+
+  // ==========================================================================
   // Ring registers
   // ==========================================================================
 
@@ -337,9 +362,7 @@ module omq_cmd_regs (
       wire [OMQ_RING_IDX_W-1:0] ring_head_word;
       wire [OMQ_RING_IDX_W-1:0] ring_tail_word;
       wire [        LOG2_W-1:0] ring_size_word;
-      wire [OMQ_RING_IDX_W-1:0] ring_size_mask;
 
-      assign ring_size_mask = ~({OMQ_RING_IDX_W{1'b1}} << ring_log2_q);
       assign ring_wr = wr_ring_area && (wr_ring == ring);
       assign ring_locked = ring_enable_q;
       assign ring_end = seq_end_i && (seq_end_ring_i == ring);
@@ -386,7 +409,7 @@ module omq_cmd_regs (
           ring_tail_q <= {OMQ_RING_IDX_W{1'b0}};
         end else begin
           if (ring_end && seq_end_ok_i) begin
-            ring_head_q <= (seq_end_index_i + 16'd1) & ring_size_mask;
+            ring_head_q <= (seq_end_index_i + 16'd1) & job_size_mask;
           end else if (ring_wr && !ring_locked && (wr_sel == SEL_HEAD)) begin
             ring_head_q <= ring_head_word;
           end
