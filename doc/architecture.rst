@@ -293,6 +293,9 @@ reading takes the pool, which avoids a stall at every run change when keys
 are equal. These decisions are registered. One tag always stays out of the
 pool, so a merge cannot deadlock.
 
+A data beat with any RRESP other than OKAY pulses rd_err with READ_DECERR
+for DECERR and READ_SLVERR for SLVERR or EXOKAY.
+
 A flush stops AR issue in the cycle it arrives. An AR already valid on the bus
 stays until it is accepted, and requests queued behind it are dropped and
 their tags freed.
@@ -356,6 +359,12 @@ String bytes 16 + c First the offsets block that holds offset[ROWS_A], then
                     the aligned blocks that cover unp_str_first to
                     unp_str_limit - 1, for the streamed column only
 =================== =====================================================
+
+The string-bytes blocks run from unp_str_first / 128 up to unp_str_limit /
+128 rounded up, and the requester and the string side count them by this one
+rule. An empty range that starts inside a block (offset[0] not a multiple
+of 128) therefore reads that block, and the string side walks and pops it
+without sending a byte of it.
 
 The string-bytes context must hold its reserve of two tags from the phase
 start. Its first tag is the offsets block that holds offset[ROWS_A], of

@@ -646,6 +646,7 @@ module tb_top;
   `include "tb_top_like_tests.svh"
   `include "tb_top_like_dir_tests.svh"
   `include "tb_top_flt_tests.svh"
+  `include "tb_top_ring_tests.svh"
 
   // ==========================================================================
   // Test selection
@@ -726,6 +727,7 @@ module tb_top;
       else if (pwr2_test_known(test_name)) test_pwr2_named(test_name);
       else if (like_test_known(test_name)) test_like_named(test_name);
       else if (flt_test_known(test_name)) test_flt_named(test_name);
+      else if (ring_test_known(test_name)) test_ring_named(test_name);
       else test_sort_named(test_name);
     endcase
 
