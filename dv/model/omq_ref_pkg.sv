@@ -631,9 +631,11 @@ package omq_ref_pkg;
   endfunction
 
   // Output regions of a job, whatever its status, sized for min(CAPACITY,
-  // rows) records
+  // rows) records, and the scratch bytes it may write. restarts tells
+  // whether a GROUPBY finds more than 8,192 groups.
   function automatic void omq_ref_regions(input omq_desc_t desc, input omq_job_t job,
-                                          ref omq_region_t regions[$]);
+                                          ref omq_region_t regions[$],
+                                          input bit restarts = 1'b0);
     longint unsigned records;
     longint unsigned rows = desc.rows_a;
     int unsigned     ncols = job.ncols > OMQ_MAX_COLS ? OMQ_MAX_COLS : job.ncols;
@@ -657,26 +659,49 @@ package omq_ref_pkg;
       OMQ_OP_JOIN: begin
         int unsigned jtype = desc.flags & 8'h3;
         omq_ref_add_region(regions, job.out_addr, records * (jtype < 2 ? 8 : 4));
-        omq_ref_add_region(regions, desc.scratch_addr, desc.scratch_size);
+        omq_ref_add_region(regions, desc.scratch_addr, omq_ref_scratch_need(desc, restarts));
       end
       OMQ_OP_GROUPBY: begin
         omq_ref_add_region(regions, job.out_addr, 64 * records);
-        omq_ref_add_region(regions, desc.scratch_addr, desc.scratch_size);
+        omq_ref_add_region(regions, desc.scratch_addr, omq_ref_scratch_need(desc, restarts));
       end
       OMQ_OP_SORT: begin
         omq_ref_add_region(regions, job.out_addr, 4 * records);
-        omq_ref_add_region(regions, desc.scratch_addr, desc.scratch_size);
+        omq_ref_add_region(regions, desc.scratch_addr, omq_ref_scratch_need(desc, restarts));
       end
       default: ;
     endcase
   endfunction
 
+  // Regions of a job that ends with a fault found while it runs or
+  // ABORTED. A GROUPBY past 8,192 groups may have restarted, unless caps
+  // has no partitioning.
   function automatic void omq_ref_out_regions(ref omq_mem_t mem, input longint unsigned desc_addr,
-                                              ref omq_region_t regions[$]);
+                                              ref omq_region_t regions[$],
+                                              input int unsigned caps = 32'hFFFF_FFFF);
     omq_desc_t desc;
     omq_job_t  job;
     omq_ref_load(mem, desc_addr, desc, job);
-    omq_ref_regions(desc, job, regions);
+    omq_ref_regions(desc, job, regions, omq_ref_group_restarts(mem, desc, job, caps));
+  endfunction
+
+  // Status of a job whose write of output or scratch took response resp,
+  // OK for OKAY. EXOKAY, which the engine never asks for, counts as SLVERR,
+  // as it does for a read (Interface Specification, section 7).
+  function automatic byte unsigned omq_ref_write_status(input bit [1:0] resp);
+    case (resp)
+      2'b00:   return OMQ_ST_OK;
+      2'b11:   return OMQ_ST_WRITE_DECERR;
+      default: return OMQ_ST_WRITE_SLVERR;
+    endcase
+  endfunction
+
+  function automatic byte unsigned omq_ref_read_status(input bit [1:0] resp);
+    case (resp)
+      2'b00:   return OMQ_ST_OK;
+      2'b11:   return OMQ_ST_READ_DECERR;
+      default: return OMQ_ST_READ_SLVERR;
+    endcase
   endfunction
 
   // --------------------------------------------------------------------------
@@ -1591,6 +1616,38 @@ package omq_ref_pkg;
   endfunction
 
   // --------------------------------------------------------------------------
+  // Scratch area of any status
+  // --------------------------------------------------------------------------
+
+  // Scratch bytes a job may write whatever its status: the size that the
+  // Interface Specification, section 6.7, requires of a partitioned JOIN, a
+  // GROUPBY that restarts or a SORT of more than 2,048 rows. None for other
+  // jobs, and none when SCRATCH_SIZE is below that size, because the job
+  // then ends SCRATCH_SMALL before it uses the area.
+  function automatic longint unsigned omq_ref_scratch_need(input omq_desc_t desc,
+                                                           input bit restarts);
+    longint unsigned need = 0;
+    case (desc.opcode)
+      OMQ_OP_JOIN:    if (omq_ref_join_partitioned(desc)) need = omq_ref_join_scratch(desc);
+      OMQ_OP_GROUPBY: if (restarts) need = omq_ref_group_scratch(desc);
+      OMQ_OP_SORT:    if (omq_ref_sort_spills(desc)) need = 2 * omq_ref_sort_half(desc);
+      default:        ;
+    endcase
+    return desc.scratch_size < need ? 0 : need;
+  endfunction
+
+  // A sound GROUPBY that finds more than 8,192 groups in a build with
+  // partitioning
+  function automatic bit omq_ref_group_restarts(ref omq_mem_t mem, input omq_desc_t desc,
+                                                input omq_job_t job, input int unsigned caps);
+    omq_group_rec_t recs[$];
+    if (desc.opcode != OMQ_OP_GROUPBY || desc.rows_a <= OMQ_MAX_GROUPS) return 1'b0;
+    if (!caps[OMQ_CAPS_PARTITION] || omq_ref_check(desc, job, caps) != OMQ_ST_OK) return 1'b0;
+    omq_ref_group_records(mem, desc, job, recs);
+    return recs.size() > OMQ_MAX_GROUPS;
+  endfunction
+
+  // --------------------------------------------------------------------------
   // Job
   // --------------------------------------------------------------------------
 
@@ -1623,7 +1680,8 @@ package omq_ref_pkg;
       endcase
     end
 
-    if (status != OMQ_ST_OK) omq_ref_regions(desc, job, dontcare);
+    if (status != OMQ_ST_OK)
+      omq_ref_regions(desc, job, dontcare, omq_ref_group_restarts(mem, desc, job, caps));
     else begin
       omq_ref_sort_scratch(desc, dontcare);
       omq_ref_part_scratch(desc, rows_out, dontcare);

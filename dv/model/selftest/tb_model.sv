@@ -1381,7 +1381,7 @@ module tb_model;
           $sformatf("groupby capacity 2: %02h", run.status));
     expect_record(run, OMQ_ST_CAPACITY, 0, 0, "groupby capacity");
     check(exp_bytes(run) == 32, "groupby capacity writes only the record");
-    check(run.dontcare.size() == 2 && run.dontcare[0].base == run.info.out_addr &&
+    check(run.dontcare.size() == 1 && run.dontcare[0].base == run.info.out_addr &&
           run.dontcare[0].bytes == 128, "groupby capacity region");
     omq_mem_wr(run.mem, run.info.job_addr + OMQ_HDR_CAPACITY, 4, 3);
     run_job(run, CAPS_GROUPBY);
@@ -2629,6 +2629,105 @@ module tb_model;
   endtask
 
   // ==========================================================================
+  // Faults found while a job runs
+  // ==========================================================================
+
+  // Scratch region of a faulty or aborted job, zero when it has none
+  function automatic longint unsigned fault_scratch(ref run_t run, input int unsigned caps);
+    omq_region_t     regions [$];
+    longint unsigned scratch = omq_mem_rd(run.mem, DESC + OMQ_DESC_SCR_ADDR, 8);
+    longint unsigned bytes = 0;
+    omq_ref_out_regions(run.mem, DESC, regions, caps);
+    foreach (regions[i]) if (regions[i].base == scratch) bytes = regions[i].bytes;
+    return bytes;
+  endfunction
+
+  // Response codes, and the scratch bytes a faulty or aborted job may write:
+  // the size of the Interface Specification, section 6.7, however large
+  // SCRATCH_SIZE is, and none where the job needs no scratch area
+  task automatic test_fault();
+    omq_gen_join_spec_t  join_spec;
+    omq_gen_part_knobs_t pk;
+    omq_gen_grp_spec_t   grp;
+    omq_gen_sort_spec_t  srt;
+    run_t                run;
+    longint unsigned     need;
+    longint unsigned     base;
+
+    // Status of a write or read response
+    check(omq_ref_write_status(2'b00) == OMQ_ST_OK, "write OKAY");
+    check(omq_ref_write_status(2'b01) == OMQ_ST_WRITE_SLVERR, "write EXOKAY");
+    check(omq_ref_write_status(2'b10) == OMQ_ST_WRITE_SLVERR, "write SLVERR");
+    check(omq_ref_write_status(2'b11) == OMQ_ST_WRITE_DECERR, "write DECERR");
+    check(omq_ref_read_status(2'b00) == OMQ_ST_OK, "read OKAY");
+    check(omq_ref_read_status(2'b01) == OMQ_ST_READ_SLVERR, "read EXOKAY");
+    check(omq_ref_read_status(2'b10) == OMQ_ST_READ_SLVERR, "read SLVERR");
+    check(omq_ref_read_status(2'b11) == OMQ_ST_READ_DECERR, "read DECERR");
+
+    // Record of a write fault
+    fresh(run);
+    omq_gen_uniform(run.mem, run.used, knobs, DESC, 500, 2, OMQ_TYPE_INT32, 1'b1, 1'b1, run.info);
+    run.exp_data.delete();
+    run.exp_mask.delete();
+    omq_ref_record(run.mem, DESC, 2, 3, CMPL, omq_ref_write_status(2'b01), 123, 1'b1, run.exp_data,
+                   run.exp_mask);
+    expect_record(run, OMQ_ST_WRITE_SLVERR, 0, 0, "write fault record");
+    check(exp_read(run, CMPL + 96 + 2, 1) == OMQ_OP_FILTER, "write fault record OPCODE");
+
+    // Plain JOIN, then forced, with SCRATCH_SIZE at, above and below the need
+    fresh(run);
+    omq_gen_join_plain_spec(300, 200, 1, OMQ_TYPE_INT64, OMQ_JOIN_INNER, join_spec);
+    pk = omq_gen_part_default(100);
+    omq_gen_part_join(run.mem, run.used, knobs, DESC, join_spec, pk, 1'b0, run.info);
+    need = 32 * (300 + 200) + 16384;
+    base = omq_mem_rd(run.mem, DESC + OMQ_DESC_SCR_ADDR, 8);
+    check(fault_scratch(run, CAPS_PART) == 0, "plain join: no scratch");
+    omq_gen_set_desc(run.mem, run.info, OMQ_DESC_FLAGS, 1, 8'h04);
+    check(fault_scratch(run, CAPS_PART) == need, "forced join: scratch of the need");
+    omq_gen_set_desc(run.mem, run.info, OMQ_DESC_SCR_SIZE, 8, need + 4096);
+    check(fault_scratch(run, CAPS_PART) == need, "forced join, large area: scratch of the need");
+    omq_gen_set_desc(run.mem, run.info, OMQ_DESC_SCR_SIZE, 8, need - 1);
+    check(fault_scratch(run, CAPS_PART) == 0, "forced join, small area: no scratch");
+    run_job(run, CAPS_PART);
+    check(run.status == OMQ_ST_SCRATCH_SMALL && !has_region(run, base, need - 1), $sformatf(
+          "forced join, small area: status %02h", run.status));
+
+    // GROUPBY of 100 groups, and of 8,300 that restarts unless CAPS lacks
+    // partitioning
+    fresh(run);
+    omq_gen_grp_plain_spec(300, 1, OMQ_TYPE_INT64, 100, grp);
+    omq_gen_grp_job(run.mem, run.used, knobs, DESC, grp, run.info);
+    check(fault_scratch(run, CAPS_PART) == 0, "group-by of 100 groups: no scratch");
+    fresh(run);
+    omq_gen_grp_plain_spec(8300, 1, OMQ_TYPE_INT64, 8300, grp);
+    omq_gen_grp_job(run.mem, run.used, knobs, DESC, grp, run.info);
+    run_job(run, CAPS_PART);
+    check(run.status == OMQ_ST_OK && run.rows_out == 8300, $sformatf(
+          "group-by of 8,300 groups: status %02h, %0d groups", run.status, run.rows_out));
+    omq_gen_set_desc(run.mem, run.info, OMQ_DESC_SCR_SIZE, 8, 64 * 8300 + 8192 + 4096);
+    check(fault_scratch(run, CAPS_PART) == 64 * 8300 + 8192, "restarting group-by: scratch");
+    check(fault_scratch(run, CAPS_GROUPBY) == 0, "group-by without partitioning: no scratch");
+    omq_mem_wr(run.mem, run.info.job_addr + OMQ_HDR_CAPACITY, 4, 100);
+    run_job(run, CAPS_PART);
+    check(run.status == OMQ_ST_CAPACITY && has_region(run, run.info.out_addr, 6400) && has_region(
+          run, omq_mem_rd(run.mem, DESC + OMQ_DESC_SCR_ADDR, 8), 64 * 8300 + 8192), $sformatf(
+          "restarting group-by past CAPACITY: status %02h, %0d regions",
+          run.status,
+          run.dontcare.size()
+          ));
+
+    // SORT of one run and of two, with room in the area
+    for (int rows = 2048; rows <= 2049; rows++) begin
+      fresh(run);
+      omq_gen_sort_plain_spec(rows, 1, OMQ_TYPE_INT32, srt);
+      srt.scratch_mode = OMQ_SCR_ROOM;
+      omq_gen_sort_job(run.mem, run.used, knobs, DESC, srt, run.info);
+      check(fault_scratch(run, CAPS_SORT) == (rows > 2048 ? 2 * 65664 : 0), $sformatf(
+            "sort of %0d rows: scratch %0d", rows, fault_scratch(run, CAPS_SORT)));
+    end
+  endtask
+
+  // ==========================================================================
   // Test selection
   // ==========================================================================
 
@@ -2660,6 +2759,7 @@ module tb_model;
       "part_join":      test_part_join();
       "part_groupby":   test_part_groupby();
       "part_numpy":     test_part_numpy();
+      "fault":          test_fault();
       default:     check(0, {"unknown test ", test_name});
     endcase
     $display("%0d checks, %0d failed", checks, errors);
