@@ -46,30 +46,30 @@ module omq_axi_mem_bfm (
   import omq_tb_pkg::*;
 
   // Knobs, percentages are the chance per cycle
-  int unsigned     rd_latency   = 200;
-  int unsigned     wr_latency   = 20;
+  int unsigned     rd_latency = 200;
+  int unsigned     wr_latency = 20;
   int unsigned     ar_stall_pct = 0;
   int unsigned     aw_stall_pct = 0;
-  int unsigned     w_stall_pct  = 0;
-  int unsigned     r_gap_pct    = 0;
-  int unsigned     b_gap_pct    = 0;
-  bit              reorder      = 1'b0;
-  bit              interleave   = 1'b0;
+  int unsigned     w_stall_pct = 0;
+  int unsigned     r_gap_pct = 0;
+  int unsigned     b_gap_pct = 0;
+  bit              reorder = 1'b0;
+  bit              interleave = 1'b0;
 
   // Bandwidth counters, reads that start in bw_regions count as data reads
   longint unsigned bw_first_ar = 0;
-  longint unsigned bw_last_r   = 0;
-  longint unsigned bw_beats    = 0;
-  bit              bw_started  = 1'b0;
+  longint unsigned bw_last_r = 0;
+  longint unsigned bw_beats = 0;
+  bit              bw_started = 1'b0;
 
   // Statistics
-  longint unsigned cycle          = 0;
-  longint unsigned rd_beats       = 0;
-  longint unsigned rd_bursts      = 0;
-  longint unsigned wr_bursts      = 0;
+  longint unsigned cycle = 0;
+  longint unsigned rd_beats = 0;
+  longint unsigned rd_bursts = 0;
+  longint unsigned wr_bursts = 0;
   int unsigned     rd_outstanding = 0;
-  longint unsigned w_ahead        = 0;
-  longint unsigned w_ahead_no_aw  = 0;
+  longint unsigned w_ahead = 0;
+  longint unsigned w_ahead_no_aw = 0;
   int unsigned     wr_outstanding = 0;
 
   typedef struct {
@@ -87,6 +87,7 @@ module omq_axi_mem_bfm (
     bit [5:0]        id;
     longint unsigned addr;
     int unsigned     len;
+    bit              forced;
   } aw_burst_t;
 
   typedef struct {
@@ -102,17 +103,31 @@ module omq_axi_mem_bfm (
     longint unsigned due;
   } b_resp_t;
 
-  rd_burst_t             rd_q   [$];
-  aw_burst_t             aw_q   [$];
-  w_beat_t               w_q    [$];
-  b_resp_t               b_q    [$];
-  longint unsigned       rd_seq;
-  longint unsigned       b_seq;
-  longint unsigned       r_cur;
-  bit                    r_busy;
-  longint unsigned       b_cur;
-  int unsigned           w_beat;
-  bit              [1:0] w_resp;
+  rd_burst_t                      rd_q              [$];
+  aw_burst_t                      aw_q              [$];
+  w_beat_t                        w_q               [$];
+  b_resp_t                        b_q               [$];
+  longint unsigned                rd_seq;
+  longint unsigned                b_seq;
+  longint unsigned                r_cur;
+  bit                             r_busy;
+  longint unsigned                b_cur;
+  int unsigned                    w_beat;
+  bit                       [1:0] w_resp;
+
+  // Write fault by order. The fail_nth AW (from 1) whose address lies in
+  // fail_regions answers fail_resp. fail_count counts those AWs whether or
+  // not a fault is armed.
+  omq_ref_pkg::omq_region_t       fail_regions      [$];
+  int unsigned                    fail_nth = 0;
+  bit                       [1:0] fail_resp = 2'b10;
+  int unsigned                    fail_count = 0;
+
+  function automatic void fail_arm(input int unsigned nth, input bit [1:0] resp);
+    fail_nth   = nth;
+    fail_resp  = resp;
+    fail_count = 0;
+  endfunction
 
   function automatic bit chance(input int unsigned pct);
     return $urandom_range(99) < pct;
@@ -288,9 +303,14 @@ module omq_axi_mem_bfm (
         aw_burst_t burst;
         check_burst("AW", m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst, m_axi_awcache,
                     m_axi_awprot);
-        burst.id   = m_axi_awid;
-        burst.addr = m_axi_awaddr;
-        burst.len  = m_axi_awlen;
+        burst.id     = m_axi_awid;
+        burst.addr   = m_axi_awaddr;
+        burst.len    = m_axi_awlen;
+        burst.forced = 1'b0;
+        if (in_regions(m_axi_awaddr, fail_regions)) begin
+          fail_count++;
+          burst.forced = fail_count == fail_nth;
+        end
         aw_q.push_back(burst);
         wr_bursts++;
         wr_outstanding++;
@@ -312,7 +332,10 @@ module omq_axi_mem_bfm (
         w_beat_t beat;
         beat      = w_q.pop_front();
         beat_addr = (aw_q[0].addr & ~64'h1f) + w_beat * 32;
-        if (w_beat == 0) w_resp = err_lookup(aw_q[0].addr, (aw_q[0].len + 1) * 32, 1'b1);
+        if (w_beat == 0)
+          w_resp = aw_q[0].forced ? fail_resp : err_lookup(
+            aw_q[0].addr, (aw_q[0].len + 1) * 32, 1'b1
+          );
         if (beat.last != (w_beat == aw_q[0].len))
           tb_error($sformatf(
                    "AXI W beat %0d of burst 0x%0h len %0d has WLAST %0d",
