@@ -220,6 +220,46 @@ target, with its reason.
        entry to every leaf, and one register file shared by the leaves
        would have to refill several of them in one cycle (README,
        Synthesis).
+   * - Write error on the last write
+     - A B response of SLVERR or DECERR on the last output write of a job
+       is lost. The record reads OK with the job's row counts, and the next
+       job on the same ring hangs with STATUS.BUSY set. top
+       fault_wr_filter, fault_wr_join, fault_wr_groupby, fault_wr_sort,
+       fault_wr_join_part and fault_wr_groupby_restart show it for every
+       operator and are listed as expected failures. The same error on the
+       last SCATTER burst of the probe side of a forced JOIN, on the first
+       output burst of its second pass, or on the last run write of a SORT
+       of three runs leaves the job itself hung before its record. An error
+       on the first or a middle write gives WRITE_SLVERR or WRITE_DECERR
+       (Interface Specification, section 7).
+   * - EXOKAY on a write
+     - A job whose write takes EXOKAY completes as if the write took OKAY,
+       and its record reads OK. The Interface Specification, section 7,
+       counts EXOKAY on a read as READ_SLVERR, because the engine never
+       asks for an exclusive access, but names no status for EXOKAY on a
+       write. The model and the fault_wr tests above expect WRITE_SLVERR,
+       so those tests also fail on every EXOKAY case until the
+       specification states the outcome or the design follows the model.
+   * - Abort between partition pairs
+     - An abort written a few cycles from a phase start in the second pass
+       of a forced JOIN ends the job ABORTED, but the next JOIN on the ring
+       writes records of the aborted job among its own. Its ROWS_OUT is
+       right, and some of its own records are missing. top
+       fault_abort_join_pairs hits it six cycles ahead of the first phase
+       of partitions 32 and 63 and around the later phase starts of
+       partition 63, and is listed as an expected failure. Aborts across
+       HISTOGRAM, SCATTER and the start of the second pass (top
+       fault_abort_join_part) pass.
+   * - Abort between partitions of a restarted group-by
+     - The same holds for a GROUPBY that restarts partitioned. An abort
+       written six cycles ahead of the AGGREGATE start of partition 31, of
+       its GROUP_OUT start or of the AGGREGATE start of partition 32 ends
+       the job ABORTED, and the next GROUPBY on the ring, whose output lies
+       over the aborted job's, writes group records that are not its own
+       with the right ROWS_OUT. top fault_abort_groupby_pairs shows it and
+       is listed as an expected failure. Its aborts in the first and last
+       partition pair, and those of fault_abort_groupby_restart across the
+       overflow, HISTOGRAM and SCATTER, pass.
    * - CI time
      - CI aims at ten minutes. The last clean-clone run of .ci/run on eight
        cores took 2,320 s, with lint, elab, test and mutants side by side

@@ -552,6 +552,44 @@ restart          selects about 8,860 rows, so it restarts partitioned and
 like_rings       Random FILTER jobs with LIKE and ILIKE leaves on the four
                  rings with stalls and out-of-order returns, compared with
                  the model byte for byte
+fault_wr_*       A B response of SLVERR, DECERR or EXOKAY (taken as
+                 WRITE_SLVERR) on one chosen write of a job, counted in AW
+                 order over its output regions and scratch area on an
+                 undisturbed run of the same descriptor. fault_wr_filter,
+                 fault_wr_join and fault_wr_groupby cover every response on
+                 the only, first, middle and last output write of a FILTER
+                 (selection vector, projected columns), a JOIN and a
+                 GROUPBY (one group and 300). fault_wr_sort covers the
+                 only output write of a 20-row SORT, the first, middle and
+                 last output write of one run, and the first, middle and
+                 last run write and the last output write of a SORT of
+                 three runs, fault_wr_join_part
+                 the SCATTER bursts of a build of one row in each of five
+                 partitions and of the probe side and the first and last
+                 output bursts of a forced JOIN, and
+                 fault_wr_groupby_restart the first and last SCATTER and
+                 output bursts after a restart. The record must carry the
+                 write status, and a job of the same family must then
+                 match the model on the same ring and on another ring,
+                 with no job left busy and no write to the faulty job's
+                 regions after its record
+fault_abort_*    Aborts swept in steps of four cycles (eight in
+                 fault_abort_groupby_pairs) across phase starts, each timed
+                 from the phase start ahead of it on a second undisturbed
+                 run of the same descriptor and followed by the ring
+                 enabled again and a job of the same family on it whose
+                 output lies over the aborted job's.
+                 fault_abort_join_part covers HISTOGRAM, SCATTER and the
+                 start of the second pass of a forced JOIN, and
+                 fault_abort_join_pairs the phases of the first, a middle
+                 and the last partition pair and the starts between them.
+                 fault_abort_groupby_restart and fault_abort_groupby_pairs
+                 do the same for a GROUPBY that restarts, and
+                 fault_abort_sort_merge covers the starts of the two
+                 merge passes of a SORT of 34,817 rows. Each aborted job
+                 must end ABORTED with no write or read outstanding at its
+                 record, and the next job must match the model with no
+                 byte of the aborted job written after its record
 ================ ==========================================================
 
 Every test that pulses rst_n follows the rule of the Interface
