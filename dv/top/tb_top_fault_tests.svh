@@ -170,12 +170,11 @@ typedef struct {
 
 bit              fault_watching;
 fault_phase_t    fault_phases        [$];
-longint unsigned fault_flushes       [$];
 fault_aw_t       fault_aws           [$];
 longint unsigned fault_scratch_base;
 longint unsigned fault_scratch_bytes;
 
-// Phase starts and flushes of the watched job, and its writes inside the
+// Phase starts of the watched job, and its writes inside the
 // fault window of the memory model, each with the phase it was issued in
 always @(posedge clk) begin
   if (bfm_rst_n && fault_watching) begin
@@ -188,7 +187,6 @@ always @(posedge clk) begin
       phase.part  = u_dut.u_cmd.cmd_phase_part_o;
       fault_phases.push_back(phase);
     end
-    if (u_dut.u_cmd.cmd_phase_flush_o) fault_flushes.push_back(cycle);
     if (m_axi_awvalid && m_axi_awready && in_regions(m_axi_awaddr, u_mem.fail_regions)) begin
       fault_aw_t write;
       write.cycle = cycle;
@@ -204,7 +202,6 @@ end
 
 function automatic void fault_watch();
   fault_phases.delete();
-  fault_flushes.delete();
   fault_aws.delete();
   fault_watching = 1'b1;
 endfunction
@@ -604,12 +601,13 @@ function automatic void fault_bounds(input int kind, ref fault_phase_t phases[$]
 endfunction
 
 function automatic string fault_phase_text(input fault_phase_t phase, input longint unsigned base);
+  string spill = phase.spill ? " spill" : "";
   return $sformatf(
       "+%0d mode %0d side %0d%s part %0d",
       phase.cycle - base,
       phase.mode,
       phase.side,
-      phase.spill ? " spill" : "",
+      spill,
       phase.part
   );
 endfunction
@@ -622,18 +620,16 @@ task automatic fault_abort_sweep(input string tag, input int kind, input int rin
   omq_gen_info_t   info;
   omq_gen_info_t   next;
   job_t            job;
-  fault_phase_t    ref_phases  [$];
-  longint unsigned ref_flush   [$];
-  int              bounds      [$];
-  int              offsets     [$];
+  fault_phase_t    ref_phases[$];
+  int              bounds    [$];
+  int              offsets   [$];
   int              span;
   int              step;
   longint unsigned t_tail;
   longint unsigned limit;
   bit              hung;
-  int unsigned     early       [$];
-  int unsigned     late        [$];
-  int unsigned     between = 0;
+  int unsigned     early     [$];
+  int unsigned     late      [$];
   if (!$value$plusargs("SPAN=%d", span)) span = 12;
   if (!$value$plusargs("STEP=%d", step)) step = 4;
   for (int d = -span; d <= span; d += step) offsets.push_back(d);
@@ -662,17 +658,21 @@ task automatic fault_abort_sweep(input string tag, input int kind, input int rin
     if (hung) return;
   end
   ref_phases = fault_phases;
-  ref_flush  = fault_flushes;
   foreach (ref_phases[k]) ref_phases[k].cycle -= t_tail;
-  foreach (ref_flush[k]) ref_flush[k] -= t_tail;
   fault_bounds(kind, ref_phases, group, bounds);
-  foreach (bounds[b]) begin
-    longint unsigned flush = 0;
-    foreach (ref_flush[f]) if (ref_flush[f] < ref_phases[bounds[b]].cycle) flush = ref_flush[f];
-    $display("%s: boundary %0d at phase %0d, %s after %s, flush at +%0d", tag, b, bounds[b],
-             fault_phase_text(ref_phases[bounds[b]], 0), fault_phase_text(
-             ref_phases[bounds[b]-1], 0), flush);
-  end
+  foreach (bounds[b])
+    $display(
+        "%s: boundary %0d at phase %0d, %s after %s",
+        tag,
+        b,
+        bounds[b],
+        fault_phase_text(
+            ref_phases[bounds[b]], 0
+        ),
+        fault_phase_text(
+            ref_phases[bounds[b]-1], 0
+        )
+    );
   if (bounds.size() == 0) tb_error($sformatf("%s: no phase boundary found", tag));
 
   foreach (bounds[b]) begin
@@ -688,7 +688,6 @@ task automatic fault_abort_sweep(input string tag, input int kind, input int rin
       longint unsigned t_abort;
       longint unsigned boundary;
       int unsigned     waited;
-      bit              in_gap;
       string           text;
       text   = $sformatf("%s boundary %0d (phase %0d) offset %0d", tag, b, k, offsets[o]);
 
@@ -724,18 +723,12 @@ task automatic fault_abort_sweep(input string tag, input int kind, input int rin
       // Landing from the phase start of this run
       boundary = fault_phases.size() > k ? fault_phases[k].cycle : t_anchor + gap;
       landing  = longint'(t_abort) - longint'(boundary);
-      in_gap   = 1'b0;
-      if (k > 0 && fault_phases.size() > k - 1 && t_abort < boundary)
-        foreach (fault_flushes[f])
-        if (fault_flushes[f] > fault_phases[k-1].cycle && fault_flushes[f] <= t_abort)
-          in_gap = 1'b1;
       if (landing < 0) early[b]++;
       else late[b]++;
-      if (in_gap) between++;
       $display(
-          "%s: abort written %0d cycles from the phase start%s, %0d phases started, status 0x%02h",
-          text, landing, in_gap ? ", after the flush ahead of it" : "", fault_phases.size(),
-          hung || jobs.size() == 0 ? 8'hFF : part_status_seen(jobs[0]));
+          "%s: abort written %0d cycles from the phase start, %0d phases started, status 0x%02h",
+          text, landing, fault_phases.size(), hung || jobs.size() == 0 ? 8'hFF : part_status_seen(
+          jobs[0]));
       if (!hung) void'(check_jobs(text));
 
       // Next job on the same ring over the aborted job's output
@@ -761,7 +754,6 @@ task automatic fault_abort_sweep(input string tag, input int kind, input int rin
     if (early[b] == 0 || late[b] == 0)
       tb_error($sformatf("%s: the sweep missed one side of boundary %0d", tag, b));
   end
-  $display("%s: %0d aborts between a flush and the next phase start", tag, between);
 endtask
 
 task automatic test_fault_abort_join_part(input int group);
