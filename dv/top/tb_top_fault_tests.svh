@@ -504,8 +504,9 @@ task automatic test_fault_wr_groupby();
   fault_write_all("group-by", FAULT_GROUP_MANY, 2, 1'b0);
 endtask
 
-// One run with the three responses on its only, first and last output
-// write, then scratch-run writes of a three-run sort
+// Each response on the only output write of a 20-row sort, then the
+// first, middle and last output write of one run, then the run writes and
+// the last output write of a three-run sort
 task automatic test_fault_wr_sort();
   fault_bring_up();
   fault_write_all("sort one write", FAULT_SORT_ONE, 3, 1'b1);
