@@ -647,6 +647,7 @@ module tb_top;
   `include "tb_top_like_dir_tests.svh"
   `include "tb_top_flt_tests.svh"
   `include "tb_top_ring_tests.svh"
+  `include "tb_top_fault_tests.svh"
 
   // ==========================================================================
   // Test selection
@@ -728,6 +729,7 @@ module tb_top;
       else if (like_test_known(test_name)) test_like_named(test_name);
       else if (flt_test_known(test_name)) test_flt_named(test_name);
       else if (ring_test_known(test_name)) test_ring_named(test_name);
+      else if (fault_test_known(test_name)) test_fault_named(test_name);
       else test_sort_named(test_name);
     endcase
 
