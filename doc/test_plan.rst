@@ -446,6 +446,20 @@ abort_commit     Abort in each cycle around the completion record's AW and B
 cmpl_error       SLVERR on the completion record
 rw_errors        Read SLVERR and DECERR and write SLVERR in mid-burst, then
                  a job that must match the model
+err_part_abort   A partitioned left outer join (500 by 700 rows) aborted 0
+                 to 20, 100 to 120 and four random cycles after the first
+                 output AW of its second pass, then an unpartitioned left
+                 outer join on the same ring without a reset. Fails when
+                 no abort lands between two phases
+err_write_last   SLVERR, DECERR and EXOKAY on the only write of a one-row
+                 FILTER, a SORT, a one-group GROUPBY and a small JOIN and on
+                 the last burst of a selection vector and of a projected
+                 column, each followed by a job on the same ring, and
+                 EXOKAY on a completion record
+err_part_write   SLVERR and DECERR on the first output burst of the second
+                 pass of a 300 by 300 partitioned join and on a SCATTER
+                 burst that is the only write of its partition, each
+                 followed by a join on the same ring
 capacity_sweep   CAPACITY overflow at 0 to 70, 127 to 129, 255 to 257 and
                  1023 records with every width and a bitmap projected, then
                  a clean job and an exact fit
