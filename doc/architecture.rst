@@ -118,7 +118,12 @@ unit_err_code       72    Eight bits per unit, valid with unit_err
 Each unit pulses done exactly once per phase start, unless a flush arrives
 first, and pulses ack exactly once per flush. A unit with no work in a mode
 pulses done in the cycle after the start. omq_wr pulses done after the
-drain pulse once every write of the phase has its B response.
+drain pulse once every write of the phase has its B response and no error
+is pending. A B response other than OKAY or a capacity error of the
+compaction or sink path that is seen by then makes omq_wr pulse err
+instead, so the phase ends through the flush. omq_wr clears its error flag
+only in the write flush and takes no new error while it flushes, so no
+error passes into a later phase or job.
 
 A unit that hits an error pulses err with its status code and stops
 producing output. omq_cmd then flushes. It sends cmd_phase_flush, waits for
@@ -126,7 +131,9 @@ the acks of every unit except omq_wr, sends cmd_wr_flush and waits for the
 ack of omq_wr. On flush, omq_rd stops issuing reads, drains every issued read
 and discards its data. omq_wr stops issuing new data bursts, sends the W beats
 of every issued AW, waits for every B response and drops combining data that
-has no AW. Abort uses the same flush. Every unit is back in its idle state
+has no AW. An abort uses the same flush, whether it arrives in a phase or
+between two phases, so every job that stops before its last phase has
+ended leaves through a flush. Every unit is back in its idle state
 after its ack, so the next job's configuration always finds idle units. A
 flush ends every stream between the units it reaches: valid may drop in the
 flush cycle without a transfer, and the receiver drops a transfer that was
@@ -1038,10 +1045,10 @@ phase, because its idle state answers any start pulse.
 
 The partial output that cmd_phase_keep leaves in omq_wr between the
 partitions of a spilled job must still be dropped when a later phase of the
-job fails. omq_wr therefore takes the write flush even in a phase it takes
-no part in. omq_pwr opens its gate from cmd_phase_flush until
-cmd_wr_flush has been taken, and keeps it open one cycle longer for the
-flush to complete.
+job fails or the job is aborted, also between two phases. omq_wr therefore
+takes the write flush even in a phase it takes no part in. omq_pwr opens
+its gate from cmd_phase_flush until cmd_wr_flush has been taken, and keeps
+it open one cycle longer for the flush to complete.
 
 Work to drain is work that a unit advances without a new input: an
 outstanding transaction, a valid pipeline stage, a FIFO that is not empty, a
@@ -2801,7 +2808,8 @@ but its last (the PROBE or GROUP_OUT of partition 63), omq_cmd sets
 cmd_phase_keep, and the drain leaves the primary stream's packing register
 and partial slot in place, so the next phase continues them. They have no
 AW, so omq_wr still pulses done once every issued write has its B
-response. The last phase drains them, and a flush drops them.
+response. The last phase drains them, and a flush drops them, including
+the flush of an abort that arrives between two phases.
 
 8.6.5 Group-by restart
 ----------------------

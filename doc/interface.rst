@@ -265,11 +265,11 @@ job's output regions are undefined after an abort.
 3.4 Failed completion write
 ---------------------------
 
-If the completion record write receives SLVERR or DECERR, it is not retried.
-The ring's ERR register is loaded with VALID, the status code WRITE_SLVERR or
-WRITE_DECERR and the descriptor index, the ring's ENABLE bit is cleared, the
-ring's ERR bit in INT_STATUS is set and HEAD is left at the failed index. DONE
-is not set for that job.
+If the completion record write receives SLVERR, DECERR or EXOKAY, it is not
+retried. The ring's ERR register is loaded with VALID, the status code
+(WRITE_DECERR for DECERR, else WRITE_SLVERR) and the descriptor index, the
+ring's ENABLE bit is cleared, the ring's ERR bit in INT_STATUS is set and
+HEAD is left at the failed index. DONE is not set for that job.
 
 3.5 Concurrent accesses
 -----------------------
@@ -752,7 +752,8 @@ Code Name               Case
                         returned SLVERR (or EXOKAY, which the engine never
                         asks for).
 0x0D READ_DECERR        A read returned DECERR.
-0x0E WRITE_SLVERR       A write of job output returned SLVERR.
+0x0E WRITE_SLVERR       A write of job output returned SLVERR (or EXOKAY,
+                        which the engine never asks for).
 0x0F WRITE_DECERR       A write of job output returned DECERR.
 0x10 CAPACITY           The job produced more output records than CAPACITY.
 0x11 PART_OVERFLOW      A partition (6.7) of a partitioned JOIN holds more

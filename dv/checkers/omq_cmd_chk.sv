@@ -130,9 +130,12 @@ module omq_cmd_chk (
   assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     cmd_phase_drain_o |-> phase_q && !drained_q && !flushing_q);
 
-  a_flush_in_phase :
+  // An abort between two phases flushes as well, because omq_wr may hold
+  // the kept primary stream of the last phase, so a flush may come outside
+  // a phase but never outside a job
+  a_flush_in_job :
   assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
-    cmd_phase_flush_o |-> phase_q && !flushing_q && !wr_flushing_q);
+    cmd_phase_flush_o |-> seq_active && !flushing_q && !wr_flushing_q);
 
   a_wr_flush_after_acks :
   assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)

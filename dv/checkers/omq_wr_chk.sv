@@ -545,6 +545,26 @@ module omq_wr_chk (
     wr_ack_o |-> (outstanding == rec_outstanding) && !m_axi_awvalid && !m_axi_wvalid)
   else $error("omq_wr_chk: flush ack with bursts outstanding");
 
+  // An error of the phase, from omq_wr or from the B response of a data
+  // burst, ends the phase through the flush, never with done
+  logic phase_err;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) phase_err <= 1'b0;
+    else if (cmd_phase_start_i) phase_err <= 1'b0;
+    else if (wr_err_o || (m_axi_bvalid && m_axi_bready && !m_axi_bid[5] && m_axi_bresp != 2'b00))
+      phase_err <= 1'b1;
+  end
+
+  a_done_clean :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
+    wr_done_o |-> !phase_err && !wr_err_o)
+  else $error("omq_wr_chk: done after an error of the phase");
+
+  a_err_in_phase :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) wr_err_o |-> in_phase)
+  else $error("omq_wr_chk: error outside a phase");
+
   a_done_ack :
   assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) !(wr_done_o && wr_ack_o))
   else $error("omq_wr_chk: done and ack together");

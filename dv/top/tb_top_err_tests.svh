@@ -233,14 +233,11 @@ task automatic test_err_write_last();
     jobs.delete();
     case (kind)
       0: begin
-        int tries = 0;
-        do begin
-          omq_gen_plain_spec(1, 1, OMQ_TYPE_INT64, 1'b0, 1'b0, fspec);
-          fspec.sel_pct = 100;
-          omq_gen_build(tb_mem, used, knobs, next_desc(0), fspec, info);
-          tries++;
-        end while (info.selected != 1 && tries < 20);
-        if (info.selected != 1) tb_error("no one-row FILTER selecting its row was generated");
+        omq_gen_plain_spec(1, 1, OMQ_TYPE_INT64, 1'b0, 1'b0, fspec);
+        fspec.leaf_op[0]   = OMQ_CMP_NOT_NULL;
+        fspec.const_set[0] = 1'b1;
+        omq_gen_build(tb_mem, used, knobs, next_desc(0), fspec, info);
+        if (info.selected != 1) tb_error("the one-row FILTER does not select its row");
         addr = info.out_addr;
         tag  = "FILTER, only write";
       end
@@ -318,9 +315,9 @@ task automatic test_err_write_last();
   u_host.wait_irq(200_000, seen);
   if (!seen) tb_error("no interrupt after a record write answered with EXOKAY");
   u_host.wait_cycles(50);
-  u_host.expect32(u_host.ring_reg(0, OMQ_RING_ERR), {1'b1, 7'd0, code, 16'(job.index)});
+  u_host.expect32(u_host.ring_reg(0, OMQ_RING_ERR), {1'b1, 7'd0, code, 16'(job.slot)});
   u_host.expect32(OMQ_REG_INT_STATUS, 32'h10, 32'hff);
-  u_host.expect32(u_host.ring_reg(0, OMQ_RING_HEAD), job.index, 32'hffff);
+  u_host.expect32(u_host.ring_reg(0, OMQ_RING_HEAD), job.slot, 32'hffff);
   void'(check_jobs("record write answered with EXOKAY"));
   err_clear();
 endtask

@@ -305,7 +305,7 @@ module omq_cmd_seq (
       // Each flush step clears the acks it waits for. The phase flush is
       // registered on the way into S_FLUSH, because omq_wr may end the phase
       // in the next cycle and a flush one cycle later would follow that end.
-      if ((seq_state_q == S_RUN) && (seq_state_next == S_FLUSH)) begin
+      if (seq_state_next == S_FLUSH) begin
         ph_flush_q   <= 1'b1;
         ph_ack_q     <= {OMQ_UNITS{1'b0}};
         ph_restart_q <= ph_overflow;
@@ -381,7 +381,7 @@ module omq_cmd_seq (
         end
         S_CWAIT: begin
           if (wr_cmpl_done_i) begin
-            end_ok_q <= !wr_cmpl_resp_i[1];
+            end_ok_q <= wr_cmpl_resp_i == OMQ_RESP_OKAY;
             end_code_q <= (wr_cmpl_resp_i == OMQ_RESP_DECERR) ? OMQ_ST_WRITE_DECERR :
                                                                 OMQ_ST_WRITE_SLVERR;
           end
@@ -432,16 +432,18 @@ module omq_cmd_seq (
           seq_state_next = fch_run_i ? S_MODE : S_RECORD;
         end
       end
+      // An abort between phases flushes too, because omq_wr may still hold
+      // the kept primary stream of the last phase
       S_MODE: begin
         if (seq_abort_now) begin
-          seq_state_next = S_RECORD;
+          seq_state_next = S_FLUSH;
         end else if (ph_hold_q == MODE_HOLD) begin
           seq_state_next = S_START;
         end
       end
       S_START: begin
         if (seq_abort_now) begin
-          seq_state_next = S_RECORD;
+          seq_state_next = S_FLUSH;
         end else begin
           seq_state_next = S_RUN;
         end
@@ -468,7 +470,8 @@ module omq_cmd_seq (
       end
 
       // Scratch checks of the restart, then HISTOGRAM. An abort up to the
-      // start of HISTOGRAM ends the job with ABORTED.
+      // start of HISTOGRAM ends the job with ABORTED. The restart flush has
+      // just emptied every unit, so an end here needs no second flush.
       S_REGROUP: begin
         if (seq_abort_now || (fch_restart_code_i != OMQ_ST_OK)) begin
           seq_state_next = S_RECORD;

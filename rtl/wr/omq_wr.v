@@ -337,12 +337,14 @@ module omq_wr (
   wire       axi_berr;
   wire [7:0] axi_berr_code;
   wire       flushing;
+  wire       err_seen;
   wire       err_new;
   wire       write_idle;
   wire       sort_phase;
 
   assign flushing = (wr_state_q == ST_FLUSH);
-  assign err_new = !wr_err_q && !flushing && (axi_berr || cmp_cap_err || snk_cap_err);
+  assign err_seen = axi_berr || cmp_cap_err || snk_cap_err;
+  assign err_new = !wr_err_q && !flushing && err_seen;
   assign write_idle = !aq_valid && buf_rd_idle && !buf_busy;
   assign sort_phase = (wr_opcode_q == OMQ_OP_SORT) && ((cmd_phase_mode_i == OMQ_MODE_RUN_GEN) ||
                                                        (cmd_phase_mode_i == OMQ_MODE_MERGE));
@@ -405,8 +407,10 @@ module omq_wr (
           ST_WALK: begin
             wr_state_q <= ST_WAIT;
           end
+          // The last B response raises axi_berr in the cycle the data bursts
+          // drain, one cycle before wr_err_q, so done waits for both
           ST_WAIT: begin
-            if (write_idle && !buf_pending && axi_data_idle && !wr_err_q) begin
+            if (write_idle && !buf_pending && axi_data_idle && !wr_err_q && !err_seen) begin
               wr_state_q <= ST_IDLE;
               wr_done_q  <= 1'b1;
             end

@@ -249,8 +249,8 @@ module omq_wr_axi (
       if (b_hs && m_axi_bid[REC_ID_BIT]) begin
         axi_cmpl_resp_q <= m_axi_bresp;
       end
-      axi_berr_q <= b_data && m_axi_bresp[1];
-      if (b_data && m_axi_bresp[1]) begin
+      axi_berr_q <= b_data && (m_axi_bresp != OMQ_RESP_OKAY);
+      if (b_data && (m_axi_bresp != OMQ_RESP_OKAY)) begin
         axi_berr_code_q <= (m_axi_bresp == OMQ_RESP_DECERR) ? OMQ_ST_WRITE_DECERR : OMQ_ST_WRITE_SLVERR;
       end
     end

@@ -255,7 +255,7 @@ module omq_wr_cmp (
       cmp_batch_mask_q <= {OMQ_LANES{1'b0}};
       cmp_cap_err_q    <= 1'b0;
     end else begin
-      cmp_cap_err_q <= s1_take && s1_first && cap_over;
+      cmp_cap_err_q <= s1_take && s1_first && cap_over && !cmp_drop_i;
       if (cmp_cap_load_i) begin
         cmp_remain_q <= cmp_cap_i;
       end else if (s1_take && s1_first) begin
