@@ -457,9 +457,10 @@ err_write_last   SLVERR, DECERR and EXOKAY on the only write of a one-row
                  column, each followed by a job on the same ring, and
                  EXOKAY on a completion record
 err_part_write   SLVERR and DECERR on the first output burst of the second
-                 pass of a 300 by 300 partitioned join and on a SCATTER
-                 burst that is the only write of its partition, each
-                 followed by a join on the same ring
+                 pass of a partitioned join of about 300 by 300 rows, and
+                 on a SCATTER burst that is the only write of its partition
+                 and the only partial slot of the drain, each followed by a
+                 join on the same ring
 capacity_sweep   CAPACITY overflow at 0 to 70, 127 to 129, 255 to 257 and
                  1023 records with every width and a bitmap projected, then
                  a clean job and an exact fit

@@ -6,6 +6,7 @@
 // Monitors
 // ==========================================================================
 
+// S_MODE and S_START of omq_cmd_seq
 localparam bit [3:0] ERR_SEQ_MODE = 4'd2;
 localparam bit [3:0] ERR_SEQ_START = 4'd3;
 
@@ -326,8 +327,8 @@ endtask
 // Write error in a partitioned join
 // ==========================================================================
 
-// Build and probe keys of a 300 by 300 join, with the rows of every
-// partition on each side given by count0 and count1. Half the probe rows of
+// Build and probe keys of a join of about 300 by 300 rows, with the rows of
+// every partition on each side given by count0 and count1. Half the probe rows of
 // a partition hit its build keys.
 task automatic err_part_keys(ref int unsigned count0[64], ref int unsigned count1[64],
                              ref longint unsigned build[], ref longint unsigned probe[]);
@@ -352,17 +353,18 @@ task automatic err_part_keys(ref int unsigned count0[64], ref int unsigned count
   probe.shuffle();
 endtask
 
-// Rows a side over the 64 partitions, with one to three rows in target
-function automatic void err_part_counts(input int unsigned target, input int unsigned rows,
-                                        ref int unsigned count[64]);
-  int unsigned rest;
-  int unsigned k = 0;
+// Rows of one side over the 64 partitions: one to three in target and
+// four or eight in every other partition, so that the burst of target is
+// the only partial slot of the SCATTER drain and the last write of the phase
+function automatic void err_part_counts(input int unsigned target, ref int unsigned count[64]);
+  int unsigned doubled = 0;
+  foreach (count[p]) count[p] = 4;
   count[target] = omq_gen_range(1, 3);
-  rest          = rows - count[target];
-  for (int p = 0; p < 64; p++) begin
-    if (p == target) continue;
-    count[p] = rest / 63 + (k < rest % 63 ? 1 : 0);
-    k++;
+  while (doubled < 11) begin
+    int unsigned p = $urandom_range(63);
+    if (p == target || count[p] == 8) continue;
+    count[p] = 8;
+    doubled++;
   end
 endfunction
 
@@ -411,8 +413,8 @@ task automatic test_err_part_write();
     expect_clear();
     mem_clear_data();
     jobs.delete();
-    err_part_counts(target, 300, count0);
-    err_part_counts(target, 300, count1);
+    err_part_counts(target, count0);
+    err_part_counts(target, count1);
     err_part_keys(count0, count1, build, probe);
     part_all_valid(build.size(), build_ok);
     part_all_valid(probe.size(), probe_ok);
