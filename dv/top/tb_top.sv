@@ -648,6 +648,7 @@ module tb_top;
   `include "tb_top_flt_tests.svh"
   `include "tb_top_ring_tests.svh"
   `include "tb_top_fault_tests.svh"
+  `include "tb_top_err_tests.svh"
 
   // ==========================================================================
   // Test selection
@@ -730,6 +731,7 @@ module tb_top;
       else if (flt_test_known(test_name)) test_flt_named(test_name);
       else if (ring_test_known(test_name)) test_ring_named(test_name);
       else if (fault_test_known(test_name)) test_fault_named(test_name);
+      else if (err_test_known(test_name)) test_err_named(test_name);
       else test_sort_named(test_name);
     endcase
 
