@@ -277,6 +277,25 @@ package omq_ref_pkg;
     endcase
   endfunction
 
+  // Leaf constant in the same order. An integer constant keeps its whole
+  // 64-bit signed value, so one outside a narrow column's range compares
+  // unequal to every value of the column instead of by its low bytes.
+  function automatic longint omq_ref_const_key(input byte unsigned type_code,
+                                               input longint unsigned raw);
+    if (type_code == OMQ_TYPE_DOUBLE) return omq_ref_key(type_code, raw);
+    return longint'(raw);
+  endfunction
+
+  // Status of a job whose read got resp. EXOKAY is never asked for and
+  // counts as SLVERR.
+  function automatic byte unsigned omq_ref_read_status(input bit [1:0] resp);
+    case (resp)
+      2'b00:   return OMQ_ST_OK;
+      2'b11:   return OMQ_ST_READ_DECERR;
+      default: return OMQ_ST_READ_SLVERR;
+    endcase
+  endfunction
+
   function automatic byte unsigned omq_ref_not(input byte unsigned v);
     if (v == OMQ_U) return OMQ_U;
     return (v == OMQ_T) ? OMQ_F : OMQ_T;
@@ -778,8 +797,8 @@ package omq_ref_pkg;
                                             ref byte unsigned result[]);
     byte unsigned t     = omq_ref_type(job, job.leaf_col[leaf]);
     byte unsigned oper  = job.leaf_op[leaf];
-    longint       key_a = omq_ref_key(t, job.const_a[leaf]);
-    longint       key_b = omq_ref_key(t, job.const_b[leaf]);
+    longint       key_a = omq_ref_const_key(t, job.const_a[leaf]);
+    longint       key_b = omq_ref_const_key(t, job.const_b[leaf]);
     result = new[rows];
     case (oper)
       OMQ_CMP_IS_NULL:  foreach (result[r]) result[r] = nulls[r] ? OMQ_T : OMQ_F;

@@ -257,6 +257,93 @@ module tb_model;
     test_short_block();
   endtask
 
+  // ==========================================================================
+  // Constants outside a narrow column's range
+  // ==========================================================================
+
+  // One leaf over values, the rows it must select given as a mask
+  task automatic const_case(input byte unsigned type_code, input longint unsigned v[],
+                            input bit ok[], input byte unsigned oper, input longint unsigned a,
+                            input longint unsigned b, input int unsigned want,
+                            input bit not_root = 1'b0);
+    run_t        run;
+    int unsigned ids [$];
+    int unsigned list[];
+    string       text;
+    text = $sformatf("type %0d oper %0d constants %h %h%s", type_code, oper, a, b,
+                     not_root ? " under NOT" : "");
+    leaf_job(run, type_code, ok.size() != 0, v, ok, oper, a, b);
+    if (not_root) omq_mem_wr(run.mem, run.info.job_addr + OMQ_HDR_ROOT, 1, 8'h80);
+    run_job(run, OMQ_CAPS_BUILD);
+    foreach (v[r]) if (want[r]) ids.push_back(r);
+    list = new[ids.size()];
+    foreach (ids[i]) list[i] = ids[i];
+    expect_sel(run, list, text);
+  endtask
+
+  task automatic test_const_range();
+    longint unsigned v[];
+    bit              ok[];
+    bit              none[];
+    longint unsigned far_low = 64'h8000_0000_0000_0000;
+    longint unsigned far_high = 64'h7FFF_FFFF_FFFF_FFFF;
+
+    // INT8 [44, -1, 127, -128, 0]. 300 and 0x2C + 2^40 share their low
+    // byte with 44, and 255 with -1.
+    v = '{44, 8'hFF, 8'h7F, 8'h80, 0};
+    const_case(OMQ_TYPE_INT8, v, none, OMQ_CMP_EQ, 44, 0, 5'b00001);
+    const_case(OMQ_TYPE_INT8, v, none, OMQ_CMP_EQ, 300, 0, 5'b00000);
+    const_case(OMQ_TYPE_INT8, v, none, OMQ_CMP_EQ, 64'h100_0000_002C, 0, 5'b00000);
+    const_case(OMQ_TYPE_INT8, v, none, OMQ_CMP_EQ, 255, 0, 5'b00000);
+    const_case(OMQ_TYPE_INT8, v, none, OMQ_CMP_EQ, -64'sd1, 0, 5'b00010);
+    const_case(OMQ_TYPE_INT8, v, none, OMQ_CMP_NE, 300, 0, 5'b11111);
+    const_case(OMQ_TYPE_INT8, v, none, OMQ_CMP_LT, 128, 0, 5'b11111);
+    const_case(OMQ_TYPE_INT8, v, none, OMQ_CMP_LE, 127, 0, 5'b11111);
+    const_case(OMQ_TYPE_INT8, v, none, OMQ_CMP_GT, 127, 0, 5'b00000);
+    const_case(OMQ_TYPE_INT8, v, none, OMQ_CMP_GE, 128, 0, 5'b00000);
+    const_case(OMQ_TYPE_INT8, v, none, OMQ_CMP_LT, -64'sd128, 0, 5'b00000);
+    const_case(OMQ_TYPE_INT8, v, none, OMQ_CMP_GT, -64'sd129, 0, 5'b11111);
+    const_case(OMQ_TYPE_INT8, v, none, OMQ_CMP_LT, far_low, 0, 5'b00000);
+    const_case(OMQ_TYPE_INT8, v, none, OMQ_CMP_GE, far_low, 0, 5'b11111);
+    const_case(OMQ_TYPE_INT8, v, none, OMQ_CMP_GT, far_high, 0, 5'b00000);
+    const_case(OMQ_TYPE_INT8, v, none, OMQ_CMP_BETWEEN, -64'sd200, 300, 5'b11111);
+    const_case(OMQ_TYPE_INT8, v, none, OMQ_CMP_BETWEEN, 128, 300, 5'b00000);
+    const_case(OMQ_TYPE_INT8, v, none, OMQ_CMP_BETWEEN, 0, 300, 5'b10101);
+    const_case(OMQ_TYPE_INT8, v, none, OMQ_CMP_BETWEEN, 300, 0, 5'b00000);
+
+    // Null rows stay unknown, also under NOT
+    ok = '{1, 1, 0, 1, 0};
+    const_case(OMQ_TYPE_INT8, v, ok, OMQ_CMP_EQ, 300, 0, 5'b00000);
+    const_case(OMQ_TYPE_INT8, v, ok, OMQ_CMP_EQ, 300, 0, 5'b01011, 1'b1);
+    const_case(OMQ_TYPE_INT8, v, ok, OMQ_CMP_IS_NULL, 300, 0, 5'b10100);
+
+    // INT16 [-32768, 32767, 44]
+    v = '{16'h8000, 16'h7FFF, 44};
+    const_case(OMQ_TYPE_INT16, v, none, OMQ_CMP_EQ, 64'h1_002C, 0, 3'b000);
+    const_case(OMQ_TYPE_INT16, v, none, OMQ_CMP_EQ, 32768, 0, 3'b000);
+    const_case(OMQ_TYPE_INT16, v, none, OMQ_CMP_LT, 32768, 0, 3'b111);
+    const_case(OMQ_TYPE_INT16, v, none, OMQ_CMP_GT, -64'sd32769, 0, 3'b111);
+    const_case(OMQ_TYPE_INT16, v, none, OMQ_CMP_LE, -64'sd32769, 0, 3'b000);
+
+    // INT32 and DATE [-2^31, 2^31 - 1, 44]
+    v = '{32'h8000_0000, 32'h7FFF_FFFF, 44};
+    for (int t = 0; t < 2; t++) begin
+      byte unsigned code = t == 0 ? OMQ_TYPE_INT32 : OMQ_TYPE_DATE;
+      const_case(code, v, none, OMQ_CMP_EQ, 64'h1_0000_002C, 0, 3'b000);
+      const_case(code, v, none, OMQ_CMP_EQ, 64'h8000_0000, 0, 3'b000);
+      const_case(code, v, none, OMQ_CMP_NE, 64'h8000_0000, 0, 3'b111);
+      const_case(code, v, none, OMQ_CMP_LT, 64'h8000_0000, 0, 3'b111);
+      const_case(code, v, none, OMQ_CMP_GE, 64'hFFFF_FFFF_7FFF_FFFF, 0, 3'b111);
+      const_case(code, v, none, OMQ_CMP_BETWEEN, 64'h8000_0000, far_high, 3'b000);
+    end
+
+    // The read status of each response
+    check(omq_ref_read_status(2'b00) == OMQ_ST_OK, "OKAY read status");
+    check(omq_ref_read_status(2'b01) == OMQ_ST_READ_SLVERR, "EXOKAY read status");
+    check(omq_ref_read_status(2'b10) == OMQ_ST_READ_SLVERR, "SLVERR read status");
+    check(omq_ref_read_status(2'b11) == OMQ_ST_READ_DECERR, "DECERR read status");
+  endtask
+
   // Three-valued logic on two leaves over one nullable INT32 column: leaf 0
   // "= 1" is unknown on the null row, leaf 1 IS NULL is true there
   task automatic test_logic();
@@ -2642,6 +2729,7 @@ module tb_model;
     $display("test %s seed %0d", test_name, seed);
     case (test_name)
       "directed":  test_directed();
+      "const_range": test_const_range();
       "malformed": test_malformed();
       "numpy":     test_numpy();
       "perf":      test_perf();
