@@ -552,6 +552,42 @@ restart          selects about 8,860 rows, so it restarts partitioned and
 like_rings       Random FILTER jobs with LIKE and ILIKE leaves on the four
                  rings with stalls and out-of-order returns, compared with
                  the model byte for byte
+bounds_const\_   One leaf on an INT8, INT16, INT32, DATE, INT64, DECIMAL64
+inside           or DOUBLE column holding both edges of its type, every
+                 operator, constants at the edges, next to them, 0, -1, 44
+                 and column values, BETWEEN on pairs of them, nullable
+                 columns and NOT on the root, against the model and NumPy
+bounds_const\_   The same with constants outside the narrow types: one past
+outside          each edge, further out, the 64-bit extremes and values
+                 whose low bytes equal a column value (300 against 44 in an
+                 INT8 column), with the wide types as controls
+bounds_const\_   Random jobs of 2 to 16 leaves under AND, OR and NOT over
+tree             mostly narrow columns, with constants taken from the
+                 column values as written, 40 percent of them outside the
+                 type, against the model and NumPy
+bounds_like\_    Columns without a string byte (every row empty, every row
+empty            null, both, and offsets that go down) with offset[0] from
+                 0 to 300, 1 to 50 rows and the patterns '', '%', 'a%',
+                 '_', '%%', '%b%', 'a_%' and '%a' under LIKE and ILIKE, each
+                 job alone. A job that has not ended within 20,000 cycles
+                 is reported and the block is reset, up to 16 such jobs
+bounds_like\_    Rows of 0 to 129 bytes from offset[0] of 0 to 300, so that
+ranges           the string range starts and ends inside a 128-byte block
+                 and on its edge, with null rows over bytes and offsets
+                 that go down, under the same patterns
+bounds_ring\_    A job at index 2^LOG2 - 1 and 2^LOG2 - 2 for LOG2 from 1
+capture          to 15, with ENABLE cleared and BASE, SIZE (larger, smaller
+                 or 0) and CMPL rewritten while it runs. Its record must
+                 be at the old CMPL and HEAD must wrap by the old SIZE. The
+                 next job must run from the new registers, and none while
+                 LOG2 is 0
+bounds_rresp\_   SLVERR and DECERR on a read of the descriptor, the job
+err              block, input values, a null bitmap, string offsets,
+                 string bytes, a spilled SORT's scratch runs and a
+                 partitioned JOIN's partition records, each followed by a
+                 job of the same operator on the same ring
+bounds_rresp\_   The same with EXOKAY, which must end the job with
+exokay           READ_SLVERR
 ================ ==========================================================
 
 Every test that pulses rst_n follows the rule of the Interface

@@ -645,6 +645,7 @@ module tb_top;
   `include "tb_top_pwr2_tests.svh"
   `include "tb_top_like_tests.svh"
   `include "tb_top_like_dir_tests.svh"
+  `include "tb_top_bounds_tests.svh"
 
   // ==========================================================================
   // Test selection
@@ -724,6 +725,7 @@ module tb_top;
       else if (pwr_test_known(test_name)) test_pwr_named(test_name);
       else if (pwr2_test_known(test_name)) test_pwr2_named(test_name);
       else if (like_test_known(test_name)) test_like_named(test_name);
+      else if (bounds_test_known(test_name)) test_bounds_named(test_name);
       else test_sort_named(test_name);
     endcase
 
