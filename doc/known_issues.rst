@@ -248,3 +248,33 @@ target, with its reason.
        in the top-level tests (Test Plan, section 2), which covers the jobs
        those tests run and not every job. CI runs make lint, make test,
        make elab and make mutants.
+   * - Leaf constants outside a narrow column
+     - A constant outside the range of an INT8, INT16, INT32 or DATE
+       column is compared by its low bytes instead of as its signed 64-bit
+       value (Interface Specification, section 5.4), so an INT8 column
+       holding 44 equals 300. top bounds_const_outside and
+       bounds_const_tree are listed as expected failures. On their seeds
+       787 of 1,632 and 25 of 120 FILTER jobs select the rows of a
+       low-byte compare, and every other job selects the rows of the
+       specification. INT64, DECIMAL64 and DOUBLE columns are not affected.
+   * - LIKE over a column without string bytes
+     - A LIKE or ILIKE job over a string column that holds no byte (every
+       row empty or null, or offsets that go down) never ends when
+       offset[0] is not a multiple of 128. top bounds_like_empty is listed
+       as an expected failure. Its jobs with offset[0] of 0, 128 and 256
+       complete, and every job from offset[0] 1 on is stuck, after which
+       the test stops at its sixteenth stuck job.
+   * - HEAD after a SIZE rewrite in a job
+     - When SIZE is rewritten with ENABLE clear while a job runs, HEAD
+       advances modulo the new SIZE instead of the SIZE captured at the
+       job's start (Interface Specification, section 3.1). A job at index
+       1 of a ring of LOG2 1 leaves HEAD at 2 instead of 0 when SIZE is
+       rewritten to a larger LOG2. The record goes to the captured CMPL.
+       top bounds_ring_capture is listed as an expected failure.
+   * - EXOKAY on a data read
+     - EXOKAY on a read of input values, a null bitmap, string offsets,
+       string bytes, the scratch runs of a spilled SORT or the partition
+       records of a partitioned JOIN completes the job with status OK
+       instead of READ_SLVERR (Interface Specification, section 7). On the
+       descriptor and the job block it gives READ_SLVERR. top
+       bounds_rresp_exokay is listed as an expected failure.

@@ -466,12 +466,17 @@ task automatic bnd_like_run(input string tag, input int unsigned pick, input bit
 endtask
 
 // Columns without a single string byte: every row empty, every row null,
-// both, and offsets that go down, with offset[0] from 0 to 300
+// both, and offsets that go down, with offset[0] from 0 to 300. The
+// multiples of 128 come first.
 task automatic test_bounds_like_empty();
+  int unsigned bases[$];
   max_cycles = 10_000_000;
   bnd_bring_up(5);
-  for (int base = 0; base <= 300; base++)
+  for (int base = 0; base <= 300; base += 128) bases.push_back(base);
+  for (int base = 0; base <= 300; base++) if (base % 128 != 0) bases.push_back(base);
+  foreach (bases[k])
     for (int shape = 0; shape < 4; shape++) begin
+      int unsigned base = bases[k];
       int unsigned rows = 1 + (base * 7 + shape * 13) % 50;
       string       name;
       like_rows_clear(base);
@@ -604,7 +609,14 @@ task automatic test_bounds_ring_capture();
         return;
       end
       u_host.wait_cycles(20);
-      u_host.expect32(u_host.ring_reg(ring, OMQ_RING_HEAD), (index + 1) % (1 << log2), 32'hffff);
+      u_host.read32(u_host.ring_reg(ring, OMQ_RING_HEAD), data);
+      if (data[15:0] != (index + 1) % (1 << log2))
+        tb_error($sformatf(
+                 "%s: HEAD 0x%04h after the job, expected 0x%04h",
+                 tag,
+                 data[15:0],
+                 (index + 1) % (1 << log2)
+                 ));
       void'(check_jobs(tag));
       if (record_events.size() != 1)
         tb_error($sformatf("%s: %0d completion records, expected 1", tag, record_events.size()));
@@ -644,7 +656,14 @@ task automatic test_bounds_ring_capture();
         return;
       end
       u_host.wait_cycles(20);
-      u_host.expect32(u_host.ring_reg(ring, OMQ_RING_HEAD), (head + 1) % (1 << size2), 32'hffff);
+      u_host.read32(u_host.ring_reg(ring, OMQ_RING_HEAD), data);
+      if (data[15:0] != (head + 1) % (1 << size2))
+        tb_error($sformatf(
+                 "%s: HEAD 0x%04h after the next job, expected 0x%04h",
+                 tag,
+                 data[15:0],
+                 (head + 1) % (1 << size2)
+                 ));
       void'(check_jobs($sformatf("%s, next job", tag)));
       if (record_events.size() != 1)
         tb_error($sformatf("%s: next job wrote %0d completion records", tag, record_events.size()));
@@ -763,6 +782,8 @@ task automatic test_bounds_rresp(input bit [3:0] resps);
 
       // Clean job of the same kind afterwards
       err_clear();
+      expect_clear();
+      jobs.delete();
       case (kind)
         0, 1, 2, 3: omq_gen_filter(tb_mem, used, knobs, next_desc(ring), info);
         4, 5:       omq_gen_like_filter(tb_mem, used, knobs, next_desc(ring), info);
