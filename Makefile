@@ -120,35 +120,53 @@ formal-m%:
 
 # Runs outside CI, with the OpenROAD flow scripts in FLOW_HOME. The block is
 # synthesized as its units and the glue, SYNTH_JOBS runs at a time, and
-# SYNTH_TOP selects one unit instead.
+# SYNTH_TOP selects one unit instead. Each netlist is timed alone, and then
+# all of them together as the block (synth-stitch). synth-sta repeats the
+# timing on the netlists of the last block run, because the flow's synthesis
+# takes only the clock period from the SDC.
 SYNTH_TOP      ?= omq_top
 SYNTH_JOBS     ?= 4
 SYNTH_DIR      ?= $(if $(filter omq_top,$(SYNTH_TOP)),$(BUILD)/synth,$(BUILD)/synth_$(SYNTH_TOP))
 SYNTH_RESULTS   = $(abspath $(SYNTH_DIR))/results/asap7/$(SYNTH_TOP)/base
-SYNTH_SECTIONS  = "1 Summary" "2 Units" "3 Kept blocks" "4 Worst paths"
+SYNTH_SECTIONS  = "1 Summary" "2 Units" "3 Kept blocks" "4 Worst paths" "5 Hold paths" \
+                  "6 Feed-through ports"
 SYNTH_FLOW      = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
                     DESIGN_CONFIG=$(abspath syn/config.mk) \
                     WORK_HOME=$(abspath $(SYNTH_DIR)) \
                     SYNTH_TOP=$(SYNTH_TOP) \
                     $(if $(SYNTH_MEMORY_MAX_BITS),SYNTH_MEMORY_MAX_BITS=$(SYNTH_MEMORY_MAX_BITS))
+SYNTH_LIBS      = $$($(SYNTH_FLOW) print-$(1)_LIB_FILES | sed -n 's/^$(1)_LIB_FILES: //p')
+SYNTH_STA       = SYNTH_LIBS_WC="$(call SYNTH_LIBS,WC)" SYNTH_LIBS_BC="$(call SYNTH_LIBS,BC)" \
+                  SYNTH_SDC=syn/constraints.sdc sta -no_init -no_splash -exit syn/sta.tcl
 
 # Units are the instances in omq_top of modules with their own folder in rtl.
 # The longest runs are started first.
 SYNTH_UNITS    := $(filter $(notdir $(wildcard rtl/*)), \
                     $(shell sed -n 's/^ *omq_\([a-z0-9_]*\) \{1,\}u_[a-z0-9_]* .*/\1/p' rtl/top/omq_top.v))
-SYNTH_FIRST    ?= agg join hsh
+SYNTH_FIRST    ?= srt agg join hsh
 SYNTH_PARTS    ?= $(filter $(SYNTH_UNITS),$(SYNTH_FIRST)) $(filter-out $(SYNTH_FIRST),$(SYNTH_UNITS)) glue
-SYNTH_COMBINED  = "1 Summary" "2 Units" "3 Worst paths"
+SYNTH_COMBINED  = "1 Summary" "2 Units" "3 Worst paths" "4 Hold paths"
+SYNTH_STITCHED  = $(SYNTH_SECTIONS) "7 Paths across units"
+SYNTH_PART_TOP  = $(if $(filter glue,$(1)),omq_top,omq_$(1))
+SYNTH_NETLISTS  = $(foreach part,$(filter $(SYNTH_PARTS),$(SYNTH_UNITS) glue), \
+                    $(SYNTH_DIR)/$(part)/results/asap7/$(call SYNTH_PART_TOP,$(part))/base/1_2_yosys.v)
 
-.PHONY: synth synth-block synth-one
+.PHONY: synth synth-block synth-sta synth-combine synth-stitch synth-one synth-unit-sta synth-check
 
-# A negative setup slack fails the target, after the report is written
+# A negative setup or hold slack fails the target, after the reports are
+# written
 synth: $(if $(filter omq_top,$(SYNTH_TOP)),synth-block,synth-one)
-	@awk '/^  Worst setup slack / { slack = $$4 } /^  Failing endpoints / { failing = $$3 } \
-	  END { if (slack == "") { print "synth: no worst setup slack in the report"; exit 1 } \
-	        printf "synth: worst setup slack %s ps, %s failing endpoints%s\n", slack, failing, \
-	          slack < 0 ? ", setup not met" : ""; \
-	        exit (slack < 0) }' $(SYNTH_DIR)/synth.rpt
+	@$(MAKE) --no-print-directory synth-check
+
+synth-check:
+	@for report in $(SYNTH_DIR)/synth.rpt $(if $(filter omq_top,$(SYNTH_TOP)),$(SYNTH_DIR)/block.rpt); do \
+	  awk -v report=$$report '/^  Worst setup slack / { setup = $$4 } /^  Failing endpoints / { setup_failing = $$3 } \
+	    /^  Worst hold slack / { hold = $$4 } /^  Failing hold endpoints / { hold_failing = $$4 } \
+	    END { if (setup == "" || hold == "") { print "synth: no worst setup and hold slack in " report; exit 1 } \
+	          printf "synth: %s: worst setup slack %s ps, %s failing endpoints, worst hold slack %s ps, %s failing endpoints%s\n", \
+	            report, setup, setup_failing, hold, hold_failing, setup < 0 || hold < 0 ? ", not met" : ""; \
+	          exit (setup < 0 || hold < 0) }' $$report || status=1; \
+	done; exit $${status:-0}
 
 # Every unit and the glue run alone, each in its own folder and from one copy
 # of rtl. A failed run fails the block after the other runs have finished.
@@ -157,18 +175,45 @@ synth-block:
 	@command -v sta >/dev/null || { echo "synth: sta not found"; exit 1; }
 	@test -n "$(SYNTH_UNITS)" || { echo "synth: no units found in rtl/top/omq_top.v"; exit 1; }
 	@command -v python3 >/dev/null || { echo "synth: python3 not found"; exit 1; }
-	rm -rf $(SYNTH_DIR)/rtl $(SYNTH_DIR)/rtl.txt $(SYNTH_DIR)/synth.rpt
+	rm -rf $(SYNTH_DIR)/rtl $(SYNTH_DIR)/rtl.txt $(SYNTH_DIR)/synth.rpt $(SYNTH_DIR)/block.rpt
 	mkdir -p $(SYNTH_DIR)
 	cp -rp rtl $(SYNTH_DIR)/rtl
 	printf '%s UTC, %s with %s changed files\n' "$$(date -u '+%F %H:%M')" \
 	  "$$(git rev-parse --short HEAD)" "$$(git status --porcelain rtl | wc -l)" > $(SYNTH_DIR)/rtl.txt
 	$(MAKE) --no-print-directory -k -j $(SYNTH_JOBS) SYNTH_RTL=$(abspath $(SYNTH_DIR))/rtl \
 	  $(addprefix synth-part-,$(SYNTH_PARTS))
+	$(MAKE) --no-print-directory synth-combine synth-stitch
+
+# Timing only, on the netlists of the last block run
+synth-sta:
+	@test -f $(SYNTH_DIR)/rtl.txt || { echo "synth: no block run in $(SYNTH_DIR)"; exit 1; }
+	@rm -f $(SYNTH_DIR)/synth.rpt $(SYNTH_DIR)/block.rpt
+	$(MAKE) --no-print-directory -k -j $(SYNTH_JOBS) $(addprefix synth-sta-part-,$(SYNTH_PARTS))
+	$(MAKE) --no-print-directory synth-combine synth-stitch
+	@$(MAKE) --no-print-directory synth-check
+
+synth-combine:
 	python3 syn/combine.py $(SYNTH_DIR) $(filter $(SYNTH_PARTS),$(SYNTH_UNITS) glue)
 	@for section in $(SYNTH_COMBINED); do \
 	  grep -qx "$$section" $(SYNTH_DIR)/synth.rpt || { echo "synth: no $$section section"; exit 1; }; \
 	done
 	@cat $(SYNTH_DIR)/synth.rpt
+
+# The whole block in one run: the unit netlists and the glue, linked at
+# omq_top and timed with the block's ports only
+synth-stitch:
+	@for netlist in $(SYNTH_NETLISTS); do \
+	  test -f $$netlist || { echo "synth: no netlist $$netlist"; exit 1; }; \
+	done
+	rm -f $(SYNTH_DIR)/block.rpt $(SYNTH_DIR)/block_paths.rpt
+	SYNTH_NETLIST="$(SYNTH_NETLISTS)" SYNTH_DESIGN=omq_top SYNTH_STITCHED=1 \
+	SYNTH_REPORT=$(SYNTH_DIR)/block.rpt SYNTH_PATHS=$(SYNTH_DIR)/block_paths.rpt \
+	  $(SYNTH_STA) > $(SYNTH_DIR)/block.log 2>&1 || \
+	  { tail -20 $(SYNTH_DIR)/block.log; echo "synth: block timing failed, see $(SYNTH_DIR)/block.log"; exit 1; }
+	@for section in $(SYNTH_STITCHED); do \
+	  grep -qx "$$section" $(SYNTH_DIR)/block.rpt || { echo "synth: no $$section section in block.rpt"; exit 1; }; \
+	done
+	@cat $(SYNTH_DIR)/block.rpt
 
 # The flow does not resynthesize when only syn/config.mk has changed, so
 # every part starts from an empty folder
@@ -176,25 +221,31 @@ synth-part-%:
 	@rm -rf $(SYNTH_DIR)/$*
 	@mkdir -p $(SYNTH_DIR)/$*
 	@echo "synth: $* started at $$(date -u +%T)"
-	@$(MAKE) --no-print-directory synth-one SYNTH_DIR=$(SYNTH_DIR)/$* \
-	  $(if $(filter glue,$*),SYNTH_TOP=omq_top SYNTH_BLACKBOXES="$(addprefix omq_,$(SYNTH_UNITS))",SYNTH_TOP=omq_$*) \
+	@$(MAKE) --no-print-directory synth-one SYNTH_DIR=$(SYNTH_DIR)/$* SYNTH_TOP=$(call SYNTH_PART_TOP,$*) \
+	  $(if $(filter glue,$*),SYNTH_BLACKBOXES="$(addprefix omq_,$(SYNTH_UNITS))") \
 	  > $(SYNTH_DIR)/$*/synth.log 2>&1 || \
 	  { tail -20 $(SYNTH_DIR)/$*/synth.log; echo "synth: $* failed, see $(SYNTH_DIR)/$*/synth.log"; exit 1; }
 	@echo "synth: $* finished at $$(date -u +%T)"
+
+synth-sta-part-%:
+	@$(MAKE) --no-print-directory synth-unit-sta SYNTH_DIR=$(SYNTH_DIR)/$* SYNTH_TOP=$(call SYNTH_PART_TOP,$*) \
+	  > $(SYNTH_DIR)/$*/sta.log 2>&1 || \
+	  { tail -20 $(SYNTH_DIR)/$*/sta.log; echo "synth: timing of $* failed, see $(SYNTH_DIR)/$*/sta.log"; exit 1; }
+	@echo "synth: $* timed at $$(date -u +%T)"
 
 # abc stalls when TERM is unset or dumb, so TERM is forced for the flow
 synth-one:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME not set"; exit 1; }
 	@command -v sta >/dev/null || { echo "synth: sta not found"; exit 1; }
 	TMPDIR=/tmp TERM=xterm $(SYNTH_FLOW) $(SYNTH_RESULTS)/1_2_yosys.v
+	$(MAKE) --no-print-directory synth-unit-sta
+
+synth-unit-sta:
+	@test -f $(SYNTH_RESULTS)/1_2_yosys.v || { echo "synth: no netlist $(SYNTH_RESULTS)/1_2_yosys.v"; exit 1; }
 	rm -f $(SYNTH_DIR)/synth.rpt $(SYNTH_DIR)/paths.rpt
-	SYNTH_LIBS="$$($(SYNTH_FLOW) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
-	SYNTH_NETLIST=$(SYNTH_RESULTS)/1_2_yosys.v \
-	SYNTH_SDC=syn/constraints.sdc \
-	SYNTH_DESIGN=$(SYNTH_TOP) \
-	SYNTH_REPORT=$(SYNTH_DIR)/synth.rpt \
-	SYNTH_PATHS=$(SYNTH_DIR)/paths.rpt \
-	  sta -no_init -no_splash -exit syn/sta.tcl
+	SYNTH_NETLIST=$(SYNTH_RESULTS)/1_2_yosys.v SYNTH_DESIGN=$(SYNTH_TOP) \
+	SYNTH_REPORT=$(SYNTH_DIR)/synth.rpt SYNTH_PATHS=$(SYNTH_DIR)/paths.rpt \
+	  $(SYNTH_STA)
 	@for section in $(SYNTH_SECTIONS); do \
 	  grep -qx "$$section" $(SYNTH_DIR)/synth.rpt || { echo "synth: no $$section section"; exit 1; }; \
 	done

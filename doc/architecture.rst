@@ -2885,12 +2885,19 @@ Table grant          At least 300 ps of slack in omq_tbl before     make synth
                      placement
 ==================== ============================================== ==========
 
-Two paths cross from omq_tbl to its clients and back within one cycle.
-tbl_req_ready is combinational from the requests, and tbl_alloc_valid comes
-back as the clients' take. Each unit is synthesized and timed alone, so the
-ports of these paths carry the budgets below instead of the 500 ps port
-delay. A budget is the time in the cycle by which the signal has left its
-driver, and the receiver is timed from that same time.
+Several paths cross from one unit into another, and some back again, within
+one cycle. tbl_req_ready is combinational from the requests, tbl_alloc_valid
+and tbl_park_valid come back as the clients' takes, the ready of a
+selected-batch sink pops the batch buffer of omq_flt and, through lk_ready,
+the output FIFO of omq_like, and the unit status reaches omq_cmd through the
+AND-OR of omq_pwr. Each unit is synthesized and timed alone, so the ports of
+these paths carry the budgets below instead of the block's port delays. A
+budget is the time in the cycle by which the signal has left its driver,
+and the receiver is timed from that same time, or 50 ps later behind an OR
+of the top level. make synth also times the whole block in one run, which
+checks these paths whole.
+
+The table below lists the budgets.
 
 ========================== ========== =========== ==========================
 Port                       Driver     Leaves by   Receivers
@@ -2899,10 +2906,23 @@ tbl_req_ready              omq_tbl    1,900 ps    omq_join, omq_agg
 tbl_alloc_valid            omq_tbl    350 ps      omq_join, omq_agg
 join_alloc_take,           omq_join,  450 ps      omq_tbl (through the top
 agg_alloc_take             omq_agg                level OR, read at 500 ps)
-cmd_phase_start,           omq_cmd    150 ps      omq_tbl
-cmd_phase_mode
+tbl_park_valid,            omq_tbl    550 ps      omq_join, omq_agg
+tbl_park_entry
+join_park_take,            omq_join,  900 ps      omq_tbl (through the top
+agg_park_take              omq_agg                level OR, read at 950 ps)
+cmd_phase_start,           omq_cmd    200 ps      Every unit
+cmd_phase_mode,
+cmd_phase_drain,
+cmd_phase_flush
+srt_sel_ready,             omq_srt,   1,300 ps    omq_flt (through the top
+hsh_sel_ready,             omq_hsh,               level OR, read at
+flt_sel_ready              omq_wr                 1,350 ps)
+lk_ready                   omq_flt    1,700 ps    omq_like
+pwr_done, pwr_ack,         omq_pwr    600 ps      omq_cmd
+pwr_err
 ========================== ========== =========== ==========================
 
 The phase start reaches tbl_alloc_valid because nothing is offered in a
-phase start cycle. It leaves omq_cmd straight from flops, and only omq_tbl
-is timed from the earlier time.
+phase start cycle. The phase signals leave omq_cmd straight from flops,
+and the done, ack and error outputs of the units depend on no unit input
+within the cycle.

@@ -7,9 +7,11 @@ import re
 import sys
 
 FIELDS = ("Cells", "Flops", "Latches", "Macros", "Black boxes",
-          "Worst setup slack", "Total negative slack", "Failing endpoints")
+          "Worst setup slack", "Total negative slack", "Failing endpoints",
+          "Worst hold slack", "Total negative hold slack",
+          "Failing hold endpoints", "Of them at macro inputs")
 COLUMNS = ("Cells", "Flops", "Macros", "Worst setup slack",
-           "Total negative slack", "Failing endpoints")
+           "Failing endpoints", "Worst hold slack", "Failing hold endpoints")
 
 
 def fail(message):
@@ -28,7 +30,7 @@ def read_part(folder, part):
                 sections[name] = []
             elif name and line:
                 sections[name].append(line)
-    for name in ("1 Summary", "4 Worst paths"):
+    for name in ("1 Summary", "4 Worst paths", "5 Hold paths"):
         if name not in sections:
             fail(f"no {name} section in {path}")
 
@@ -45,12 +47,14 @@ def read_part(folder, part):
     if part != "glue" and summary["Black boxes"] > 0:
         fail(f"{path} has black boxes")
 
-    paths = []
-    for line in sections["4 Worst paths"]:
-        match = re.match(r"\s+\d+\s+(-?\d+)\s+(\d+)\s+(\S.*)$", line)
-        if match:
-            paths.append((int(match.group(1)), match.group(2), part,
-                          match.group(3)))
+    paths = {}
+    for name in ("4 Worst paths", "5 Hold paths"):
+        paths[name] = []
+        for line in sections[name]:
+            match = re.match(r"\s+\d+\s+(-?\d+)\s+(\d+)\s+(\S.*)$", line)
+            if match:
+                paths[name].append((int(match.group(1)), match.group(2),
+                                    part, match.group(3)))
     return summary, paths
 
 
@@ -62,17 +66,21 @@ def main():
         rtl = file.read().strip()
 
     summaries = {}
-    paths = []
+    setup_paths = []
+    hold_paths = []
     for part in parts:
         summaries[part], part_paths = read_part(folder, part)
-        paths += part_paths
-    paths.sort(key=lambda path: path[0])
+        setup_paths += part_paths["4 Worst paths"]
+        hold_paths += part_paths["5 Hold paths"]
+    setup_paths.sort(key=lambda path: path[0])
+    hold_paths.sort(key=lambda path: path[0])
 
     def total(field):
         return sum(summary[field] for summary in summaries.values())
 
-    worst = min(parts, key=lambda part: summaries[part]["Worst setup slack"])
-    slack = summaries[worst]["Worst setup slack"]
+    def worst(field):
+        part = min(parts, key=lambda part: summaries[part][field])
+        return f"{summaries[part][field]} ps ({part})"
 
     # Summary
     lines = ["1 Summary", ""]
@@ -80,34 +88,45 @@ def main():
     lines.append(f"  {'RTL copied':<26} {rtl}")
     for field in ("Cells", "Flops", "Latches", "Macros"):
         lines.append(f"  {field:<26} {total(field)}")
-    lines.append(f"  {'Worst setup slack':<26} {slack} ps ({worst})")
-    lines.append(f"  {'Total negative slack':<26} "
-                 f"{total('Total negative slack')} ps")
-    lines.append(f"  {'Failing endpoints':<26} {total('Failing endpoints')}")
+    for field in ("Worst setup slack", "Total negative slack",
+                  "Failing endpoints", "Worst hold slack",
+                  "Total negative hold slack", "Failing hold endpoints",
+                  "Of them at macro inputs"):
+        if field.startswith("Worst"):
+            value = worst(field)
+        elif field.startswith("Total"):
+            value = f"{total(field)} ps"
+        else:
+            value = total(field)
+        lines.append(f"  {field:<26} {value}")
     lines += [
         "",
         "  Counts, negative slack and failing endpoints are sums over the",
         "  units and the glue. Each was synthesized and timed alone, with the",
-        "  port budget of the SDC at its boundary.",
+        "  port budgets of the SDC at its boundary.",
         "",
     ]
 
     # Units
     lines += ["2 Units", ""]
-    row = "  {:<8} {:>10} {:>9} {:>7} {:>11} {:>12} {:>8}"
-    lines.append(row.format("Unit", "Cells", "Flops", "Macros", "Slack (ps)",
-                            "TNS (ps)", "Failing"))
+    row = "  {:<8} {:>10} {:>9} {:>7} {:>11} {:>8} {:>10} {:>8}"
+    lines.append(row.format("Unit", "Cells", "Flops", "Macros", "Setup (ps)",
+                            "Failing", "Hold (ps)", "Failing"))
     for part in parts:
         lines.append(row.format(part, *(summaries[part][field]
                                         for field in COLUMNS)))
     lines.append("")
 
-    # Worst paths
-    lines += ["3 Worst paths", ""]
-    lines.append(f"  {'':>4} {'Slack':>8} {'Depth':>6}  {'Unit':<6} "
-                 "Start point -> end point")
-    for rank, (slack, depth, part, points) in enumerate(paths[:20], 1):
-        lines.append(f"  {rank:>4} {slack:>8} {depth:>6}  {part:<6} {points}")
+    # Worst setup and hold paths
+    for title, paths in (("3 Worst paths", setup_paths),
+                         ("4 Hold paths", hold_paths)):
+        lines += [title, ""]
+        lines.append(f"  {'':>4} {'Slack':>8} {'Depth':>6}  {'Unit':<6} "
+                     "Start point -> end point")
+        for rank, (slack, depth, part, points) in enumerate(paths[:20], 1):
+            lines.append(f"  {rank:>4} {slack:>8} {depth:>6}  {part:<6} "
+                         f"{points}")
+        lines.append("")
 
     with open(f"{folder}/synth.rpt", "w") as file:
         file.write("\n".join(lines) + "\n")
