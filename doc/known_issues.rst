@@ -105,7 +105,7 @@ target, with its reason.
        cache of omq_agg hold no operands, and the toggle saving of the
        isolation is not measured. The 3 percent quiescent target is
        not measured, because make pnr and its quiescent_ratio step are not
-       built, and make synth has not been run with the clock gate cell. The
+       built. make synth maps the eleven clock gates to ICGx1 cells. The
        accept, enable, quiet, close and mode-edge, and gated-transfer
        checkers (omq_qch_chk, omq_pwr_chk, omq_quiet_chk, omq_pwr_phase_chk,
        omq_pwr_hs_chk) are bound in every top-level test. The AXI4
@@ -165,35 +165,64 @@ target, with its reason.
      - dv/header/check_header.py compares the numeric defines of
        sw/omq_regs.h with the include files, but not OMQ_CAPS_VALUE, which
        is an expression of other defines. Its value was corrected by hand.
-   * - Layout and size
-     - Before placement, make synth meets 2.5 ns on the internal paths of
-       every unit but not every budget of the table feed-through ports
-       (Microarchitecture, section 10), and no layout exists, so the figures
-       hold no wire delay. omq_tbl meets the clock by 428 ps inside, and
-       tbl_req_ready leaves at 1,403 ps against its budget of 1,900 ps.
-       tbl_alloc_valid leaves at 406 ps against its budget of 350 ps
-       (-56 ps), because the room flag of the bitmap update queue is still a
-       select of registers ahead of the offer. Timed against the same
-       budgets, omq_join and omq_agg fail them at their take (-285 ps and
-       -449 ps), because the take also depends on cmd_phase_flush, which
-       keeps the 500 ps port delay. From tbl_alloc_valid alone the take
-       leaves at 626 ps and 528 ps against 450 ps, and omq_join needs
-       tbl_req_ready by 1,744 ps (-156 ps at its probe request queue). A
-       port stage of two requests per table port with a registered ready
+   * - Block setup at 2.5 ns
+     - make synth-stitch times the unit netlists and the glue of one make
+       synth run (RTL of commit 50c0bc3) as one block before placement. It
+       misses 2.5 ns at the slow corner on four endpoints, the probe request
+       queue of omq_join (u_join/u_prb/u_req.home_count_q[5], [3], [4] and
+       [2] at -110, -76, -59 and -31 ps). Every one of these paths starts at
+       ph_flush_q in omq_cmd, gates the table request valid of omq_agg and
+       passes the top-level OR of the requests and the ready logic of
+       omq_tbl, 44 cells in all. Each unit was synthesized with 4 fF on its
+       ports, so in the stitched netlist one INVx1 of omq_cmd drives the
+       flush to 96 pins in the units, at 407 ps with an 868 ps slew. No run
+       buffers a net between units before placement.
+   * - Unit budgets of paths across units
+     - Timed alone against the budgets of the Microarchitecture, section 10
+       (make synth-sta), three units miss them. tbl_alloc_valid leaves
+       omq_tbl at 470 ps against 350 ps (-120 ps), because the room flag of
+       the bitmap update queue is still a select of registers ahead of the
+       offer. agg_alloc_take leaves omq_agg at 651 ps against 450 ps
+       (-201 ps), from the state of its update contexts, and
+       join_alloc_take leaves omq_join at 557 ps (-107 ps), from
+       tbl_alloc_valid. omq_join needs tbl_req_ready by 1,661 ps at its
+       probe request queue (-239 ps against 1,900 ps), and omq_tbl gives it
+       by 1,635 ps. In the block run (make synth-stitch) every endpoint in
+       omq_tbl meets the clock by 28 ps or more, so the offer and take loops
+       meet 2.5 ns whole, and these misses are of the split between the
+       units, except the probe request queue of omq_join in the item above.
+       A port stage of two requests per table port with a registered ready
        and grant, and the bank access a cycle after the grant, was designed
-       and reviewed and put omq_tbl at +325 ps (make synth
-       SYNTH_TOP=omq_tbl) and omq_join at +57 ps. It is not in this release,
-       because each table access held a group-by update context one cycle
-       longer and agg rate with 8,000 groups fell from 0.986 to 0.973 rows a
-       cycle. The
-       block is synthesized unit by unit, because one run of the whole block
-       takes over 100 minutes, and its units add up to about 1.87 million
-       cells and 223,000 flops. omq_srt is the largest at 410,000 cells, of
-       which run generation takes 256,000 cells and 36,000 flops, and
-       omq_agg follows at 303,000 cells and omq_rd at 286,000.
+       and reviewed and put omq_tbl at +325 ps (make synth SYNTH_TOP=omq_tbl,
+       500 ps port delays) and omq_join at +57 ps. It is not in this
+       release, because each table access held a group-by update context
+       one cycle longer and agg rate with 8,000 groups fell from 0.986 to
+       0.973 rows a cycle.
+   * - Hold before placement
+     - make synth-stitch finds 4,257 endpoints with negative hold slack at
+       the fast corner, worst -12 ps, and make synth-sta finds 4,284 over
+       the units timed alone, worst -30 ps at a macro input fed straight
+       from a unit port. Every one is a macro input fed from a flop or a
+       port with no logic between, because the hold time of the fakeram7
+       and fakeregfile models (50 ps) is above the clock to output of a
+       flop at the fast corner (about 31 ps). Flops meet hold among
+       themselves at both corners. Delay cells from the flow's hold repair
+       after clock-tree synthesis would close these, and make pnr, which
+       would run it, is not built.
+   * - Timing not checked before layout
+     - No layout exists, so the synthesis figures hold no wire delay, the
+       clock is ideal with an uncertainty of 80 ps for setup and 10 ps for
+       hold in place of the skew of a real tree, reset recovery and removal
+       are not checked, and rst_n and qreqn are false paths into their
+       synchronizers. The block is synthesized unit by unit, because one
+       run of the whole block takes over 100 minutes, and its units add up
+       to 1.87 million cells and 222,000 flops. omq_srt is the largest at
+       410,000 cells, of which run generation takes 256,000 cells and
+       36,000 flops, and omq_agg follows at 302,000 cells and omq_rd at
+       286,000.
    * - Block area
      - The aim is below 1.4 million cells. The rows of the README unit
-       table add up to about 1.87 million cells and 223,000 flops (make
+       table add up to about 1.87 million cells and 222,000 flops (make
        synth, unit by unit), which sets the leakage of an idle instance.
        omq_agg went from 501,000 cells, 42,600 flops and 58,300 um2 to
        303,000 cells, 35,600 flops, 21 register-file macros and 44,100 um2

@@ -88,7 +88,8 @@ make lint test elab mutants
 | `make test` | Header check, checker self-tests, leaf-module, reference-model, omq_rd, omq_hsh, omq_tbl, omq_join, omq_agg, omq_srt, omq_like and omq_part unit tests and top-level tests with assertions on |
 | `make elab` | Yosys reads the whole design and fails on a latch, multiple drivers, an undriven net or a combinational loop |
 | `make mutants` | Deliberate test bugs: one-line RTL faults from dv/mutants/mutants.tsv, each applied to a copy and run against its test, or proved equivalent by the proof its row names, with the counts of the outcomes at the end |
-| `make synth` | Outside CI: synthesis in the OpenROAD flow scripts for ASAP7 and OpenSTA at the slow corner before placement (syn/) |
+| `make synth` | Outside CI: synthesis of every unit and the glue in the OpenROAD flow scripts for ASAP7, then OpenSTA setup and hold at the slow and fast corners before placement, on each netlist alone and on the stitched block (syn/) |
+| `make synth-sta` | Outside CI: the timing steps of `make synth` again, on the netlists of its last run |
 | `make formal-mutants` | The proofs of the rows marked proved on their own (eqy from reset, or sby under the configuration protocol), each with a control fault that must fail |
 | `make join-sweep` | Outside CI: the join bench's random tests on `SWEEP_SEEDS` seeds (200) from `SWEEP_FIRST` (1,000), with key-stream gaps and record-port stalls in every job |
 
@@ -177,35 +178,93 @@ that returns out of order and stalls AR in 10 % and R in 5 % of the cycles.
 ## Synthesis
 
 `make synth` synthesizes each unit alone at full size in the OpenROAD flow
-scripts for ASAP7, with the top-level glue and its units as black boxes, and
-times each netlist with OpenSTA at the slow corner before placement. Ports
-take 500 ps, except the table's feed-through ports between omq_tbl and its
-clients (tbl_alloc_valid must leave omq_tbl by 350 ps, the clients' takes by
-450 ps, tbl_req_ready by 1,900 ps) and the phase start into omq_tbl
-(syn/constraints.sdc). The table below gives the figures of one run of the
-whole block, except the rows of omq_cmd, omq_rd, omq_flt, omq_like, omq_hsh,
-omq_tbl, omq_join, omq_agg, omq_srt, omq_wr and omq_part, which come from
-`make synth SYNTH_TOP=<unit>` after the last change of the unit. The omq_rd
-row includes its string stream at full rate. The omq_agg row comes from the
-sources before the round-robin pick of table port 3 in its update engine
-(Microarchitecture, section 8.4.3), because synthesis was not rerun for that
-change. Since the feed-through budgets were added, omq_tbl, omq_join and
-omq_agg miss 2.5 ns on them (known issue), and no layout exists yet.
+scripts for ASAP7, and the top-level glue with its units as black boxes
+(syn/). The flow's synthesis takes only the clock period from
+syn/constraints.sdc. OpenSTA then times each netlist alone, and in its last
+step (`make synth-stitch`) reads every unit netlist and the glue netlist,
+links omq_top and times the whole block in one run with the block's own
+port constraints, so that paths across units and through the glue are timed
+whole. `make synth-sta` repeats these timing steps on the netlists of the
+last run. A negative setup or hold slack in the unit report or the block
+report fails both targets.
 
-| Unit | Cells | Flops | Macros | Worst slack at 2.5 ns |
-|---|---|---|---|---|
-| omq_cmd | 16,083 | 2,844 | 1 | +1,361 ps |
-| omq_rd | 285,853 | 38,042 | 8 | +653 ps |
-| omq_flt | 139,204 | 11,437 | 11 | +1,064 ps |
-| omq_hsh | 174,076 | 17,041 | 12 | +1,133 ps |
-| omq_tbl | 96,190 | 9,000 | 68 | -56 ps (tbl_alloc_valid budget; +428 ps inside) |
-| omq_join | 184,617 | 17,002 | 16 | -285 ps (the take into omq_tbl) |
-| omq_agg | 302,510 | 35,601 | 21 | -449 ps (the take into omq_tbl) |
-| omq_srt | 410,275 | 54,288 | 24 | +627 ps |
-| omq_wr | 173,542 | 23,121 | 12 | +528 ps |
-| omq_part | 40,030 | 7,266 | 2 | +1,407 ps |
-| omq_like | 49,867 | 6,751 | 0 | +1,381 ps |
-| Top-level glue | 2,524 | 7 | 0 | +1,890 ps |
+Timing is before placement, with an ideal clock and no wire load, and every
+run checks setup and hold at the slow (WC) and the fast (BC) corner. The
+table below lists the constraints of the block. The ports connect to a
+register slice of the interconnect on the same clock, whose flop is taken
+as DFFHQNx1.
+
+| Constraint | Value | Derivation |
+|---|---|---|
+| Clock | 2,500 ps | 400 MHz |
+| Clock uncertainty | 80 ps setup, 10 ps hold | 20 ps of jitter and 60 ps of skew for setup. Hold keeps 10 ps until the clock tree is built |
+| Input delay | 470 ps max, 30 ps min | Slice clock to output of 70 ps (WC) and 30 ps (BC), with 400 ps and 0 ps of wiring |
+| Output delay | 430 ps max, -10 ps min | 400 ps of wiring and the slice's setup of 30 ps, or no wiring and its hold of 10 ps |
+| Input transition | 25 ps | Slice output driver at the slow corner |
+| Output load | 4 fF | First repeater of the route and its wire |
+| rst_n, qreqn | False path | Synchronized inside the block |
+
+In the unit runs every unit port takes the block's port constraints, except
+the ports of paths that cross units within one cycle, whose budgets are
+listed in the Microarchitecture, section 10. Recovery and removal of the
+reset flops are not checked, because the reset network is unbuffered before
+placement.
+
+The table below gives the unit figures of `make synth-sta` on the netlists
+of a `make synth` run of the RTL of commit 50c0bc3. Setup and hold are the
+worst slack of each unit at either corner. Where a budget of the
+Microarchitecture, section 10, sets the worst setup path, the row names it.
+
+| Unit | Cells | Flops | Macros | Setup slack | Hold slack |
+|---|---|---|---|---|---|
+| omq_pwr | 389 | 67 | 0 | +80 ps (pwr_done, pwr_ack, pwr_err by 600 ps) | +7 ps |
+| omq_cmd | 16,214 | 2,852 | 1 | +24 ps (phase signals by 200 ps) | -12 ps (256 macro inputs) |
+| omq_rd | 285,853 | 38,042 | 8 | +573 ps | -9 ps (512 macro inputs) |
+| omq_flt | 139,204 | 11,437 | 11 | +89 ps (lk_ready by 1,700 ps) | -30 ps (648 macro inputs) |
+| omq_like | 49,867 | 6,751 | 0 | +463 ps (lk_ready read at 1,700 ps) | +7 ps |
+| omq_hsh | 174,076 | 17,041 | 12 | +814 ps (hsh_sel_ready by 1,300 ps) | -12 ps (465 macro inputs) |
+| omq_tbl | 92,225 | 9,004 | 68 | -120 ps (tbl_alloc_valid by 350 ps) | -2 ps (28 macro inputs) |
+| omq_join | 184,617 | 17,002 | 16 | -239 ps (tbl_req_ready read at 1,900 ps) | -9 ps (1,024 macro inputs) |
+| omq_agg | 301,700 | 35,606 | 21 | -201 ps (agg_alloc_take by 450 ps) | +6 ps |
+| omq_srt | 410,275 | 54,288 | 24 | +395 ps (srt_sel_ready by 1,300 ps) | -30 ps (536 macro inputs) |
+| omq_wr | 173,542 | 23,121 | 12 | +448 ps | -6 ps (768 macro inputs) |
+| omq_part | 40,105 | 7,266 | 2 | +1,475 ps | -12 ps (47 macro inputs) |
+| Top-level glue | 2,933 | 2 | 0 | +2,291 ps | +21 ps |
+
+The block run (`make synth-stitch`, the same netlists) gives the figures
+below.
+
+| Figure | Slow corner (WC) | Fast corner (BC) |
+|---|---|---|
+| Worst setup slack | -110 ps, 4 failing endpoints | +1,233 ps |
+| Worst hold slack | +10 ps | -12 ps, 4,257 failing endpoints, all macro inputs |
+
+Every failing setup endpoint is in the probe request queue of omq_join, at
+the end of the flush path listed in the known issues. Every other endpoint
+meets 2.5 ns, those in omq_tbl by 28 ps or more, so the offer and take
+loops between omq_tbl and its clients meet the clock whole. The table below
+gives the worst path for some of the orders of units that paths pass, from
+the Paths across units section of the block report.
+
+| Units passed | Slack | Start point | End point |
+|---|---|---|---|
+| omq_cmd, omq_agg, glue, omq_tbl, omq_join | -110 ps | ph_flush_q (omq_cmd) | Probe request queue (omq_join) |
+| omq_cmd, omq_agg, glue, omq_tbl | +28 ps | ph_flush_q | Lock lanes (omq_tbl) |
+| omq_cmd, omq_agg, glue, omq_tbl, omq_agg | +254 ps | ph_flush_q | Home write register (omq_agg) |
+| omq_wr, omq_srt | +610 ps | wr_state_q (omq_wr) | Leaf FIFO of run generation (omq_srt) |
+| omq_cmd, omq_srt, glue, omq_flt, omq_like | +923 ps | ph_flush_q | Output FIFO read pointer (omq_like) |
+| omq_srt, glue, omq_flt | +993 ps | bank_drain_q (omq_srt_rec) | Batch buffer read pointer (omq_flt) |
+| omq_pwr, omq_cmd | +1,745 ps | pwr_take_q (omq_pwr) | job_status_q (omq_cmd) |
+
+The hold figures before placement show the margin of each path with an
+ideal clock and the cells' own delays, including the paths from and to the
+block's ports against their minimum delays. They do not show clock skew, wire delay or the delay
+cells that the flow's hold repair inserts after clock-tree synthesis, so
+they neither prove hold after layout nor size that repair. Every failing
+hold endpoint is a macro input fed from a flop or a port with no logic
+between, because the hold time of the fakeram7 and fakeregfile models
+(50 ps) is above the clock to output of a flop at the fast corner (about
+31 ps). The flops meet hold among themselves at both corners.
 
 The table below compares omq_srt before and after its area changes. The
 figures after come from `make synth SYNTH_TOP=omq_srt`, and those before
