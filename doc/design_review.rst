@@ -910,3 +910,66 @@ the pick is checked and described.
        and what a request in port register 3 still waits for, and gives the
        measured longest wait in place of the figures of the old pick.
      - agg rate_groups_first (monitor figures). Not a directed test.
+
+11. Job and phase end
+=====================
+
+The change to the end of a job and of a phase (Microarchitecture, sections
+3.2, 7.2 and 8.6.4, and Interface Specification, sections 3.4 and 7) was
+reviewed after its RTL was written, against the sequencer, omq_wr, omq_wr_axi,
+omq_wr_cmp, omq_wr_snk and omq_pwr. An abort was worked through every
+sequencer state: the fetch, S_MODE, S_START, S_RUN, S_FLUSH to S_WACK,
+S_REGROUP and the record states, and the cycle a phase ends, the cycle a
+phase starts and the commit cycle. The phase flush now reaches every unit of
+the next mode, each of which acks a flush in its idle state, and omq_pwr
+opens the gate of omq_wr for the write flush whether or not omq_wr takes
+part in that mode. An abort and a B error in one cycle, a B error and a
+capacity error in one cycle, an error in the last cycle of a phase, errors
+during a flush, and EXOKAY, SLVERR and DECERR on the last data burst and on
+the completion record were worked through omq_wr. The last B response raises
+axi_berr in the cycle the burst count reaches zero, so ST_WAIT sees it, and
+every error source is masked while omq_wr flushes and is a single-cycle
+pulse, so none is left set after the ack. The group-by restart cannot meet a
+write error, because omq_wr is gated in the first AGGREGATE, and an abort
+cancels the restart. A Q-channel request during any flush is denied,
+because a job runs. A reset in mid-flush and a register read in the first
+cycle after it were run at top level. No fault of the RTL was found. The
+findings below concern the checks and one description.
+
+.. list-table:: Job and phase end
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 70
+     - a_flush_in_job of omq_cmd_chk admits cmd_phase_flush anywhere in a
+       job, so a flush in S_FETCH, S_REGROUP or S_RECORD to S_END now
+       passes, where a_flush_in_phase rejected it. The reason given for the
+       change, an abort between two phases, needs only S_MODE and S_START.
+     - low
+     - Not made. The rule can take the phase window of omq_cmd (S_MODE to
+       S_WACK, the enable window of omq_pwr) in place of seq_active.
+     - Read of the rule. No mutant was run against it.
+   * - 71
+     - No bound rule says that omq_wr is empty at the first phase start of
+       a job. The fault this change fixes, kept records of an aborted job
+       written by the next one, passed every bound checker and was found
+       only by comparing the output of the next job at top level.
+     - low
+     - Not made. omq_wr_chk can require idle packing registers and no
+       combining count at a start that follows a configuration.
+     - top err_part_abort and review_abort_states compare the next job
+       with the model.
+   * - 72
+     - Microarchitecture, section 7.2, says that omq_pwr opens the gate of
+       omq_wr from cmd_phase_flush. The enable rises in the second cycle
+       after the pulse, because the wait flag and the enable are both
+       registered. The write flush comes no earlier than the fourth cycle
+       after the pulse, so the gap is harmless.
+     - low
+     - Not made. The text can give the cycle.
+     - Worked through cycle by cycle. Not a directed test.

@@ -647,6 +647,7 @@ module tb_top;
   `include "tb_top_like_dir_tests.svh"
   `include "tb_top_flt_tests.svh"
   `include "tb_top_err_tests.svh"
+  `include "tb_top_review_tests.svh"
 
   // ==========================================================================
   // Test selection
@@ -728,6 +729,7 @@ module tb_top;
       else if (like_test_known(test_name)) test_like_named(test_name);
       else if (flt_test_known(test_name)) test_flt_named(test_name);
       else if (err_test_known(test_name)) test_err_named(test_name);
+      else if (review_test_known(test_name)) test_review_named(test_name);
       else test_sort_named(test_name);
     endcase
 
