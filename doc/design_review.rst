@@ -932,8 +932,14 @@ every error source is masked while omq_wr flushes and is a single-cycle
 pulse, so none is left set after the ack. The group-by restart cannot meet a
 write error, because omq_wr is gated in the first AGGREGATE, and an abort
 cancels the restart. A Q-channel request during any flush is denied,
-because a job runs. A reset in mid-flush and a register read in the first
-cycle after it were run at top level. No fault of the RTL was found. The
+because a job runs. At top level, review_abort_states lands aborts of a
+LIKE FILTER, a SORT, a GROUPBY and a JOIN in the fetch, S_MODE (13 of them
+between two phases), S_START, S_RUN, S_RECORD and S_CMPL, and
+review_reset_flush resets such jobs in the phase flush and in the write
+flush, with a register read presented in the first cycle after the reset.
+Each is followed by a clean job that matches the model, and both tests pass.
+Aborts in S_FLUSH to S_WACK and S_REGROUP, and the meeting cases of errors,
+were worked through by hand only. No fault of the RTL was found. The
 findings below concern the checks and one description.
 
 .. list-table:: Job and phase end
@@ -956,9 +962,9 @@ findings below concern the checks and one description.
      - Read of the rule. No mutant was run against it.
    * - 71
      - No bound rule says that omq_wr is empty at the first phase start of
-       a job. The fault this change fixes, kept records of an aborted job
-       written by the next one, passed every bound checker and was found
-       only by comparing the output of the next job at top level.
+       a job, which is the property this change restores (kept records of
+       an aborted job were written by the next one). The tests of the
+       change check it only through the output of the next job.
      - low
      - Not made. omq_wr_chk can require idle packing registers and no
        combining count at a start that follows a configuration.

@@ -476,11 +476,13 @@ review_*         Aborts of a LIKE FILTER, a SORT of 2,100 to 2,600 rows, a
                  S_MODE, S_START, S_RUN and the record, each followed by a
                  clean job of the same kind on the same ring
                  (abort_states), and the same SORT, GROUPBY and JOIN reset
-                 in the second to fifth cycle of the flush of such an
-                 abort, with a CTRL read presented in the first cycle after
-                 the reset and a clean job after it (reset_flush).
+                 in the phase flush (S_FLUSH and the cycle after it) or in
+                 the write flush (first and second cycle of S_WACK) of such
+                 an abort, with a CTRL read presented in the first cycle
+                 after the reset and a clean job after it (reset_flush).
                  abort_states fails when no abort lands in S_MODE, in
-                 S_START or in S_RECORD or S_CMPL
+                 S_START or in S_RECORD or S_CMPL, reset_flush when no
+                 reset lands in S_WACK
 capacity_sweep   CAPACITY overflow at 0 to 70, 127 to 129, 255 to 257 and
                  1023 records with every width and a bitmap projected, then
                  a clean job and an exact fit

@@ -227,11 +227,12 @@ endtask
 
 // A SORT, a GROUPBY and a small JOIN aborted around the S_MODE after their
 // first drain, reset with the memory and the Q-channel controller in the
-// second to fifth cycle of the flush, a CTRL read presented in the first
+// phase flush or in the write flush, a CTRL read presented in the first
 // cycle after the reset, then a clean job of the same kind that must match
-// the model
+// the model. Fails also when no reset lands in S_WACK.
 task automatic test_review_reset_flush();
   int unsigned between = 0;
+  int unsigned in_write_flush = 0;
   max_cycles = 40_000_000;
   like_bring_up(4);
   check_reads_drained = 1'b1;
@@ -254,6 +255,7 @@ task automatic test_review_reset_flush();
       int unsigned            waited;
       bit                     ok;
       bit              [31:0] ctrl;
+      bit              [ 3:0] target;
       string                  tag;
       tag = $sformatf("review reset kind %0d case %0d", kind, n);
       expect_clear();
@@ -271,9 +273,11 @@ task automatic test_review_reset_flush();
       while (cycle < at + first + n) @(posedge clk);
       u_host.ring_abort(0);
 
-      // Reset once the flush has run for 2 + n % 4 cycles
+      // Reset in S_FLUSH or the cycle after it on even cases, and in the
+      // first or second cycle of S_WACK, while omq_wr flushes, on odd ones
+      target = n % 2 ? 4'd8 : 4'd5;
       waited = 0;
-      while (!(u_dut.u_cmd.u_seq.seq_state_q inside {[4'd5 : 4'd8]}) && waited < 100_000) begin
+      while (u_dut.u_cmd.u_seq.seq_state_q != target && waited < 100_000) begin
         @(posedge clk);
         waited++;
       end
@@ -281,8 +285,9 @@ task automatic test_review_reset_flush();
         tb_error($sformatf("%s: no flush seen", tag));
         continue;
       end
-      repeat (1 + n % 4) @(posedge clk);
+      repeat ((n / 2) % 2) @(posedge clk);
       if (review_hit_state == REVIEW_S_MODE || review_hit_state == REVIEW_S_START) between++;
+      if (u_dut.u_cmd.u_seq.seq_state_q == 4'd8) in_write_flush++;
       $display("%s: abort seen in state %0d, reset in state %0d", tag, review_hit_state,
                u_dut.u_cmd.u_seq.seq_state_q);
       review_watch = 1'b0;
@@ -311,7 +316,10 @@ task automatic test_review_reset_flush();
         tb_error($sformatf("%s: %0d completion records, expected 1", tag, record_events.size()));
     end
   end
-  $display("review reset flush: %0d of 24 flushes started from S_MODE or S_START", between);
+  $display(
+      "review reset flush: %0d of 24 flushes started from S_MODE or S_START, %0d resets in S_WACK",
+      between, in_write_flush);
+  if (in_write_flush == 0) tb_error("review reset flush: no reset landed in S_WACK");
 endtask
 
 // ==========================================================================
