@@ -936,8 +936,13 @@ because a job runs. At top level, review_abort_states lands aborts of a
 LIKE FILTER, a SORT, a GROUPBY and a JOIN in the fetch, S_MODE (13 of them
 between two phases), S_START, S_RUN, S_RECORD and S_CMPL, and
 review_reset_flush resets such jobs in the phase flush and in the write
-flush, with a register read presented in the first cycle after the reset.
-Each is followed by a clean job that matches the model, and both tests pass.
+flush (12 of 24 resets in S_WACK, 8 after an abort seen in S_MODE or
+S_START), with a register read presented in the first cycle after the
+reset.
+Each is followed by a clean job that matches the model, and both tests pass,
+as do err_part_abort, err_part_write, err_write_last, abort, abort_commit,
+join_abort, groupby_abort, sort_abort, qch_abort, reset and
+reset_first_cycle_b on the changed design.
 Aborts in S_FLUSH to S_WACK and S_REGROUP, and the meeting cases of errors,
 were worked through by hand only. No fault of the RTL was found. The
 findings below concern the checks and one description.
