@@ -1075,8 +1075,10 @@ The partial output that cmd_phase_keep leaves in omq_wr between the
 partitions of a spilled job must still be dropped when a later phase of the
 job fails or the job is aborted, also between two phases. omq_wr therefore
 takes the write flush even in a phase it takes no part in. omq_pwr opens
-its gate from cmd_phase_flush until cmd_wr_flush has been taken, and keeps
-it open one cycle longer for the flush to complete.
+its gate in the second cycle after cmd_phase_flush, because the wait flag
+and the enable are both registered, and keeps it open until cmd_wr_flush
+has been taken and one cycle longer for the flush to complete. The write
+flush comes no earlier than the fourth cycle after cmd_phase_flush.
 
 Work to drain is work that a unit advances without a new input: an
 outstanding transaction, a valid pipeline stage, a FIFO that is not empty, a

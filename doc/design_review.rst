@@ -962,9 +962,11 @@ findings below concern the checks and one description.
        passes, where a_flush_in_phase rejected it. The reason given for the
        change, an abort between two phases, needs only S_MODE and S_START.
      - low
-     - Not made. The rule can take the phase window of omq_cmd (S_MODE to
-       S_WACK, the enable window of omq_pwr) in place of seq_active.
-     - Read of the rule. No mutant was run against it.
+     - a_flush_in_job also requires that the flush enters S_FLUSH from
+       S_RUN, S_MODE or S_START, from the sequencer state passed through
+       the bind.
+     - a_flush_in_job in every top-level test. No mutant was run against
+       it.
    * - 71
      - No bound rule says that omq_wr is empty at the first phase start of
        a job, which is the property this change restores (kept records of
@@ -982,5 +984,6 @@ findings below concern the checks and one description.
        registered. The write flush comes no earlier than the fourth cycle
        after the pulse, so the gap is harmless.
      - low
-     - Not made. The text can give the cycle.
+     - Microarchitecture, section 7.2, gives the cycle in which the gate
+       opens and the earliest cycle of the write flush.
      - Worked through cycle by cycle. Not a directed test.

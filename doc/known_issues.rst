@@ -249,46 +249,13 @@ target, with its reason.
        entry to every leaf, and one register file shared by the leaves
        would have to refill several of them in one cycle (README,
        Synthesis).
-   * - Write error on the last write
-     - A B response of SLVERR or DECERR on the last output write of a job
-       is lost. The record reads OK with the job's row counts, and the next
-       job on the same ring hangs with STATUS.BUSY set. top
-       fault_wr_filter, fault_wr_join, fault_wr_groupby, fault_wr_sort,
-       fault_wr_join_part and fault_wr_groupby_restart show it for every
-       operator and are listed as expected failures. The same error on the
-       last SCATTER burst of the probe side of a forced JOIN, on the first
-       output burst of its second pass, or on the last run write of a SORT
-       of three runs leaves the job itself hung before its record. An error
-       on the first or a middle write gives WRITE_SLVERR or WRITE_DECERR
-       (Interface Specification, section 7).
-   * - EXOKAY on a write
-     - A job whose write takes EXOKAY completes as if the write took OKAY,
-       and its record reads OK. The Interface Specification, section 7,
-       counts EXOKAY on a read as READ_SLVERR, because the engine never
-       asks for an exclusive access, but names no status for EXOKAY on a
-       write. The model and the fault_wr tests above expect WRITE_SLVERR,
-       so those tests also fail on every EXOKAY case until the
-       specification states the outcome or the design follows the model.
-   * - Abort between partition pairs
-     - An abort written a few cycles from a phase start in the second pass
-       of a forced JOIN ends the job ABORTED, but the next JOIN on the ring
-       writes records of the aborted job among its own. Its ROWS_OUT is
-       right, and some of its own records are missing. top
-       fault_abort_join_pairs hits it six cycles ahead of the first phase
-       of partitions 32 and 63 and around the later phase starts of
-       partition 63, and is listed as an expected failure. Aborts across
-       HISTOGRAM, SCATTER and the start of the second pass (top
-       fault_abort_join_part) pass.
-   * - Abort between partitions of a restarted group-by
-     - The same holds for a GROUPBY that restarts partitioned. An abort
-       written six cycles ahead of the AGGREGATE start of partition 31, of
-       its GROUP_OUT start or of the AGGREGATE start of partition 32 ends
-       the job ABORTED, and the next GROUPBY on the ring, whose output lies
-       over the aborted job's, writes group records that are not its own
-       with the right ROWS_OUT. top fault_abort_groupby_pairs shows it and
-       is listed as an expected failure. Its aborts in the first and last
-       partition pair, and those of fault_abort_groupby_restart across the
-       overflow, HISTOGRAM and SCATTER, pass.
+   * - Write unit state at a job's start
+     - No bound rule checks that omq_wr holds no packing register or
+       combining slot of an earlier job when a job's first phase starts.
+       top err_part_abort, fault_abort_join_pairs,
+       fault_abort_groupby_pairs and review_abort_states show a leftover
+       only through the output of the next job, which the model checks
+       (Design Review, section 11).
    * - CI time
      - CI aims at ten minutes. The last clean-clone run of .ci/run on eight
        cores took 2,320 s, with lint, elab, test and mutants side by side
@@ -317,33 +284,3 @@ target, with its reason.
        in the top-level tests (Test Plan, section 2), which covers the jobs
        those tests run and not every job. CI runs make lint, make test,
        make elab and make mutants.
-   * - Leaf constants outside a narrow column
-     - A constant outside the range of an INT8, INT16, INT32 or DATE
-       column is compared by its low bytes instead of as its signed 64-bit
-       value (Interface Specification, section 5.4), so an INT8 column
-       holding 44 equals 300. top bounds_const_outside and
-       bounds_const_tree are listed as expected failures. On their seeds
-       787 of 1,632 and 25 of 120 FILTER jobs select the rows of a
-       low-byte compare, and every other job selects the rows of the
-       specification. INT64, DECIMAL64 and DOUBLE columns are not affected.
-   * - LIKE over a column without string bytes
-     - A LIKE or ILIKE job over a string column that holds no byte (every
-       row empty or null, or offsets that go down) never ends when
-       offset[0] is not a multiple of 128. top bounds_like_empty is listed
-       as an expected failure. Its jobs with offset[0] of 0, 128 and 256
-       complete, and every job from offset[0] 1 on is stuck, after which
-       the test stops at its sixteenth stuck job.
-   * - HEAD after a SIZE rewrite in a job
-     - When SIZE is rewritten with ENABLE clear while a job runs, HEAD
-       advances modulo the new SIZE instead of the SIZE captured at the
-       job's start (Interface Specification, section 3.1). A job at index
-       1 of a ring of LOG2 1 leaves HEAD at 2 instead of 0 when SIZE is
-       rewritten to a larger LOG2. The record goes to the captured CMPL.
-       top bounds_ring_capture is listed as an expected failure.
-   * - EXOKAY on a data read
-     - EXOKAY on a read of input values, a null bitmap, string offsets,
-       string bytes, the scratch runs of a spilled SORT or the partition
-       records of a partitioned JOIN completes the job with status OK
-       instead of READ_SLVERR (Interface Specification, section 7). On the
-       descriptor and the job block it gives READ_SLVERR. top
-       bounds_rresp_exokay is listed as an expected failure.

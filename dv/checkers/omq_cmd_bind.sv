@@ -31,6 +31,7 @@ bind omq_cmd omq_cmd_chk u_cmd_chk (
   .seq_take           (seq_take),
   .arb_grant_ring     (arb_grant_ring),
   .seq_active         (seq_active),
+  .seq_state          (u_seq.seq_state_q),
   .seq_end            (seq_end),
   .seq_end_ok         (seq_end_ok),
   .seq_end_ring       (seq_end_ring),

@@ -31,6 +31,7 @@ module omq_cmd_chk (
   input logic         seq_take,
   input logic [  1:0] arb_grant_ring,
   input logic         seq_active,
+  input logic [  3:0] seq_state,
   input logic         seq_end,
   input logic         seq_end_ok,
   input logic [  1:0] seq_end_ring,
@@ -131,11 +132,20 @@ module omq_cmd_chk (
     cmd_phase_drain_o |-> phase_q && !drained_q && !flushing_q);
 
   // An abort between two phases flushes as well, because omq_wr may hold
-  // the kept primary stream of the last phase, so a flush may come outside
-  // a phase but never outside a job
+  // the kept primary stream of the last phase. A flush therefore leaves
+  // S_RUN, S_MODE or S_START and no other sequencer state.
+  localparam logic [3:0] S_MODE = 4'd2;
+  localparam logic [3:0] S_START = 4'd3;
+  localparam logic [3:0] S_RUN = 4'd4;
+  localparam logic [3:0] S_FLUSH = 4'd5;
+
   a_flush_in_job :
   assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
-    cmd_phase_flush_o |-> seq_active && !flushing_q && !wr_flushing_q);
+    cmd_phase_flush_o |-> seq_active && !flushing_q && !wr_flushing_q &&
+                          (seq_state == S_FLUSH) &&
+                          ($past(
+      seq_state
+  ) inside {S_MODE, S_START, S_RUN}));
 
   a_wr_flush_after_acks :
   assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
