@@ -650,7 +650,6 @@ module tb_top;
   `include "tb_top_fault_tests.svh"
   `include "tb_top_err_tests.svh"
   `include "tb_top_bounds_tests.svh"
-  `include "tb_top_err_tests.svh"
   `include "tb_top_review_tests.svh"
 
   // ==========================================================================
@@ -736,7 +735,6 @@ module tb_top;
       else if (fault_test_known(test_name)) test_fault_named(test_name);
       else if (err_test_known(test_name)) test_err_named(test_name);
       else if (bounds_test_known(test_name)) test_bounds_named(test_name);
-      else if (err_test_known(test_name)) test_err_named(test_name);
       else if (review_test_known(test_name)) test_review_named(test_name);
       else test_sort_named(test_name);
     endcase
