@@ -258,14 +258,13 @@ target, with its reason.
        (Design Review, section 11).
    * - CI time
      - CI aims at ten minutes. The last clean-clone run of .ci/run on eight
-       cores took 2,320 s, with lint, elab, test and mutants side by side
-       (127 s, 148 s, 1,750 s and 1,569 s), and about 11,650 CPU seconds in
-       all (test 6,286, mutants 5,270), which comes to about 97 minutes on
-       two cores. The test stage ran 438 tests, and the mutant stage 58
+       cores took 2,933 s, with lint, elab, test and mutants side by side
+       (108 s, 120 s, 2,207 s and 1,847 s), and about 11,840 CPU seconds in
+       all (test 6,805, mutants 4,868), which comes to about 99 minutes on
+       two cores. The test stage ran 478 tests, and the mutant stage 58
        rows, 7 of them as proofs. Most of the rest is C++ compilation of the
-       top-level bench (743 s, 960 CPU seconds in that run), whose tests are
-       inlined into one initial block, the long top-level tests and the
-       mutant rows on the top-level bench. The test time limit is on CPU
+       top-level bench, whose tests are inlined into one initial block, the
+       long top-level tests and the mutant rows on the top-level bench. The test time limit is on CPU
        seconds, because on a loaded machine long top-level tests ran into a
        wall-clock limit.
    * - make coverage, make formal, make pnr
