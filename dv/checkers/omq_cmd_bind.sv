@@ -39,5 +39,11 @@ bind omq_cmd omq_cmd_chk u_cmd_chk (
   .regs_enable        (regs_enable),
   .regs_log2          (regs_log2),
   .regs_head          (regs_head),
-  .regs_cmpl          (regs_cmpl)
+  .regs_cmpl          (regs_cmpl),
+  .seq_opcode         (seq_opcode),
+  .rd_ctl_valid_i     (rd_ctl_valid_i),
+  .rd_ctl_ready_o     (rd_ctl_ready_o),
+  .rd_ctl_data_i      (rd_ctl_data_i),
+  .rd_ctl_last_i      (rd_ctl_last_i),
+  .rd_ctl_resp_i      (rd_ctl_resp_i)
 );

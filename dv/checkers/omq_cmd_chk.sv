@@ -39,7 +39,13 @@ module omq_cmd_chk (
   input logic [  3:0] regs_enable,
   input logic [ 15:0] regs_log2,
   input logic [ 63:0] regs_head,
-  input logic [171:0] regs_cmpl
+  input logic [171:0] regs_cmpl,
+  input logic [  7:0] seq_opcode,
+  input logic         rd_ctl_valid_i,
+  input logic         rd_ctl_ready_o,
+  input logic [255:0] rd_ctl_data_i,
+  input logic         rd_ctl_last_i,
+  input logic [  1:0] rd_ctl_resp_i
 );
 
   // The unit is not clocked during reset, so the first edge after it has no
@@ -453,6 +459,60 @@ module omq_cmd_chk (
 
   a_end_after_record :
   assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q) seq_end |-> records_q == 2'd1);
+
+  // ==========================================================================
+  // Running opcode and descriptor fields
+  // ==========================================================================
+
+  // The first control read of a job is its descriptor, two beats. The STATUS
+  // opcode is zero until both beats have arrived without error, then the
+  // descriptor's opcode; the record carries the opcode and USER_TAG of this
+  // job's descriptor, or zeros if it could not be read.
+  logic        desc_wait_q;
+  logic        desc_beat_q;
+  logic        desc_bad_q;
+  logic        desc_in_q;
+  logic [ 7:0] desc_op_q;
+  logic [63:0] desc_tag_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_wait_q <= 1'b0;
+      desc_beat_q <= 1'b0;
+      desc_bad_q  <= 1'b0;
+      desc_in_q   <= 1'b0;
+    end else if (seq_take) begin
+      desc_wait_q <= 1'b1;
+      desc_beat_q <= 1'b0;
+      desc_bad_q  <= 1'b0;
+      desc_in_q   <= 1'b0;
+    end else if (desc_wait_q && rd_ctl_valid_i && rd_ctl_ready_o) begin
+      desc_beat_q <= 1'b1;
+      desc_bad_q  <= desc_bad_q || (rd_ctl_resp_i != 2'b00);
+      if (rd_ctl_last_i) begin
+        desc_wait_q <= 1'b0;
+        desc_in_q   <= !desc_bad_q && (rd_ctl_resp_i == 2'b00);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (desc_wait_q && rd_ctl_valid_i && rd_ctl_ready_o) begin
+      if (!desc_beat_q) desc_op_q <= rd_ctl_data_i[7:0];
+      else desc_tag_q <= rd_ctl_data_i[127:64];
+    end
+  end
+
+  a_status_opcode :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
+    seq_opcode != 8'h00 |-> seq_active && desc_in_q && (seq_opcode == desc_op_q))
+  else $error("omq_cmd_chk: STATUS opcode %0h before or beside this job's descriptor", seq_opcode);
+
+  a_cmpl_desc_fields :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
+    cmd_cmpl_valid_o |-> (cmd_cmpl_data_o[23:16] == (desc_in_q ? desc_op_q : 8'h00)) &&
+                         (cmd_cmpl_data_o[127:64] == (desc_in_q ? desc_tag_q : 64'd0)))
+  else $error("omq_cmd_chk: record opcode or tag not of this job's descriptor");
 
   // ==========================================================================
   // Ring indices

@@ -155,8 +155,11 @@ module omq_cmd_fetch (
   output wire fch_cfg_open_o;
   output wire [OMQ_UNITS-1:0] fch_job_units_o;
 
-  reg  [   STATE_W-1:0] fch_state_q;
-  reg  [   STATE_W-1:0] fch_state_next;
+  reg  [STATE_W-1:0] fch_state_q;
+  reg  [STATE_W-1:0] fch_state_next;
+  wire               fch_take;
+
+  assign fch_take = (fch_state_q == F_IDLE) && fch_go_i;
 
   // ==========================================================================
   // Ring snapshot and addresses
@@ -543,18 +546,19 @@ module omq_cmd_fetch (
   reg              fch_desc_read_q;
   reg              fch_run_q;
 
+  // The flags of the last job clear on the take, so that none is seen in
+  // the first active cycle of the next job
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fch_status_q    <= OMQ_ST_OK;
       fch_desc_read_q <= 1'b0;
       fch_run_q       <= 1'b0;
+    end else if (fch_take) begin
+      fch_status_q    <= OMQ_ST_OK;
+      fch_desc_read_q <= 1'b0;
+      fch_run_q       <= 1'b0;
     end else begin
       case (fch_state_q)
-        F_LOAD: begin
-          fch_status_q    <= OMQ_ST_OK;
-          fch_desc_read_q <= 1'b0;
-          fch_run_q       <= 1'b0;
-        end
         F_DSTATUS: begin
           fch_desc_read_q <= !ctl_err_q;
           if (ctl_err_q) begin
@@ -613,7 +617,7 @@ module omq_cmd_fetch (
       cfg_open_q  <= 1'b0;
       job_units_q <= {OMQ_UNITS{1'b0}};
     end else begin
-      if (fch_state_q == F_LOAD) begin
+      if (fch_take) begin
         job_units_q <= {OMQ_UNITS{1'b0}};
       end else if ((fch_state_q == F_VWAIT) && (fch_state_next == F_CFG)) begin
         job_units_q <= job_units;
