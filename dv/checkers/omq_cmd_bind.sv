@@ -45,5 +45,9 @@ bind omq_cmd omq_cmd_chk u_cmd_chk (
   .rd_ctl_ready_o     (rd_ctl_ready_o),
   .rd_ctl_data_i      (rd_ctl_data_i),
   .rd_ctl_last_i      (rd_ctl_last_i),
-  .rd_ctl_resp_i      (rd_ctl_resp_i)
+  .rd_ctl_resp_i      (rd_ctl_resp_i),
+  .fch_desc_read      (fch_desc_read),
+  .cmd_job_units_o    (cmd_job_units_o),
+  .cmd_cfg_open_o     (cmd_cfg_open_o),
+  .fch_state          (u_fetch.fch_state_q)
 );

@@ -45,7 +45,11 @@ module omq_cmd_chk (
   input logic         rd_ctl_ready_o,
   input logic [255:0] rd_ctl_data_i,
   input logic         rd_ctl_last_i,
-  input logic [  1:0] rd_ctl_resp_i
+  input logic [  1:0] rd_ctl_resp_i,
+  input logic         fch_desc_read,
+  input logic [  8:0] cmd_job_units_o,
+  input logic         cmd_cfg_open_o,
+  input logic [  3:0] fch_state
 );
 
   // The unit is not clocked during reset, so the first edge after it has no
@@ -502,6 +506,48 @@ module omq_cmd_chk (
       else desc_tag_q <= rd_ctl_data_i[127:64];
     end
   end
+
+  // Row counts of this job's descriptor
+  logic [31:0] desc_rows_a_q;
+  logic [31:0] desc_rows_b_q;
+
+  always_ff @(posedge clk) begin
+    if (desc_wait_q && rd_ctl_valid_i && rd_ctl_ready_o && !desc_beat_q) begin
+      desc_rows_a_q <= rd_ctl_data_i[159:128];
+      desc_rows_b_q <= rd_ctl_data_i[191:160];
+    end
+  end
+
+  // No flag, status or unit set of the last job while this job waits for
+  // its descriptor
+  a_job_flags_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
+    seq_active && desc_wait_q |-> !fch_desc_read && !fch_run && (fch_status == 8'h00) &&
+                                  (cmd_job_units_o == 9'd0) && !cmd_cfg_open_o)
+  else $error("omq_cmd_chk: flags of the last job seen before this job's descriptor");
+
+  a_desc_read_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
+    seq_active && fch_desc_read |-> desc_in_q)
+  else $error("omq_cmd_chk: descriptor flag set without this job's descriptor");
+
+  // The clears of omq_cmd_fetch are tied to its own take
+  a_take_fetch_idle :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
+    seq_take |-> fch_state == 4'd0)
+  else $error("omq_cmd_chk: job taken while the fetch is in state %0d", fch_state);
+
+  a_cmpl_rows_zero :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
+    cmd_cmpl_valid_o && (cmd_cmpl_data_o[15:8] != 8'h00) |-> cmd_cmpl_data_o[255:128] == '0)
+  else $error("omq_cmd_chk: rows in a record of status %0h", cmd_cmpl_data_o[15:8]);
+
+  a_cmpl_rows_in :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
+    cmd_cmpl_valid_o && (cmd_cmpl_data_o[15:8] == 8'h00) |->
+      cmd_cmpl_data_o[191:128] == {32'd0, desc_rows_a_q} +
+                                  {32'd0, (desc_op_q == OP_JOIN) ? desc_rows_b_q : 32'd0})
+  else $error("omq_cmd_chk: ROWS_IN %0d not of this job's descriptor", cmd_cmpl_data_o[191:128]);
 
   a_status_opcode :
   assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
