@@ -685,6 +685,41 @@ err              block, input values, a null bitmap, string offsets,
                  job of the same operator on the same ring
 bounds_rresp\_   The same with EXOKAY, which must end the job with
 exokay           READ_SLVERR
+status_*         Two jobs of 60 rows posted after reset, then STATUS read
+                 back to back over AXI4-Lite from a start offset after the
+                 first descriptor's AR until 40 cycles after the second
+                 descriptor's last R beat. The pair is run again from
+                 reset on the same memory image with the offset one cycle
+                 later, until every cycle from the first record's B
+                 handshake to the end of that span lies in the AR to R
+                 window of a read and is the AR cycle of a read, and the
+                 test fails when 24 offsets do not reach that. Each read
+                 must return a value that STATUS may hold in some cycle
+                 of its window, taken from the AXI4 handshakes of the
+                 descriptors and records: the first job up to 4 cycles
+                 after its record's B, then the engine idle on the first
+                 job's ring up to the second descriptor's AR or BUSY on
+                 the second job's ring with opcode zero, and the second
+                 opcode only from its descriptor's last R beat. PENDING
+                 follows HEAD and TAIL of every ring, with HEAD advanced
+                 within 4 cycles after each B. The Interface
+                 Specification gives no delay from the last R beat to the
+                 opcode, so opcode zero is accepted until a read has
+                 returned the opcode, and the second opcode must be
+                 returned within the span. Both jobs must match the
+                 model. Each test sweeps a memory of 40 cycles of read and
+                 20 of write latency and one of 1 and 0 cycles.
+                 status_filter_groupby posts a FILTER and a GROUPBY on
+                 ring 0 with one TAIL write, status_groupby_filter the
+                 reverse, status_same_opcode two FILTER jobs and
+                 status_join_sort a JOIN and a SORT, and
+                 status_ring_switch runs a FILTER on ring 1 and then a
+                 GROUPBY on ring 2. The five pass on this design. Run on
+                 the design before the fetch cleared its descriptor flag
+                 when a job is taken, each failed with both memories on
+                 one read in cycles B+8 to B+10, which returned BUSY, the
+                 second job's ring and the first job's opcode (0x00000109
+                 in status_filter_groupby)
 ================ ==========================================================
 
 Every test that pulses rst_n follows the rule of the Interface
