@@ -256,6 +256,12 @@ target, with its reason.
        fault_abort_groupby_pairs and review_abort_states show a leftover
        only through the output of the next job, which the model checks
        (Design Review, section 11).
+   * - STATUS opcode delay
+     - The Interface Specification, section 3.1, gives the STATUS opcode as
+       zero until the descriptor has been read, with no bound on the cycles
+       from the descriptor's last R beat to the opcode. top status_* and
+       the checker rule a_status_opcode therefore accept zero until the
+       opcode is first shown, and no test bounds that delay.
    * - CI time
      - CI aims at ten minutes. The last clean-clone run of .ci/run on eight
        cores took 2,933 s, with lint, elab, test and mutants side by side

@@ -381,6 +381,36 @@ of omq_rd and the other                       a_wr_flush_after_acks of
 units                                         omq_cmd_chk
 ============================ ================ ===========================
 
+The command checker (omq_cmd_chk) also follows each job's descriptor, which
+is the first control read after the job is taken. The STATUS opcode must be
+zero until both descriptor beats have arrived with OKAY and then equal the
+descriptor's opcode (a_status_opcode). While the descriptor is awaited, no
+descriptor flag, run flag, fetch status, unit set or configuration window of
+the last job may be seen (a_job_flags_fresh, a_desc_read_fresh), and a job
+is taken only while the fetch is idle (a_take_fetch_idle). The record must
+carry the descriptor's OPCODE and USER_TAG, or zeros when the descriptor
+could not be read (a_cmpl_desc_fields), zero row counts for every status
+other than OK (a_cmpl_rows_zero) and, for OK, a ROWS_IN of ROWS_A plus
+ROWS_B for a JOIN (a_cmpl_rows_in). The rules were run on one copy of the
+tree that holds the three faults below, with +verilator+error+limit+50.
+
+============================ ================ ===========================
+Fault on the copy            Tests            Result
+============================ ================ ===========================
+omq_cmd_fetch clears its     top rings,       a_status_opcode,
+flags in F_LOAD, one edge    rw_errors,       a_job_flags_fresh and
+after the take               join_inner       a_desc_read_fresh fail at
+                                              10 to 13 jobs in each test
+USER_TAG goes to the record  top rings,       a_cmpl_desc_fields fails at
+shifted up by one byte       rw_errors,       10 to 13 records in each
+                             join_inner       test
+ROWS_B is left out of        top join_inner   a_cmpl_rows_in fails at 6
+ROWS_IN for a JOIN                            records
+============================ ================ ===========================
+
+No fault was planted for a_cmpl_rows_zero, and it has not been seen to
+fail.
+
 The sort checker (omq_srt_chk) is bound to omq_srt in the srt and top
 benches. Besides the merge order, the leaf pops and the run contexts, it
 requires bits 255:228 to be clear in every record that enters omq_srt, on
@@ -714,12 +744,12 @@ status_*         Two jobs of 60 rows posted after reset, then STATUS read
                  reverse, status_same_opcode two FILTER jobs and
                  status_join_sort a JOIN and a SORT, and
                  status_ring_switch runs a FILTER on ring 1 and then a
-                 GROUPBY on ring 2. The five pass on this design. Run on
-                 the design before the fetch cleared its descriptor flag
-                 when a job is taken, each failed with both memories on
-                 one read in cycles B+8 to B+10, which returned BUSY, the
-                 second job's ring and the first job's opcode (0x00000109
-                 in status_filter_groupby)
+                 GROUPBY on ring 2. The five pass on this design. On a
+                 copy of the tree whose fetch clears its descriptor flag
+                 one edge after the job is taken, each failed with both
+                 memories on one read in cycles B+8 to B+10, which
+                 returned BUSY, the second job's ring and the first job's
+                 opcode (0x00000109 in status_filter_groupby)
 ================ ==========================================================
 
 Every test that pulses rst_n follows the rule of the Interface
