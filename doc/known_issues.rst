@@ -261,7 +261,8 @@ target, with its reason.
        zero until the descriptor has been read, with no bound on the cycles
        from the descriptor's last R beat to the opcode. top status_* and
        the checker rule a_status_opcode therefore accept zero until the
-       opcode is first shown, and no test bounds that delay.
+       opcode is first shown, and the tests require it only within 40 cycles
+       of that beat.
    * - CI time
      - CI aims at ten minutes. The last clean-clone run of .ci/run on eight
        cores took 2,933 s, with lint, elab, test and mutants side by side
