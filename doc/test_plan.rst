@@ -685,6 +685,62 @@ err              block, input values, a null bitmap, string offsets,
                  job of the same operator on the same ring
 bounds_rresp\_   The same with EXOKAY, which must end the job with
 exokay           READ_SLVERR
+jobstart\_       Twelve pairs of jobs posted back to back on one ring or
+desc_error       on two, the first a clean FILTER, GROUPBY, SORT or JOIN
+                 of up to 60 rows. The second descriptor answers SLVERR or
+                 DECERR on both beats, the first or the second, and its
+                 record must carry OPCODE and USER_TAG zero, its own ring,
+                 the read status and no rows. HEAD, INT_STATUS, ERR and
+                 CTRL of both rings are checked after every pair
+jobstart\_       The same pairs with a second job of OPCODE 0, 5, 7, 0x41,
+bad_opcode       0x80, 0xC3 or 0xFF, whose BAD_OPCODE record carries its
+                 own OPCODE and USER_TAG
+jobstart\_       The same pairs with a second job of another opcode that
+bad_job          ends with BAD_JOB from the descriptor or the job block,
+                 TOO_MANY_COLS, TOO_MANY_LEAVES, KEY_WIDE, SORT_KEY_WIDE,
+                 SUM_ON_DOUBLE or CAPACITY
+jobstart\_       The second job's ring aborted once its descriptor read or
+abort_fetch      its job block read is on AR, so that the abort arrives
+                 while the read is in flight. The ABORTED record must carry
+                 the job's OPCODE and USER_TAG, and the ring's ENABLE is
+                 cleared
+jobstart\_rows   Second jobs that complete OK with fewer rows, no rows, no
+                 row selected or TOPN 3, and a FILTER after a JOIN, whose
+                 ROWS_IN adds ROWS_B. ROWS_IN and ROWS_OUT of each second
+                 job differ from the first job's
+jobstart\_       SLVERR, DECERR or EXOKAY on the second record write, on
+cmpl_error       the first with the second job on another ring, and on
+                 both. The rings start at distinct HEAD values. ERR of each
+                 ring must hold the code and index of its own failed job,
+                 HEAD stays at that index, ENABLE is cleared, and
+                 INT_STATUS holds the DONE and ERR bits of the right rings
+jobstart\_active CTRL of the first or the second ring read back to back
+                 from the first descriptor read until 30 cycles after the
+                 second record's B, the second job (FILTER, GROUPBY, SORT
+                 or BAD_OPCODE) running on another ring. The first ring's
+                 ACTIVE must be clear from four cycles after its record's
+                 B. The second ring's must be clear up to that B and set
+                 from its own descriptor read to its record's AW. Polling
+                 pauses at the first record's AW and resumes 6 to 13
+                 cycles after it, and the test fails unless the reads of
+                 the 16 cases fall on every cycle from 1 to 24 after the
+                 first record's B and from -12 to 4 around the second
+                 descriptor AR
+jobstart\_       ABORT written in each cycle from 0 to 36 after the first
+abort_ring       record's AW, to the second job's ring, to the first job's
+                 ring with the second job on another, or to the one ring
+                 of both. The first job must end OK, and so must the
+                 second when only the first ring is aborted. Otherwise the
+                 second job either never starts (its descriptor unread and
+                 HEAD at its index) or ends ABORTED with its OPCODE and
+                 USER_TAG, also when the abort is taken after the job
+                 starts but ahead of its descriptor AR. The sweep must
+                 reach the three cases
+jobstart\_       The two jobs on rings of LOG2 1 to 6, at indices up to
+ring_size        the last entry so that HEAD wraps. The second job's
+                 descriptor, record and HEAD must follow its own ring's
+                 BASE, SIZE and CMPL, and a failed second record write
+                 must put its index modulo its own ring size in ERR
 ================ ==========================================================
 
 Every test that pulses rst_n follows the rule of the Interface

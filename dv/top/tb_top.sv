@@ -651,6 +651,7 @@ module tb_top;
   `include "tb_top_err_tests.svh"
   `include "tb_top_bounds_tests.svh"
   `include "tb_top_review_tests.svh"
+  `include "tb_top_jobstart_tests.svh"
 
   // ==========================================================================
   // Test selection
@@ -736,6 +737,7 @@ module tb_top;
       else if (err_test_known(test_name)) test_err_named(test_name);
       else if (bounds_test_known(test_name)) test_bounds_named(test_name);
       else if (review_test_known(test_name)) test_review_named(test_name);
+      else if (jobstart_test_known(test_name)) test_jobstart_named(test_name);
       else test_sort_named(test_name);
     endcase
 
