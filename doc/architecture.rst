@@ -1748,13 +1748,29 @@ lck_lane_q      2     All set    Lane flags: more than 0 and more than 1
 =============== ===== ========== ==========================================
 
 Reset and every job start load the clear values, and the clear wins over
-the loads of its cycle. The room of the bitmap update queue is kept the
-same way, as a registered fit flag per count of updates and the registered
-count of granted writes and takes. The allocator matches its buffered
-entries against the grants in the grant cycle and registers the result with
-the buffer. tbl_alloc_valid therefore leaves from flops and
-cmd_phase_start, and tbl_req_ready from the request ports, within the port
-budgets of section 10.
+the loads of its cycle. The room flag of the bitmap update queue is decoded
+in the grant cycle in the same way as the lane flags. The fit of the next
+queue level is formed for every count of updates, the count of granted
+writes and takes selects one of them, and the result is registered. The
+allocator matches its buffered entries against the grants in the grant
+cycle. For each lane it registers a ready flag from the next values of the
+sweep, the queue room and the buffer state of that lane and the lanes below
+it. Each bit of tbl_alloc_valid is then one gate of its ready flag, the
+lock lane flags and cmd_phase_start, and tbl_req_ready comes from the
+request ports, within the port budgets of section 10.
+
+The table below lists these registers.
+
+=============== ===== ========== ==========================================
+Register        Width Clear      Loaded with
+=============== ===== ========== ==========================================
+bmp_room_q      1     Set        Set when the queue level plus the writes
+                                 and takes of the last grant cycle is at
+                                 most 10 of its 16 places
+alc_ready_q     2     0          Bit n set when no sweep runs, the queue
+                                 has room and buffer slots 0 to n hold
+                                 entries that no grant has touched
+=============== ===== ========== ==========================================
 
 The probe flush of omq_join and the drain count of omq_agg take their wait
 from OMQ_TBL_RD_LAT. The build engine tags its reads and does not depend on

@@ -1,5 +1,5 @@
 // ============================================================================
-// omq_tbl_chk.sv : hash table port and lock assertions
+// omq_tbl_chk.sv : hash table port, lock and queue room assertions
 // ============================================================================
 
 module omq_tbl_chk #(
@@ -11,6 +11,7 @@ module omq_tbl_chk #(
   parameter int PLACES   = 16,
   parameter int RD_LAT   = 3,
   parameter int MODE_W   = 4,
+  parameter int QUEUE    = 16,
   parameter bit SELFTEST = 1'b0
 ) (
   input logic                    clk,
@@ -34,7 +35,9 @@ module omq_tbl_chk #(
   input logic [ LANES*IDX_W-1:0] tbl_alloc_entry_o,
   input logic [       LANES-1:0] tbl_alloc_take_i,
   input logic [      PLACES-1:0] lock_valid_i,
-  input logic [PLACES*IDX_W-1:0] lock_entry_i
+  input logic [PLACES*IDX_W-1:0] lock_entry_i,
+  input logic                    bmp_room_i,
+  input logic [ $clog2(QUEUE):0] bmp_level_i
 );
 
   int fail_count;
@@ -227,6 +230,49 @@ module omq_tbl_chk #(
                    "entry %0d locked twice", lock_entry_i[first*IDX_W+:IDX_W]));
         end
       end
+    end
+  end
+
+  // ==========================================================================
+  // Bitmap update queue room
+  // ==========================================================================
+
+  // The room flag must equal the fit of the queue level plus the updates
+  // granted in the cycle before, with room left for a whole cycle of
+  // updates. Writes without the lock bit and takes are updates.
+  localparam int ROOM = QUEUE - PORTS - LANES;
+
+  logic [PORTS-1:0] chk_write;
+  logic [LANES-1:0] chk_take;
+  int               chk_updates;
+  int               chk_updates_q;
+
+  assign chk_write   = chk_grant & tbl_req_write_i & ~tbl_req_lock_i;
+  assign chk_take[0] = tbl_alloc_take_i[0] && tbl_alloc_valid_o[0];
+
+  for (genvar lane = 1; lane < LANES; lane++) begin : g_take
+    assign chk_take[lane] = chk_take[lane-1] && tbl_alloc_take_i[lane] && tbl_alloc_valid_o[lane];
+  end
+
+  assign chk_updates = $countones(chk_write) + $countones(chk_take);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) chk_updates_q <= 0;
+    else if (chk_job_start) chk_updates_q <= 0;
+    else chk_updates_q <= chk_updates;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && chk_live_q) begin
+      a_bmp_room :
+      assert (bmp_room_i == (int'(bmp_level_i) + chk_updates_q <= ROOM))
+      else
+        report("bmp_room", $sformatf(
+               "room flag %b, queue level %0d, updates granted %0d",
+               bmp_room_i,
+               bmp_level_i,
+               chk_updates_q
+               ));
     end
   end
 

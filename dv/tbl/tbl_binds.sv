@@ -34,5 +34,7 @@ bind tb_tbl omq_tbl_chk #(
   .tbl_alloc_entry_o(u_dut.tbl_alloc_entry_o),
   .tbl_alloc_take_i (u_dut.tbl_alloc_take_i),
   .lock_valid_i     (u_dut.tbl_lock_valid),
-  .lock_entry_i     (u_dut.tbl_lock_entry)
+  .lock_entry_i     (u_dut.tbl_lock_entry),
+  .bmp_room_i       (u_dut.u_bmp.bmp_room_o),
+  .bmp_level_i      (u_dut.u_bmp.bmp_q_level_q)
 );

@@ -89,6 +89,7 @@ module omq_tbl (
   reg                        tbl_group_q;
   reg     [     EPOCH_W-1:0] tbl_epoch_q;
   reg                        tbl_sweep_q;
+  wire                       tbl_sweep_next;
   reg     [       ROW_W-1:0] tbl_sweep_row_q;
 
   // Arbitration
@@ -103,6 +104,7 @@ module omq_tbl (
   wire    [       LANES-1:0] tbl_lock_lanes;
   wire    [ LANES+PORTS-1:0] tbl_lock_room;
   wire                       tbl_bmp_room;
+  wire                       tbl_bmp_room_next;
   reg     [       PORTS-1:0] tbl_grant;
   reg     [ PORTS*BANKS-1:0] tbl_need;
   reg     [       PORTS-1:0] tbl_alone;
@@ -187,6 +189,7 @@ module omq_tbl (
                                                  tbl_walk_group);
   assign tbl_walk_stop = cmd_phase_start_i && !tbl_walk_start;
   assign tbl_sweep_start = tbl_job_start && (tbl_epoch_q == EPOCH_LAST);
+  assign tbl_sweep_next = tbl_sweep_start || (tbl_sweep_q && (tbl_sweep_row_q != ROW_LAST));
 
   // The epoch skips 0 on a wrap. It resets to its last value, so the first
   // BUILD_A or AGGREGATE after reset sweeps the banks as a wrap does and an
@@ -202,14 +205,11 @@ module omq_tbl (
         tbl_epoch_q <= tbl_sweep_start ? EPOCH_FIRST : tbl_epoch_q + 1'b1;
         tbl_group_q <= cmd_phase_mode_i == OMQ_MODE_AGGREGATE;
       end
+      tbl_sweep_q <= tbl_sweep_next;
       if (tbl_sweep_start) begin
-        tbl_sweep_q     <= 1'b1;
         tbl_sweep_row_q <= {ROW_W{1'b0}};
       end else if (tbl_sweep_q) begin
         tbl_sweep_row_q <= tbl_sweep_row_q + 1'b1;
-        if (tbl_sweep_row_q == ROW_LAST) begin
-          tbl_sweep_q <= 1'b0;
-        end
       end
     end
   end
@@ -490,6 +490,7 @@ module omq_tbl (
     .grant_write_i    (tbl_grant & tbl_bank_req & tbl_req_write_i & ~tbl_keep),
     .grant_take_i     (tbl_take),
     .bmp_room_o       (tbl_bmp_room),
+    .bmp_room_next_o  (tbl_bmp_room_next),
     .bmp_idle_o       (tbl_bmp_idle),
     .bmp_q_valid_o    (tbl_q_valid),
     .bmp_q_entry_o    (tbl_q_entry),
@@ -521,10 +522,11 @@ module omq_tbl (
     .rst_n              (rst_n),
     .clear_i            (tbl_job_start),
     .enable_i           (!tbl_sweep_q),
+    .enable_next_i      (!tbl_sweep_next),
     .hold_i             (cmd_phase_start_i),
     .pair_i             (tbl_group_q),
     .alc_lane_room_i    (tbl_lock_lanes),
-    .alc_room_i         (tbl_bmp_room),
+    .alc_room_next_i    (tbl_bmp_room_next),
     .alc_take_i         (tbl_take),
     .alc_s1_touch_i     (tbl_valid_s1 & (tbl_write_s1 | tbl_lock_s1)),
     .alc_s1_pair_i      (tbl_pair_s1),

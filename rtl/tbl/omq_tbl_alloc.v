@@ -7,10 +7,11 @@ module omq_tbl_alloc (
   rst_n,
   clear_i,
   enable_i,
+  enable_next_i,
   hold_i,
   pair_i,
   alc_lane_room_i,
-  alc_room_i,
+  alc_room_next_i,
   alc_take_i,
   alc_s1_touch_i,
   alc_s1_pair_i,
@@ -60,10 +61,11 @@ module omq_tbl_alloc (
   input wire rst_n;
   input wire clear_i;
   input wire enable_i;
+  input wire enable_next_i;
   input wire hold_i;
   input wire pair_i;
   input wire [LANES-1:0] alc_lane_room_i;
-  input wire alc_room_i;
+  input wire alc_room_next_i;
   input wire [LANES-1:0] alc_take_i;
   input wire [PORTS-1:0] alc_s1_touch_i;
   input wire [PORTS-1:0] alc_s1_pair_i;
@@ -117,7 +119,6 @@ module omq_tbl_alloc (
   // Prefetch buffer
   reg     [       SLOTS-1:0] alc_buf_valid_q;
   reg     [       IDX_W-1:0] alc_buf_entry_q  [0:SLOTS-1];
-  reg     [       LANES-1:0] alc_buf_touch_q;
   reg     [       CANDS-1:0] alc_cand_valid;
   reg     [       CANDS-1:0] alc_cand_touch;
   reg     [       IDX_W-1:0] alc_cand_entry   [0:CANDS-1];
@@ -135,6 +136,11 @@ module omq_tbl_alloc (
   // Candidates and slots of the packing, touch flag above the entry
   reg     [CANDS*CAND_W-1:0] alc_cand_flat;
   wire    [SLOTS*CAND_W-1:0] alc_slot_flat;
+
+  // Offer
+  reg     [       LANES-1:0] alc_ready_q;
+  reg     [       LANES-1:0] alc_ready_d;
+  integer                    ready_lane;
 
   // Word bits an entry (or a pair) covers within its word
   function automatic [WORD_W-1:0] entry_bits;
@@ -396,13 +402,10 @@ module omq_tbl_alloc (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       alc_buf_valid_q <= {SLOTS{1'b0}};
-      alc_buf_touch_q <= {LANES{1'b0}};
     end else if (clear_i) begin
       alc_buf_valid_q <= {SLOTS{1'b0}};
-      alc_buf_touch_q <= {LANES{1'b0}};
     end else begin
       alc_buf_valid_q <= alc_buf_valid_d;
-      alc_buf_touch_q <= alc_buf_touch_d;
     end
   end
 
@@ -418,22 +421,38 @@ module omq_tbl_alloc (
 
   // An entry that a grant has just locked or written is no longer offered,
   // and lane 1 goes with lane 0. The match against the grants is made in
-  // their own cycle and registered with the buffer, so the offer leaves from
-  // flops. Nothing is offered in a phase start cycle (hold_i), because a take
-  // in a job start would miss the cleared lock table. The mode is left out
-  // to keep the offer path short.
+  // their own cycle, and the mode is left out to keep the offer path short.
+  // Enable, queue room and the buffer state of a lane and the lanes below it
+  // are decoded from their next values into one flop, so each offer is a
+  // single gate of that flop, the lock lanes and the phase start. Nothing is
+  // offered in a phase start cycle (hold_i), because a take in a job start
+  // would miss the cleared lock table.
+  always @(*) begin
+    for (ready_lane = 0; ready_lane < LANES; ready_lane = ready_lane + 1) begin
+      if (ready_lane == 0) begin
+        alc_ready_d[ready_lane] = enable_next_i && alc_room_next_i;
+      end else begin
+        alc_ready_d[ready_lane] = alc_ready_d[ready_lane-1];
+      end
+      alc_ready_d[ready_lane] = alc_ready_d[ready_lane] && alc_buf_valid_d[ready_lane] &&
+                                !alc_buf_touch_d[ready_lane];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alc_ready_q <= {LANES{1'b0}};
+    end else if (clear_i) begin
+      alc_ready_q <= {LANES{1'b0}};
+    end else begin
+      alc_ready_q <= alc_ready_d;
+    end
+  end
+
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      wire clear;
-
-      assign clear = alc_buf_valid_q[lane] && !alc_buf_touch_q[lane];
-      if (lane == 0) begin : g_first
-        assign alc_valid_o[lane] = enable_i && !hold_i && alc_room_i && clear &&
-                                   alc_lane_room_i[lane];
-      end else begin : g_next
-        assign alc_valid_o[lane] = alc_valid_o[lane-1] && clear && alc_lane_room_i[lane];
-      end
+      assign alc_valid_o[lane] = !hold_i && alc_ready_q[lane] && (&alc_lane_room_i[lane:0]);
       assign alc_entry_o[lane*IDX_W+:IDX_W] = alc_buf_entry_q[lane];
     end
   endgenerate

@@ -16,6 +16,7 @@ module omq_tbl_bmp (
   grant_write_i,
   grant_take_i,
   bmp_room_o,
+  bmp_room_next_o,
   bmp_idle_o,
   bmp_q_valid_o,
   bmp_q_entry_o,
@@ -72,6 +73,7 @@ module omq_tbl_bmp (
   input wire [PORTS-1:0] grant_write_i;
   input wire [LANES-1:0] grant_take_i;
   output wire bmp_room_o;
+  output wire bmp_room_next_o;
   output wire bmp_idle_o;
   output wire [DEPTH-1:0] bmp_q_valid_o;
   output wire [DEPTH*IDX_W-1:0] bmp_q_entry_o;
@@ -140,10 +142,10 @@ module omq_tbl_bmp (
   wire    [WADDR_W-1:0] bmp_rd_addr;
 
   // Room
-  reg     [  UPDATES:0] bmp_fit_q;
   reg     [  UPDATES:0] bmp_fit_d;
-  reg     [COUNT_W-1:0] bmp_next_q;
   reg     [COUNT_W-1:0] bmp_next_d;
+  wire                  bmp_room_d;
+  reg                   bmp_room_q;
   integer               fit_count;
   integer               next_upd;
 
@@ -228,8 +230,9 @@ module omq_tbl_bmp (
   // ==========================================================================
 
   // Room is level plus the updates of the last grants, at most ROOM_LIMIT.
-  // The level part is registered for every possible count, and the grants
-  // register only their count, so the room flag comes from flops.
+  // The fit of the next level is decoded for every possible count, and the
+  // count of this cycle's grants selects one of them into the room flop. The
+  // allocator registers the same selected value into its ready flags.
   always @(*) begin
     for (fit_count = 0; fit_count <= UPDATES; fit_count = fit_count + 1) begin
       bmp_fit_d[fit_count] = ({1'b0, bmp_q_level_d} + fit_count[SUM_W-1:0]) <= ROOM_LIMIT;
@@ -244,20 +247,20 @@ module omq_tbl_bmp (
     end
   end
 
+  assign bmp_room_d = bmp_fit_d[bmp_next_d];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bmp_fit_q  <= {(UPDATES + 1) {1'b1}};
-      bmp_next_q <= {COUNT_W{1'b0}};
+      bmp_room_q <= 1'b1;
     end else if (clear_i) begin
-      bmp_fit_q  <= {(UPDATES + 1) {1'b1}};
-      bmp_next_q <= {COUNT_W{1'b0}};
+      bmp_room_q <= 1'b1;
     end else begin
-      bmp_fit_q  <= bmp_fit_d;
-      bmp_next_q <= bmp_next_d;
+      bmp_room_q <= bmp_room_d;
     end
   end
 
-  assign bmp_room_o = bmp_fit_q[bmp_next_q];
+  assign bmp_room_o      = bmp_room_q;
+  assign bmp_room_next_o = bmp_room_d;
 
   always @(posedge clk) begin
     for (store_upd = 0; store_upd < UPDATES; store_upd = store_upd + 1) begin

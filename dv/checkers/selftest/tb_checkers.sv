@@ -459,6 +459,8 @@ module tb_checkers;
   logic [                   1:0] tt_alloc_take = '0;
   logic [         TT_PLACES-1:0] tt_lock_valid = '0;
   logic [TT_PLACES*TT_IDX_W-1:0] tt_lock_entry = '0;
+  logic                          tt_bmp_room = 1'b1;
+  logic [                   4:0] tt_bmp_level = '0;
 
   // With tt_rsp_model clear, the bench drives the response itself
   bit                            tt_rsp_model = 1'b1;
@@ -516,7 +518,9 @@ module tb_checkers;
     .tbl_alloc_entry_o(tt_alloc_entry),
     .tbl_alloc_take_i (tt_alloc_take),
     .lock_valid_i     (tt_lock_valid),
-    .lock_entry_i     (tt_lock_entry)
+    .lock_entry_i     (tt_lock_entry),
+    .bmp_room_i       (tt_bmp_room),
+    .bmp_level_i      (tt_bmp_level)
   );
 
   // ==========================================================================
@@ -2027,6 +2031,20 @@ module tb_checkers;
     tbl_offer(2'b11, 8, 16, 2'b11);
     tbl_offer(2'b01, 24, 0, 2'b01);
     tbl_access(0, 1'b1, 1'b1, 1'b0, 1'b1, 8, 0, 0);
+    // With nine updates queued, room holds after one granted write and is
+    // lost for one cycle after two
+    tt_bmp_level = 5'd9;
+    tbl_access(1, 1'b1, 1'b0, 1'b0, 1'b0, 32, 1, 0);
+    tbl_request(1, 1'b1, 1'b0, 1'b0, 1'b0, 33, 2);
+    tbl_request(2, 1'b1, 1'b0, 1'b0, 1'b0, 34, 3);
+    tt_req_ready = 4'b0110;
+    step();
+    {tt_req_valid, tt_req_ready} = '0;
+    tt_bmp_room                  = 1'b0;
+    step();
+    tt_bmp_room = 1'b1;
+    step();
+    tt_bmp_level = '0;
     step(TT_RD_LAT + 2);
     expect_quiet("hash table", u_tbl_chk.fail_count);
 
@@ -2173,6 +2191,27 @@ module tb_checkers;
     tbl_offer(2'b01, 16, 0, 2'b00);
     step(2);
     expect_caught("offer_slot", u_tbl_chk.caught);
+
+    // Room kept after a cycle of grants that fills the update queue, and
+    // room lost with the queue empty
+    tbl_clear();
+    tbl_job(TT_BUILD_A);
+    tt_bmp_level = 5'd8;
+    step();
+    tbl_request(0, 1'b1, 1'b0, 1'b0, 1'b0, 35, 0);
+    tbl_request(3, 1'b1, 1'b0, 1'b0, 1'b0, 36, 0);
+    tt_req_ready = 4'b1001;
+    tbl_offer(2'b01, 37, 0, 2'b01);
+    {tt_req_valid, tt_req_ready} = '0;
+    step(2);
+    tt_bmp_level = '0;
+    expect_caught("bmp_room", u_tbl_chk.caught);
+    tbl_clear();
+    tt_bmp_room = 1'b0;
+    step();
+    tt_bmp_room = 1'b1;
+    step();
+    expect_caught("bmp_room", u_tbl_chk.caught);
 
     // A locking read of an entry already locked
     tbl_clear();
