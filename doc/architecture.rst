@@ -2899,6 +2899,22 @@ Merge leaves       256 x 256, 1R1W         8 x fakeregfile_128x64
 Region table       128 x 73, 1R1W          2 x fakeregfile_128x64
 ================== ======================= ============================
 
+The hold time of both macro models is 50 ps, which is above the clock to
+output of a flop at the fast corner. Every enable, address and write data
+input of a macro therefore passes through its own omq_dly instance in the
+wrapper, placed next to the macro. Simulation, make lint and make elab read
+a model that is a wire, and make synth reads a synthesis-only omq_dly (in
+syn) with one HB3xp67_ASAP7_75t_R hold buffer a bit. Driving the 5 fF of a
+macro pin, the cell adds about 48 ps at the fast corner and 105 to 115 ps at
+the slow corner. Bits that the wrapper pads with zeros and the write mask of
+the register file, which is tied high, have no buffer.
+
+The HB cells are on the platform's dont-use list, so synthesis neither adds
+nor maps to them, and only the instances of omq_dly exist. The floorplan
+step of the flow removes buffers and repairs setup by unbuffering, so
+syn/config.mk names a hook (PRE_FLOORPLAN_TCL) that sets dont_touch on every
+HB cell before that step.
+
 10. Budgets
 ===========
 

@@ -27,11 +27,14 @@ SYNTH_RTL ?= $(SYNTH_ROOT)/rtl
 
 # The latch model of omq_cg is replaced by the ICG cell, because the flow's
 # clock-gate map ties SE low and the model would become a latch and an AND
-# that clock-tree synthesis does not treat as a clock gate
+# that clock-tree synthesis does not treat as a clock gate. The pass-through
+# model of omq_dly is replaced by hold buffer cells, which are on the
+# platform's dont-use list and so are only placed by hand.
 export VERILOG_FILES        = $(addprefix $(SYNTH_RTL)/, \
-                                $(filter-out common/omq_cg.v, \
+                                $(filter-out common/omq_cg.v common/omq_dly.v, \
                                   $(shell sed -n 's/^rtl\/\(.*\.v\)$$/\1/p' $(SYNTH_RTL)/omq_top.f))) \
-                              $(SYNTH_ROOT)/syn/omq_cg.v
+                              $(SYNTH_ROOT)/syn/omq_cg.v \
+                              $(SYNTH_ROOT)/syn/omq_dly.v
 export VERILOG_INCLUDE_DIRS = $(SYNTH_RTL)/include
 export SYNTH_HDL_FRONTEND   = slang
 export SDC_FILE             = $(SYNTH_ROOT)/syn/constraints.sdc
@@ -85,3 +88,11 @@ export SYNTH_OPT_HIER = 1
 # in omq_hsh, so that it and u_buf.buf_data_q (16 x 327) stay flops, because
 # both are too shallow and wide to fill a macro.
 export SYNTH_MEMORY_MAX_BITS = 6489
+
+# ----------------------------------------------------------------------------
+# Layout
+# ----------------------------------------------------------------------------
+
+# The hold buffers of omq_dly get dont_touch before the floorplan step, whose
+# buffer removal and setup repair would otherwise take them out
+export PRE_FLOORPLAN_TCL = $(SYNTH_ROOT)/syn/floorplan_pre.tcl

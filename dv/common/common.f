@@ -2,6 +2,7 @@
 rtl/macros/fakeram7_256x256.v
 rtl/macros/fakeregfile_128x64.v
 rtl/common/omq_cg.v
+rtl/common/omq_dly.v
 rtl/common/omq_fifo.v
 rtl/common/omq_prio_enc.v
 rtl/common/omq_qch.v

@@ -11,6 +11,7 @@
 
 // RTL
 rtl/macros/fakeregfile_128x64.v
+rtl/common/omq_dly.v
 rtl/common/omq_fifo.v
 rtl/common/omq_fifo_rf.v
 rtl/common/omq_ram_1r1w.v

@@ -6,6 +6,7 @@
 
 // RTL
 rtl/macros/fakeregfile_128x64.v
+rtl/common/omq_dly.v
 rtl/common/omq_ram_1r1w.v
 rtl/common/omq_skid.v
 rtl/part/omq_part_hist.v

@@ -9,6 +9,7 @@
 // Macro models and the RTL of the unit
 rtl/macros/fakeram7_256x256.v
 rtl/macros/fakeregfile_128x64.v
+rtl/common/omq_dly.v
 rtl/common/omq_fifo.v
 rtl/common/omq_plan.v
 rtl/common/omq_prio_enc.v

@@ -8,6 +8,7 @@
 
 rtl/macros/fakeram7_256x256.v
 rtl/macros/fakeregfile_128x64.v
+rtl/common/omq_dly.v
 rtl/common/omq_plan.v
 rtl/common/omq_prio_enc.v
 rtl/common/omq_ram_1p.v

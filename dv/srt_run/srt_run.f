@@ -7,6 +7,7 @@
 +incdir+dv/srt_run
 
 rtl/macros/fakeram7_256x256.v
+rtl/common/omq_dly.v
 rtl/common/omq_prio_enc.v
 rtl/common/omq_ram_1p.v
 rtl/common/omq_rr_arb.v

@@ -7,6 +7,7 @@
 // Macro models and the RTL
 rtl/macros/fakeram7_256x256.v
 rtl/macros/fakeregfile_128x64.v
+rtl/common/omq_dly.v
 rtl/common/omq_prio_enc.v
 rtl/common/omq_ram_1p.v
 rtl/common/omq_ram_1r1w.v

@@ -8,6 +8,7 @@
 
 // Macro models and the RTL
 rtl/macros/fakeregfile_128x64.v
+rtl/common/omq_dly.v
 rtl/common/omq_fifo.v
 rtl/common/omq_plan.v
 rtl/common/omq_prio_enc.v

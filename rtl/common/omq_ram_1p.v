@@ -25,6 +25,7 @@ module omq_ram_1p #(
   localparam integer ROWS = (DEPTH + TILE_D - 1) / TILE_D;
   localparam integer ROW_W = (ADDR_W > TILE_A) ? ADDR_W - TILE_A : 1;
   localparam integer PAD_W = COLS * TILE_W;
+  localparam integer USED_A = (ADDR_W < TILE_A) ? ADDR_W : TILE_A;
 
   wire ram_read;
 
@@ -50,9 +51,8 @@ module omq_ram_1p #(
 
     end else begin : g_macros
 
-      wire    [    TILE_A-1:0] ram_tile_addr;
+      wire    [    USED_A-1:0] ram_tile_addr;
       wire    [     ROW_W-1:0] ram_row;
-      wire    [     PAD_W-1:0] ram_wdata;
       wire    [ROWS*PAD_W-1:0] ram_row_rdata;
       reg     [     ROW_W-1:0] ram_read_row_q;
       /* verilator lint_off UNUSEDSIGNAL */
@@ -62,22 +62,12 @@ module omq_ram_1p #(
       integer                  row;
 
       // Address split
-      if (ADDR_W > TILE_A) begin : g_addr_rows
-        assign ram_tile_addr = addr_i[TILE_A-1:0];
-        assign ram_row       = addr_i[ADDR_W-1:TILE_A];
-      end else if (ADDR_W == TILE_A) begin : g_addr_full
-        assign ram_tile_addr = addr_i;
-        assign ram_row       = 1'b0;
-      end else begin : g_addr_short
-        assign ram_tile_addr = {{(TILE_A - ADDR_W) {1'b0}}, addr_i};
-        assign ram_row       = 1'b0;
-      end
+      assign ram_tile_addr = addr_i[USED_A-1:0];
 
-      // Width padding
-      if (PAD_W > WIDTH) begin : g_wdata_pad
-        assign ram_wdata = {{(PAD_W - WIDTH) {1'b0}}, wdata_i};
-      end else begin : g_wdata_full
-        assign ram_wdata = wdata_i;
+      if (ADDR_W > TILE_A) begin : g_addr_rows
+        assign ram_row = addr_i[ADDR_W-1:TILE_A];
+      end else begin : g_addr_one_row
+        assign ram_row = 1'b0;
       end
 
       // Macro tiles
@@ -91,12 +81,67 @@ module omq_ram_1p #(
         assign tile_ce = en_i && (ram_row == ROW_ID);
 
         for (tile_col = 0; tile_col < COLS; tile_col = tile_col + 1) begin : g_col
+          localparam integer USED_W = (WIDTH - tile_col * TILE_W < TILE_W) ?
+              WIDTH - tile_col * TILE_W : TILE_W;
+
+          wire              tile_ce_dly;
+          wire              tile_we_dly;
+          wire [USED_A-1:0] tile_addr_dly;
+          wire [USED_W-1:0] tile_wdata_dly;
+          wire [TILE_A-1:0] tile_addr;
+          wire [TILE_W-1:0] tile_wdata;
+
+          // Every synchronous macro input has its own delay cell in
+          // synthesis, because the macro's hold time is above the clock to
+          // output of a flop at the fast corner.
+          omq_dly #(
+            .WIDTH(1)
+          ) u_ce_dly (
+            .data_i(tile_ce),
+            .data_o(tile_ce_dly)
+          );
+
+          omq_dly #(
+            .WIDTH(1)
+          ) u_we_dly (
+            .data_i(we_i),
+            .data_o(tile_we_dly)
+          );
+
+          omq_dly #(
+            .WIDTH(USED_A)
+          ) u_addr_dly (
+            .data_i(ram_tile_addr),
+            .data_o(tile_addr_dly)
+          );
+
+          omq_dly #(
+            .WIDTH(USED_W)
+          ) u_wdata_dly (
+            .data_i(wdata_i[tile_col*TILE_W+:USED_W]),
+            .data_o(tile_wdata_dly)
+          );
+
+          // Zero padding follows the delay, so that no delay cell drives a
+          // constant
+          if (USED_A < TILE_A) begin : g_addr_pad
+            assign tile_addr = {{(TILE_A - USED_A) {1'b0}}, tile_addr_dly};
+          end else begin : g_addr_full
+            assign tile_addr = tile_addr_dly;
+          end
+
+          if (USED_W < TILE_W) begin : g_wdata_pad
+            assign tile_wdata = {{(TILE_W - USED_W) {1'b0}}, tile_wdata_dly};
+          end else begin : g_wdata_full
+            assign tile_wdata = tile_wdata_dly;
+          end
+
           fakeram7_256x256 u_tile (
             .clk    (clk),
-            .ce_in  (tile_ce),
-            .we_in  (we_i),
-            .addr_in(ram_tile_addr),
-            .wd_in  (ram_wdata[tile_col*TILE_W+:TILE_W]),
+            .ce_in  (tile_ce_dly),
+            .we_in  (tile_we_dly),
+            .addr_in(tile_addr),
+            .wd_in  (tile_wdata),
             .rd_out (ram_row_rdata[tile_row*PAD_W+tile_col*TILE_W+:TILE_W])
           );
         end

@@ -1,0 +1,14 @@
+// ============================================================================
+// omq_dly.v : hold delay model
+// ============================================================================
+
+module omq_dly #(
+  parameter WIDTH = 1
+) (
+  input  wire [WIDTH-1:0] data_i,
+  output wire [WIDTH-1:0] data_o
+);
+
+  assign data_o = data_i;
+
+endmodule
