@@ -2907,13 +2907,16 @@ a model that is a wire, and make synth reads a synthesis-only omq_dly (in
 syn) with one HB3xp67_ASAP7_75t_R hold buffer a bit. Driving the 5 fF of a
 macro pin, the cell adds about 48 ps at the fast corner and 105 to 115 ps at
 the slow corner. Bits that the wrapper pads with zeros and the write mask of
-the register file, which is tied high, have no buffer.
+the register file, which is tied high, have no buffer. An enable or address
+that fans out to several macros now drives HB inputs of about 0.6 fF in
+place of macro pins of 5 fF, so part of the added delay is won back at the
+slow corner.
 
-The HB cells are on the platform's dont-use list, so synthesis neither adds
-nor maps to them, and only the instances of omq_dly exist. The floorplan
-step of the flow removes buffers and repairs setup by unbuffering, so
-syn/config.mk names a hook (PRE_FLOORPLAN_TCL) that sets dont_touch on every
-HB cell before that step.
+The HB cells are on the platform's dont-use list, so synthesis never maps
+logic to them and the only HB cells are those of omq_dly. The floorplan step
+of the flow either removes every buffer or repairs setup by unbuffering and
+resizing, so syn/config.mk names a hook (PRE_FLOORPLAN_TCL) that sets
+dont_touch on every HB cell before that step.
 
 10. Budgets
 ===========
