@@ -8,6 +8,9 @@ module omq_join_bld_chk (
   input logic          bld_mode_b_q,
   input logic [  15:0] ctx_assign_row,
   input logic [  15:0] ctx_assign_park,
+  input logic [  15:0] ctx_alloc_req,
+  input logic [  15:0] ctx_alloc_grant,
+  input logic [   1:0] bld_alloc_take_o,
   input logic [   1:0] rq_valid_q,
   input logic [   1:0] rq_lock_q,
   input logic [   1:0] ent_wr_en,
@@ -132,6 +135,25 @@ module omq_join_bld_chk (
         bld_req_tag_o[port*6+:6] == '0 && bld_req_wdata_o[port*SLOT_W+:SLOT_W] == '0))
     else $error("omq_join_bld_chk: request fields on port %0d without a request", port);
   end
+
+  // ==========================================================================
+  // Allocator
+  // ==========================================================================
+
+  // The port take is gated apart from the grants of the contexts, so the two
+  // must agree on the entries taken
+  int alloc_grants;
+  int alloc_takes;
+
+  assign alloc_grants = $countones(ctx_alloc_grant);
+  assign alloc_takes  = int'(bld_alloc_take_o[0]) + int'(bld_alloc_take_o[1]);
+
+  a_alloc_take :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
+    bld_alloc_take_o != 2'b10 && (ctx_alloc_grant & ~ctx_alloc_req) == '0 &&
+      alloc_grants == alloc_takes)
+  else
+    $error("omq_join_bld_chk: allocator take %b with grants %h", bld_alloc_take_o, ctx_alloc_grant);
 
   // ==========================================================================
   // Read ports

@@ -196,6 +196,7 @@ module omq_join_bld (
   wire    [          CTX_W-1:0] alloc_high;
   wire                          alloc_any;
   wire                          alloc_two;
+  wire                          alloc_open;
   wire    [          LANES-1:0] alloc_take;
 
   // Responses
@@ -450,9 +451,13 @@ module omq_join_bld (
     .idx_o(alloc_high)
   );
 
+  // The take must leave early for omq_tbl, so it is gated straight from the
+  // offer and drives only the port. The contexts decode their grants from
+  // the offer on their own.
   assign alloc_two        = |(ctx_alloc_req & (ctx_alloc_req - CTX_ONE));
-  assign alloc_take[0]    = alloc_any && tbl_alloc_valid_i[0] && !bld_stop;
-  assign alloc_take[1]    = alloc_take[0] && alloc_two && tbl_alloc_valid_i[1];
+  assign alloc_open       = alloc_any && !bld_stop;
+  assign alloc_take[0]    = alloc_open && tbl_alloc_valid_i[0];
+  assign alloc_take[1]    = alloc_open && alloc_two && tbl_alloc_valid_i[0] && tbl_alloc_valid_i[1];
   assign bld_alloc_take_o = alloc_take;
 
   // ==========================================================================
@@ -467,6 +472,8 @@ module omq_join_bld (
       wire              lane1;
       wire              rsp_port1;
       wire              alloc_lane1;
+      wire              alloc_low_open;
+      wire              alloc_high_open;
       wire [ KEY_W-1:0] row_key;
       wire [ ROW_W-1:0] row_id;
       wire [HASH_W-1:0] row_hash;
@@ -490,11 +497,16 @@ module omq_join_bld (
       assign ctx_wr_grant[ctx] = (wq_grant[0] && wq_ctx_q[0+:CTX_W] == ID) ||
                                  (wq_grant[1] && wq_ctx_q[CTX_W+:CTX_W] == ID);
 
-      // Allocator lanes
-      assign alloc_lane1 = alloc_take[1] && alloc_high == ID;
-      assign alloc_entry          = alloc_lane1 ? tbl_alloc_entry_i[IDX_W+:IDX_W] :
-                                                  tbl_alloc_entry_i[0+:IDX_W];
-      assign ctx_alloc_grant[ctx] = (alloc_take[0] && alloc_low == ID) || alloc_lane1;
+      // Allocator lanes. The highest context selects the lane 1 entry
+      // whenever two ask, offered or not, because a context uses the entry
+      // only with its grant.
+      assign alloc_lane1 = alloc_two && alloc_high == ID;
+      assign alloc_entry = alloc_lane1 ? tbl_alloc_entry_i[IDX_W+:IDX_W] :
+                                         tbl_alloc_entry_i[0+:IDX_W];
+      assign alloc_low_open = alloc_open && alloc_low == ID;
+      assign alloc_high_open = alloc_open && alloc_lane1;
+      assign ctx_alloc_grant[ctx] = tbl_alloc_valid_i[0] &&
+                                    (alloc_low_open || (alloc_high_open && tbl_alloc_valid_i[1]));
 
       // One read in flight per context, so at most one response port matches
       assign rsp_port1 = rsp_valid[1] && rsp_ctx[CTX_W+:CTX_W] == ID;
