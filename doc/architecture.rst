@@ -2964,3 +2964,9 @@ The phase start reaches tbl_alloc_valid because nothing is offered in a
 phase start cycle. The phase signals leave omq_cmd straight from flops,
 and the done, ack and error outputs of the units depend on no unit input
 within the cycle.
+
+omq_join works out the next state of its probe read requests for each of
+the 16 patterns of tbl_req_ready before the ready arrives, and the ready
+only selects among them. Its allocator take is gated from tbl_alloc_valid
+and the build contexts' allocator requests, which are known early, and the
+contexts decode their own grants apart from the port.

@@ -437,11 +437,15 @@ with the request word under the registered mask. A merged entry must have
 been written since its context took its row, a file must not be written and
 read at one context in one cycle, and in BUILD_B port 0 must carry only
 locking reads and port 1 only unlocked ones. Every request field of a port without a request must be zero, because
-omq_top ORs the requests of its clients. The join bench prints the length of
+omq_top ORs the requests of its clients. The allocator take is gated apart
+from the grants of the contexts, so the two must agree: lane 1 is taken only
+with lane 0, only contexts waiting for an entry are granted, and there are as
+many grants as entries taken. The join bench prints the length of
 every BUILD_A and BUILD_B phase.
 
-The write data and idle rules were seen to fail on copies of the tree with
-the faults below, and the unchanged design passes the same tests.
+The write data, idle and allocator take rules were seen to fail on copies of
+the tree with the faults below, and the unchanged design passes the same
+tests.
 
 ============================ ================ ===========================
 Fault on the copy            Tests            Result
@@ -454,6 +458,10 @@ The entry file copies are    The same         a_wdata fails on port 2 or
 read only while a context                     3 in each test
 has a write, not while a
 request waits for its grant
+The grant of the second      join rand_inner, a_alloc_take fails in each
+context that asks the        fill_table       test
+allocator leaves out the
+lane 1 offer
 ============================ ================ ===========================
 
 Outside CI, make join-sweep runs rand_inner, rand_left, rand_semi and
