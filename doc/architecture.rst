@@ -2968,5 +2968,6 @@ within the cycle.
 omq_join works out the next state of its probe read requests for each of
 the 16 patterns of tbl_req_ready before the ready arrives, and the ready
 only selects among them. Its allocator take is gated from tbl_alloc_valid
-and the build contexts' allocator requests, which are known early, and the
-contexts decode their own grants apart from the port.
+and a second flop per build context that copies its ALLOC state, and it
+drives nothing but the port. The contexts decode their grants from their
+state registers.

@@ -437,8 +437,9 @@ with the request word under the registered mask. A merged entry must have
 been written since its context took its row, a file must not be written and
 read at one context in one cycle, and in BUILD_B port 0 must carry only
 locking reads and port 1 only unlocked ones. Every request field of a port without a request must be zero, because
-omq_top ORs the requests of its clients. The allocator take is gated apart
-from the grants of the contexts, so the two must agree: lane 1 is taken only
+omq_top ORs the requests of its clients. The allocator take is gated from
+copies of the contexts' ALLOC state, apart from their grants, so the two
+must agree: lane 1 is taken only
 with lane 0, only contexts waiting for an entry are granted, and there are as
 many grants as entries taken. The join bench prints the length of
 every BUILD_A and BUILD_B phase.

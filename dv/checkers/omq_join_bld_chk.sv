@@ -140,8 +140,8 @@ module omq_join_bld_chk (
   // Allocator
   // ==========================================================================
 
-  // The port take is gated apart from the grants of the contexts, so the two
-  // must agree on the entries taken
+  // The port take is gated from each context's copy of its ALLOC state, apart
+  // from the grants, so the two must agree on the entries taken
   int alloc_grants;
   int alloc_takes;
 

@@ -125,6 +125,7 @@ module omq_join_bld (
   wire    [           CTXS-1:0] ctx_rd_lock;
   wire    [     CTXS*IDX_W-1:0] ctx_rd_entry;
   wire    [           CTXS-1:0] ctx_alloc_req;
+  wire    [           CTXS-1:0] ctx_alloc_early;
   wire    [           CTXS-1:0] ctx_wr_req;
   wire    [     CTXS*IDX_W-1:0] ctx_wr_entry;
   wire    [     CTXS*ENT_W-1:0] ctx_wr_data;
@@ -197,6 +198,8 @@ module omq_join_bld (
   wire                          alloc_any;
   wire                          alloc_two;
   wire                          alloc_open;
+  wire                          alloc_early_any;
+  wire                          alloc_early_two;
   wire    [          LANES-1:0] alloc_take;
 
   // Responses
@@ -451,13 +454,16 @@ module omq_join_bld (
     .idx_o(alloc_high)
   );
 
-  // The take must leave early for omq_tbl, so it is gated straight from the
-  // offer and drives only the port. The contexts decode their grants from
-  // the offer on their own.
-  assign alloc_two        = |(ctx_alloc_req & (ctx_alloc_req - CTX_ONE));
-  assign alloc_open       = alloc_any && !bld_stop;
-  assign alloc_take[0]    = alloc_open && tbl_alloc_valid_i[0];
-  assign alloc_take[1]    = alloc_open && alloc_two && tbl_alloc_valid_i[0] && tbl_alloc_valid_i[1];
+  // The take must leave early for omq_tbl. It is gated straight from the
+  // offer and from each context's own copy of its ALLOC state, and drives
+  // only the port, while the contexts decode their grants from the state.
+  assign alloc_two = |(ctx_alloc_req & (ctx_alloc_req - CTX_ONE));
+  assign alloc_open = alloc_any && !bld_stop;
+  assign alloc_early_any = |ctx_alloc_early;
+  assign alloc_early_two = |(ctx_alloc_early & (ctx_alloc_early - CTX_ONE));
+  assign alloc_take[0] = alloc_early_any && !bld_stop && tbl_alloc_valid_i[0];
+  assign alloc_take[1]    = alloc_early_two && !bld_stop && tbl_alloc_valid_i[0] &&
+                            tbl_alloc_valid_i[1];
   assign bld_alloc_take_o = alloc_take;
 
   // ==========================================================================
@@ -543,6 +549,7 @@ module omq_join_bld (
         .rsp_eq_i     (rsp_eq[rsp_port1]),
         .keep_o       (ctx_keep[ctx]),
         .alloc_req_o  (ctx_alloc_req[ctx]),
+        .alloc_early_o(ctx_alloc_early[ctx]),
         .alloc_grant_i(ctx_alloc_grant[ctx]),
         .alloc_entry_i(alloc_entry),
         .wr_req_o     (ctx_wr_req[ctx]),

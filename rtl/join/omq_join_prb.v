@@ -279,6 +279,7 @@ module omq_join_prb (
   wire [CTX_W-1:0] fu_second;
   wire             fu_second_valid;
   wire [LANES-1:0] fu_take;
+  wire [LANES-1:0] fu_free;
 
   // A chain read after a match waits until that match has left the context
   omq_join_prb_pick u_read_pick (
@@ -302,7 +303,6 @@ module omq_join_prb (
     .fu_valid_i     ({fu_first_valid && fu_second_valid, fu_first_valid}),
     .fu_ctx_i       ({fu_second, fu_first}),
     .fu_entry_i     ({ctx_read_entry_q[fu_second], ctx_read_entry_q[fu_first]}),
-    .fu_take_o      (fu_take),
     .tbl_req_ready_i(tbl_req_ready_i),
     .req_valid_o    (prb_req_valid_o),
     .req_entry_o    (prb_req_entry_o),
@@ -310,6 +310,13 @@ module omq_join_prb (
     .grant_o        (prb_grant),
     .busy_o         (prb_req_busy)
   );
+
+  // Follow-ups load on ports 0 and 1 in order wherever the slot is free. The
+  // take is decoded here from the ready rather than in u_req, so that it does
+  // not wait on the buffering of the ready inside u_req.
+  assign fu_free    = ~prb_req_valid_o[LANES-1:0] | tbl_req_ready_i[LANES-1:0];
+  assign fu_take[0] = fu_first_valid && (|fu_free);
+  assign fu_take[1] = fu_first_valid && fu_second_valid && (&fu_free);
 
   // --------------------------------------------------------------------------
   // Table responses

@@ -12,7 +12,6 @@ module omq_join_prb_req (
   fu_valid_i,
   fu_ctx_i,
   fu_entry_i,
-  fu_take_o,
   tbl_req_ready_i,
   req_valid_o,
   req_entry_o,
@@ -44,7 +43,6 @@ module omq_join_prb_req (
   input wire [LANES-1:0] fu_valid_i;
   input wire [LANES*CTX_W-1:0] fu_ctx_i;
   input wire [LANES*IDX_W-1:0] fu_entry_i;
-  output wire [LANES-1:0] fu_take_o;
   input wire [PORTS-1:0] tbl_req_ready_i;
   output wire [PORTS-1:0] req_valid_o;
   output wire [PORTS*IDX_W-1:0] req_entry_o;
@@ -95,8 +93,7 @@ module omq_join_prb_req (
   //
   // tbl_req_ready arrives late in the cycle, so the fill is planned for each
   // of the 16 patterns of port readiness from the other inputs, and the ready
-  // only selects the planned next state of the slots, the queue pointers and
-  // the follow-up take.
+  // only selects the planned next state of the slots and the queue pointers.
   reg     [       PORTS-1:0] slot_valid_q;
   reg     [       IDX_W-1:0] slot_entry_q   [0:PORTS-1];
   reg     [       CTX_W-1:0] slot_ctx_q     [0:PORTS-1];
@@ -111,7 +108,6 @@ module omq_join_prb_req (
   wire    [PORTS*ITEM_W-1:0] plan_slot      [0:PLANS-1];
   wire    [       CNT_W-1:0] plan_count     [0:PLANS-1];
   wire    [       CTX_W-1:0] plan_rd_ptr    [0:PLANS-1];
-  wire    [       LANES-1:0] plan_fu_take   [0:PLANS-1];
   integer                    slot;
 
   genvar j;
@@ -185,18 +181,16 @@ module omq_join_prb_req (
         end
       end
 
-      assign plan_load[k]    = load;
-      assign plan_slot[k]    = item;
-      assign plan_count[k]   = clear_i ? {CNT_W{1'b0}} : home_count_less[rank];
-      assign plan_rd_ptr[k]  = clear_i ? {CTX_W{1'b0}} : home_rd_more[rank];
-      assign plan_fu_take[k] = {used == 2'd2, used != 2'd0};
+      assign plan_load[k]   = load;
+      assign plan_slot[k]   = item;
+      assign plan_count[k]  = clear_i ? {CNT_W{1'b0}} : home_count_less[rank];
+      assign plan_rd_ptr[k] = clear_i ? {CTX_W{1'b0}} : home_rd_more[rank];
     end
   endgenerate
 
   // Late ready
   assign slot_load = plan_load[tbl_req_ready_i];
   assign slot_next = plan_slot[tbl_req_ready_i];
-  assign fu_take_o = plan_fu_take[tbl_req_ready_i];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
