@@ -125,6 +125,7 @@ module omq_join_bld (
   wire    [           CTXS-1:0] ctx_rd_lock;
   wire    [     CTXS*IDX_W-1:0] ctx_rd_entry;
   wire    [           CTXS-1:0] ctx_alloc_req;
+  wire    [           CTXS-1:0] ctx_alloc_early;
   wire    [           CTXS-1:0] ctx_wr_req;
   wire    [     CTXS*IDX_W-1:0] ctx_wr_entry;
   wire    [     CTXS*ENT_W-1:0] ctx_wr_data;
@@ -196,6 +197,9 @@ module omq_join_bld (
   wire    [          CTX_W-1:0] alloc_high;
   wire                          alloc_any;
   wire                          alloc_two;
+  wire                          alloc_open;
+  wire                          alloc_early_any;
+  wire                          alloc_early_two;
   wire    [          LANES-1:0] alloc_take;
 
   // Responses
@@ -450,9 +454,16 @@ module omq_join_bld (
     .idx_o(alloc_high)
   );
 
-  assign alloc_two        = |(ctx_alloc_req & (ctx_alloc_req - CTX_ONE));
-  assign alloc_take[0]    = alloc_any && tbl_alloc_valid_i[0] && !bld_stop;
-  assign alloc_take[1]    = alloc_take[0] && alloc_two && tbl_alloc_valid_i[1];
+  // The take must leave early for omq_tbl. It is gated straight from the
+  // offer and from each context's own copy of its ALLOC state, and drives
+  // only the port, while the contexts decode their grants from the state.
+  assign alloc_two = |(ctx_alloc_req & (ctx_alloc_req - CTX_ONE));
+  assign alloc_open = alloc_any && !bld_stop;
+  assign alloc_early_any = |ctx_alloc_early;
+  assign alloc_early_two = |(ctx_alloc_early & (ctx_alloc_early - CTX_ONE));
+  assign alloc_take[0] = alloc_early_any && !bld_stop && tbl_alloc_valid_i[0];
+  assign alloc_take[1]    = alloc_early_two && !bld_stop && tbl_alloc_valid_i[0] &&
+                            tbl_alloc_valid_i[1];
   assign bld_alloc_take_o = alloc_take;
 
   // ==========================================================================
@@ -467,6 +478,8 @@ module omq_join_bld (
       wire              lane1;
       wire              rsp_port1;
       wire              alloc_lane1;
+      wire              alloc_low_open;
+      wire              alloc_high_open;
       wire [ KEY_W-1:0] row_key;
       wire [ ROW_W-1:0] row_id;
       wire [HASH_W-1:0] row_hash;
@@ -490,11 +503,16 @@ module omq_join_bld (
       assign ctx_wr_grant[ctx] = (wq_grant[0] && wq_ctx_q[0+:CTX_W] == ID) ||
                                  (wq_grant[1] && wq_ctx_q[CTX_W+:CTX_W] == ID);
 
-      // Allocator lanes
-      assign alloc_lane1 = alloc_take[1] && alloc_high == ID;
-      assign alloc_entry          = alloc_lane1 ? tbl_alloc_entry_i[IDX_W+:IDX_W] :
-                                                  tbl_alloc_entry_i[0+:IDX_W];
-      assign ctx_alloc_grant[ctx] = (alloc_take[0] && alloc_low == ID) || alloc_lane1;
+      // Allocator lanes. The highest context selects the lane 1 entry
+      // whenever two ask, offered or not, because a context uses the entry
+      // only with its grant.
+      assign alloc_lane1 = alloc_two && alloc_high == ID;
+      assign alloc_entry = alloc_lane1 ? tbl_alloc_entry_i[IDX_W+:IDX_W] :
+                                         tbl_alloc_entry_i[0+:IDX_W];
+      assign alloc_low_open = alloc_open && alloc_low == ID;
+      assign alloc_high_open = alloc_open && alloc_lane1;
+      assign ctx_alloc_grant[ctx] = tbl_alloc_valid_i[0] &&
+                                    (alloc_low_open || (alloc_high_open && tbl_alloc_valid_i[1]));
 
       // One read in flight per context, so at most one response port matches
       assign rsp_port1 = rsp_valid[1] && rsp_ctx[CTX_W+:CTX_W] == ID;
@@ -531,6 +549,7 @@ module omq_join_bld (
         .rsp_eq_i     (rsp_eq[rsp_port1]),
         .keep_o       (ctx_keep[ctx]),
         .alloc_req_o  (ctx_alloc_req[ctx]),
+        .alloc_early_o(ctx_alloc_early[ctx]),
         .alloc_grant_i(ctx_alloc_grant[ctx]),
         .alloc_entry_i(alloc_entry),
         .wr_req_o     (ctx_wr_req[ctx]),
