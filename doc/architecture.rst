@@ -2123,6 +2123,14 @@ never offers a locked or occupied slot, so that context waits until the
 count reaches 8,192 and then ends the job, and it never waits for an offer
 that cannot come.
 
+The lowest-numbered context in ALLOC takes the slot offered on lane 0. The
+take (agg_alloc_take) returns to omq_tbl in the offer cycle (section 10),
+so it is the AND of tbl_alloc_valid, the inverted flush and one flag. The
+flag is a register loaded from the next state of the engine, and it is set
+when the phase runs without an error, the count will be below 8,192 and at
+least one context will be in ALLOC. The context states and the count
+therefore stay off the path from the offer to the take.
+
 The walk needs no home lock, because the fields it reads (KEY, NULL and
 NEXT) never change once written, and a new group is written before the home
 that links it, so every link leads to a written group. A walk can miss a

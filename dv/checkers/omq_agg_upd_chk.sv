@@ -1,5 +1,5 @@
 // ============================================================================
-// omq_agg_upd_chk.sv : update context copies and port 3 turn order
+// omq_agg_upd_chk.sv : update context copies, allocator flag and port 3 turns
 // ============================================================================
 
 module omq_agg_upd_chk (
@@ -7,6 +7,10 @@ module omq_agg_upd_chk (
   input logic          rst_n,
   input logic          run_i,
   input logic          stop_i,
+  input logic          err_i,
+  input logic [  13:0] count_i,
+  input logic [  23:0] alloc_req_i,
+  input logic          alloc_open_i,
   input logic [   8:0] cfg_func_i,
   input logic [   2:0] cfg_used_i,
   input logic          assign_i,
@@ -77,6 +81,17 @@ module omq_agg_upd_chk (
   assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     assign_i |-> ctx_idle_i[assign_ctx_i])
   else $error("omq_agg_upd_chk: context %0d assigned while busy", assign_ctx_i);
+
+  // ==========================================================================
+  // Allocator take
+  // ==========================================================================
+
+  // The registered flag in front of the take must match the phase state and
+  // the context states it was computed ahead of
+  a_alloc_open :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
+    alloc_open_i == (run_i && !err_i && count_i < OMQ_MAX_GROUPS && (|alloc_req_i)))
+  else $error("omq_agg_upd_chk: allocator flag %0b differs from the context states", alloc_open_i);
 
   // ==========================================================================
   // Read port copies

@@ -130,6 +130,12 @@ module omq_agg_upd (
   reg                        upd_done_q;
   reg                        upd_err_pulse_q;
   reg     [     COUNT_W-1:0] upd_count_q;
+  reg                        upd_alloc_open_q;
+  reg                        upd_run_d;
+  reg                        upd_err_d;
+  reg     [     COUNT_W-1:0] upd_count_d;
+  wire                       upd_alloc_open_d;
+  wire                       upd_finish;
   wire                       upd_stop;
   wire                       upd_go;
   wire                       upd_busy;
@@ -158,6 +164,7 @@ module omq_agg_upd (
   wire    [        CTXS-1:0] ctx_create_home;
   wire    [        CTXS-1:0] ctx_rel_req;
   wire    [        CTXS-1:0] ctx_alloc_req;
+  wire    [        CTXS-1:0] ctx_alloc_next;
   wire    [        CTXS-1:0] ctx_wr_req;
   wire    [        CTXS-1:0] ctx_wr_create;
   wire    [        CTXS-1:0] ctx_wr_keep;
@@ -297,51 +304,67 @@ module omq_agg_upd (
       upd_created = upd_created + {{(COUNT_W - 1) {1'b0}}, ctx_create_home[ctx_idx]};
     end
   end
-  assign upd_overflow = upd_go && upd_full && (|ctx_alloc_req);
+  assign upd_overflow = upd_go && upd_full && alloc_any;
+  assign upd_finish   = upd_run_q && !upd_err_q && upd_last_q && !upd_busy;
+
+  always @(*) begin
+    upd_run_d   = upd_run_q;
+    upd_err_d   = upd_err_q;
+    upd_count_d = upd_created + {{(COUNT_W - 1) {1'b0}}, alloc_take};
+
+    // The job ends on the error, so the phase never reports done
+    if (upd_overflow) begin
+      upd_err_d = 1'b1;
+    end
+    if (upd_finish) begin
+      upd_run_d = 1'b0;
+    end
+
+    if (upd_start_i) begin
+      upd_run_d   = 1'b1;
+      upd_err_d   = 1'b0;
+      upd_count_d = {COUNT_W{1'b0}};
+    end
+    if (upd_stop) begin
+      upd_run_d   = 1'b0;
+      upd_err_d   = 1'b0;
+      upd_count_d = {COUNT_W{1'b0}};
+    end
+  end
+
+  // The take returns to omq_tbl within the offer cycle, so whether a
+  // context can take a slot is registered from the next state, and only
+  // the stop and the offer are left in front of the take.
+  assign upd_alloc_open_d = upd_run_d && !upd_err_d && upd_count_d < COUNT_MAX && (|ctx_alloc_next);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      upd_run_q       <= 1'b0;
-      upd_last_q      <= 1'b0;
-      upd_err_q       <= 1'b0;
-      upd_done_q      <= 1'b0;
-      upd_err_pulse_q <= 1'b0;
-      upd_count_q     <= {COUNT_W{1'b0}};
+      upd_run_q        <= 1'b0;
+      upd_last_q       <= 1'b0;
+      upd_err_q        <= 1'b0;
+      upd_done_q       <= 1'b0;
+      upd_err_pulse_q  <= 1'b0;
+      upd_count_q      <= {COUNT_W{1'b0}};
+      upd_alloc_open_q <= 1'b0;
     end else begin
-      upd_done_q      <= 1'b0;
-      upd_err_pulse_q <= 1'b0;
+      upd_run_q        <= upd_run_d;
+      upd_err_q        <= upd_err_d;
+      upd_count_q      <= upd_count_d;
+      upd_alloc_open_q <= upd_alloc_open_d;
+      upd_done_q       <= upd_finish;
+      upd_err_pulse_q  <= upd_overflow;
 
       if (upd_ev_take && agg_ev_last_i) begin
         upd_last_q <= 1'b1;
       end
-
-      upd_count_q <= upd_created + {{(COUNT_W - 1) {1'b0}}, alloc_take};
-
-      // The job ends on the error, so the phase never reports done
-      if (upd_overflow) begin
-        upd_err_q       <= 1'b1;
-        upd_err_pulse_q <= 1'b1;
-      end
-
-      if (upd_run_q && !upd_err_q && upd_last_q && !upd_busy) begin
-        upd_run_q  <= 1'b0;
-        upd_done_q <= 1'b1;
-      end
-
       if (upd_start_i) begin
-        upd_run_q   <= 1'b1;
-        upd_last_q  <= 1'b0;
-        upd_err_q   <= 1'b0;
-        upd_count_q <= {COUNT_W{1'b0}};
+        upd_last_q <= 1'b0;
       end
 
       if (upd_stop) begin
-        upd_run_q       <= 1'b0;
         upd_last_q      <= 1'b0;
-        upd_err_q       <= 1'b0;
         upd_done_q      <= 1'b0;
         upd_err_pulse_q <= 1'b0;
-        upd_count_q     <= {COUNT_W{1'b0}};
       end
     end
   end
@@ -573,7 +596,7 @@ module omq_agg_upd (
   // One slot a cycle from lane 0. The count may lag the home creations by
   // the merge, but an offered slot is free and unlocked, so the take never
   // passes the limit.
-  assign alloc_take = upd_go && alloc_any && tbl_alloc_valid_i[0] && upd_room;
+  assign alloc_take = upd_alloc_open_q && !upd_stop && tbl_alloc_valid_i[0];
   assign upd_alloc_take_o = {{(LANES - 1) {1'b0}}, alloc_take};
   assign alloc_slot = {tbl_alloc_entry_i[IDX_W-1:3], tbl_alloc_entry_i[1:0]};
 
@@ -860,6 +883,7 @@ module omq_agg_upd (
         .rel_req_o(ctx_rel_req[ctx]),
         .rel_load_i(home_advance && home_grant[ctx] && home_release),
         .alloc_req_o(ctx_alloc_req[ctx]),
+        .alloc_next_o(ctx_alloc_next[ctx]),
         .alloc_grant_i(alloc_take && alloc_pick == ID),
         .alloc_slot_i(alloc_slot),
         .wr_req_o(ctx_wr_req[ctx]),

@@ -37,6 +37,7 @@ module omq_agg_upd_ctx (
   rel_req_o,
   rel_load_i,
   alloc_req_o,
+  alloc_next_o,
   alloc_grant_i,
   alloc_slot_i,
   wr_req_o,
@@ -120,6 +121,7 @@ module omq_agg_upd_ctx (
   output wire rel_req_o;
   input wire rel_load_i;
   output wire alloc_req_o;
+  output wire alloc_next_o;
   input wire alloc_grant_i;
   input wire [SLOT_W-1:0] alloc_slot_i;
   output wire wr_req_o;
@@ -328,6 +330,12 @@ module omq_agg_upd_ctx (
 
   assign rel_req_o = ctx_state_q == ST_RELEASE;
   assign alloc_req_o = ctx_state_q == ST_ALLOC;
+
+  // ALLOC in the next cycle, by the transitions into and out of it above
+  assign alloc_next_o = !stop_i &&
+                        ((look_take && !look_merge && !look_walk && ctx_read_q != READ_WALK) ||
+                         (ctx_state_q == ST_ALLOC && !alloc_grant_i));
+
   assign wr_req_o = ctx_state_q == ST_WR_REQ || ctx_state_q == ST_NEW_REQ;
   assign wr_create_o = ctx_state_q == ST_NEW_REQ;
 
