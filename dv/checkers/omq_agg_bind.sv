@@ -49,6 +49,7 @@ bind omq_agg_upd omq_agg_upd_chk u_omq_agg_upd_chk (
   .count_i        (upd_count_q),
   .alloc_req_i    (ctx_alloc_req),
   .alloc_open_i   (upd_alloc_open_q),
+  .alloc_shut_i   (upd_alloc_shut_q),
   .cfg_func_i     (cfg_func_i),
   .cfg_used_i     (cfg_used_i),
   .assign_i       (upd_assign),

@@ -11,6 +11,7 @@ module omq_agg_upd_chk (
   input logic [  13:0] count_i,
   input logic [  23:0] alloc_req_i,
   input logic          alloc_open_i,
+  input logic          alloc_shut_i,
   input logic [   8:0] cfg_func_i,
   input logic [   2:0] cfg_used_i,
   input logic          assign_i,
@@ -92,6 +93,12 @@ module omq_agg_upd_chk (
   assert property (@(posedge clk) disable iff (!rst_n || !chk_live_q)
     alloc_open_i == (run_i && !err_i && count_i < OMQ_MAX_GROUPS && (|alloc_req_i)))
   else $error("omq_agg_upd_chk: allocator flag %0b differs from the context states", alloc_open_i);
+
+  // The port copy of the flag is held inverted and must never agree with it
+  a_alloc_shut :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alloc_shut_i != alloc_open_i)
+  else $error("omq_agg_upd_chk: port copy %0b of the allocator flag differs", !alloc_shut_i);
 
   // ==========================================================================
   // Read port copies

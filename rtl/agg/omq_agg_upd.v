@@ -131,6 +131,7 @@ module omq_agg_upd (
   reg                        upd_err_pulse_q;
   reg     [     COUNT_W-1:0] upd_count_q;
   reg                        upd_alloc_open_q;
+  reg                        upd_alloc_shut_q;
   reg                        upd_run_d;
   reg                        upd_err_d;
   reg     [     COUNT_W-1:0] upd_count_d;
@@ -346,11 +347,13 @@ module omq_agg_upd (
       upd_err_pulse_q  <= 1'b0;
       upd_count_q      <= {COUNT_W{1'b0}};
       upd_alloc_open_q <= 1'b0;
+      upd_alloc_shut_q <= 1'b1;
     end else begin
       upd_run_q        <= upd_run_d;
       upd_err_q        <= upd_err_d;
       upd_count_q      <= upd_count_d;
       upd_alloc_open_q <= upd_alloc_open_d;
+      upd_alloc_shut_q <= !upd_alloc_open_d;
       upd_done_q       <= upd_finish;
       upd_err_pulse_q  <= upd_overflow;
 
@@ -597,7 +600,13 @@ module omq_agg_upd (
   // the merge, but an offered slot is free and unlocked, so the take never
   // passes the limit.
   assign alloc_take = upd_alloc_open_q && !upd_stop && tbl_alloc_valid_i[0];
-  assign upd_alloc_take_o = {{(LANES - 1) {1'b0}}, alloc_take};
+
+  // The port has its own copy of the flag, so that its gate is not placed
+  // behind the buffer tree of the take inside the unit. The copy is held
+  // inverted, because synthesis merges two flops with the same input.
+  assign upd_alloc_take_o = {
+    {(LANES - 1) {1'b0}}, !upd_alloc_shut_q && !upd_stop && tbl_alloc_valid_i[0]
+  };
   assign alloc_slot = {tbl_alloc_entry_i[IDX_W-1:3], tbl_alloc_entry_i[1:0]};
 
   assign rq_grant = rq_valid_q & tbl_req_ready_i;
