@@ -252,6 +252,117 @@ synth-unit-sta:
 	@cat $(SYNTH_DIR)/synth.rpt
 
 # ----------------------------------------------------------------------------
+# Layout
+# ----------------------------------------------------------------------------
+
+# Runs outside CI. Every part of the last block run in SYNTH_DIR is laid out
+# alone at full size by the flow, from its netlist and with the settings and
+# SDC of synthesis. Parts run PNR_JOBS at a time, smallest first, each in its
+# own folder, and a failed part fails the target after the others have run.
+PNR_DIR      ?= $(BUILD)/pnr
+PNR_JOBS     ?= 1
+PNR_THREADS  ?= 4
+PNR_TIMEOUT  ?= 24h
+PNR_PARTS    ?= $(SYNTH_PARTS)
+PNR_NETLIST   = $(SYNTH_DIR)/$(1)/results/asap7/$(call SYNTH_PART_TOP,$(1))/base/1_2_yosys.v
+PNR_WORK      = $(abspath $(PNR_DIR)/$(1))/$(2)/asap7/$(call SYNTH_PART_TOP,$(1))/base
+PNR_ORDER     = $(shell for part in $(PNR_PARTS); do \
+                  cells=$$(sed -n 's/^  Cells  *//p' $(SYNTH_DIR)/$$part/synth.rpt 2>/dev/null); \
+                  echo "$${cells:-0} $$part"; \
+                done | sort -n | cut -d' ' -f2)
+PNR_VALUE     = $$($(SYNTH_FLOW) print-$(1) | sed -n 's/^$(1): //p')
+PNR_FLOW      = env -u MAKEFLAGS -u MFLAGS TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+                  DESIGN_CONFIG=$(abspath syn/config.mk) \
+                  WORK_HOME=$(abspath $(PNR_DIR)/$(1)) \
+                  SYNTH_TOP=$(call SYNTH_PART_TOP,$(1)) \
+                  SYNTH_NETLIST_FILES=$(2) \
+                  NUM_CORES=$(PNR_THREADS)
+PNR_GLUE      = $(MAKE) --no-print-directory $(PNR_DIR)/glue/glue.v > $(PNR_DIR)/glue/prepare.log 2>&1 || \
+                  { tail -20 $(PNR_DIR)/glue/prepare.log; \
+                    echo "pnr: glue netlist failed, see $(PNR_DIR)/glue/prepare.log"; exit 1; }
+PNR_HEADING   = "Part      Cells  Core um2  Wall min  Peak MB  WC setup  WC hold  BC setup  BC hold   DRC  Open  Result"
+
+.PHONY: pnr pnr-report
+
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME not set"; exit 1; }
+	@command -v openroad >/dev/null || { echo "pnr: openroad not found"; exit 1; }
+	@command -v yosys >/dev/null || { echo "pnr: yosys not found"; exit 1; }
+	@test -x /usr/bin/time || { echo "pnr: /usr/bin/time not found"; exit 1; }
+	@test -n "$(PNR_PARTS)" || { echo "pnr: no parts"; exit 1; }
+	@mkdir -p $(PNR_DIR)
+	-@$(MAKE) --no-print-directory -k -j $(PNR_JOBS) $(addprefix pnr-part-,$(PNR_ORDER))
+	@$(MAKE) --no-print-directory pnr-report
+
+# One line for every part of the block, from its last layout. A part that
+# was not laid out fails the report, as does a failed one.
+pnr-report:
+	@mkdir -p $(PNR_DIR)
+	@{ echo $(PNR_HEADING); \
+	  for part in $(sort $(SYNTH_PARTS)); do \
+	    if [ -s $(PNR_DIR)/$$part/pnr.rpt ]; then cat $(PNR_DIR)/$$part/pnr.rpt; \
+	    elif [ -d $(PNR_DIR)/$$part ]; then echo "$$part  failed: no result, see $(PNR_DIR)/$$part"; \
+	    else echo "$$part  failed: not laid out"; fi; \
+	  done; } > $(PNR_DIR)/pnr.rpt
+	@cat $(PNR_DIR)/pnr.rpt
+	@! grep -q "failed" $(PNR_DIR)/pnr.rpt
+
+# The glue reads every unit as a black box, which the flow cannot place. Its
+# layout netlist drops the unit instances and makes their pins ports of the
+# glue (expose -evert), with the directions of the unit netlists.
+$(PNR_DIR)/glue/glue.v: $(call PNR_NETLIST,glue) $(foreach unit,$(SYNTH_UNITS),$(call PNR_NETLIST,$(unit)))
+	@mkdir -p $(dir $@)
+	for unit in $(SYNTH_UNITS); do \
+	  awk -v top=omq_$$unit '$$1 == "module" { keep = ($$2 ~ "^" top "\\("); if (keep) print; next } \
+	    keep && ($$1 == "input" || $$1 == "output" || $$1 == "inout") { print; next } \
+	    keep && $$1 == "endmodule" { print; exit }' \
+	    $(SYNTH_DIR)/$$unit/results/asap7/omq_$$unit/base/1_2_yosys.v; \
+	done > $(PNR_DIR)/glue/units.v
+	awk '/^  omq_[a-z0-9_]+ #\($$/ { name = $$1; skip = 1; next } \
+	  skip && /^  \) u_[a-z0-9_]+ \($$/ { print "  " name " " $$2 " ("; skip = 0; next } \
+	  !skip { print }' $(call PNR_NETLIST,glue) > $(PNR_DIR)/glue/glue_units.v
+	yosys -q -l $(PNR_DIR)/glue/glue.log -p ' \
+	  read_liberty -lib $(call PNR_VALUE,WC_LIB_FILES); \
+	  read_verilog -lib $(PNR_DIR)/glue/units.v; \
+	  read_verilog $(PNR_DIR)/glue/glue_units.v; \
+	  hierarchy -check -top omq_top; \
+	  expose -evert -sep __ omq_top; \
+	  select -assert-none t:omq_*; \
+	  write_verilog -noattr $@'
+
+# Each part runs the flow to the end from a copy of its netlist, and then
+# the check of pnr.tcl on the routed result
+pnr-part-%:
+	@test -f $(call PNR_NETLIST,$*) || { echo "pnr: no netlist $(call PNR_NETLIST,$*), run make synth first"; exit 1; }
+	@rm -rf $(PNR_DIR)/$*
+	@mkdir -p $(PNR_DIR)/$*
+	@$(if $(filter glue,$*),$(PNR_GLUE))
+	@cp $(if $(filter glue,$*),$(PNR_DIR)/glue/glue.v,$(call PNR_NETLIST,$*)) $(PNR_DIR)/$*/netlist.v
+	@echo "pnr: $* started at $$(date -u +%T)"
+	@/usr/bin/time -v -o $(PNR_DIR)/$*/time.txt timeout $(PNR_TIMEOUT) \
+	  $(call PNR_FLOW,$*,$(abspath $(PNR_DIR)/$*/netlist.v)) finish > $(PNR_DIR)/$*/flow.log 2>&1 || \
+	  { tail -20 $(PNR_DIR)/$*/flow.log; echo "pnr: $* failed, see $(PNR_DIR)/$*/flow.log"; \
+	    echo "$*  failed: flow stopped after $$(sed -n 's/.*wall clock.*: //p' $(PNR_DIR)/$*/time.txt)," \
+	      "$$(grep -h '^\[ERROR' $(PNR_DIR)/$*/flow.log | tail -1)" > $(PNR_DIR)/$*/pnr.rpt; exit 1; }
+	@$(MAKE) --no-print-directory pnr-check-$*
+	@echo "pnr: $* finished at $$(date -u +%T)"
+
+# The check alone, on the routed result of the last layout of a part
+pnr-check-%:
+	@rm -f $(PNR_DIR)/$*/pnr.rpt $(PNR_DIR)/$*/paths.rpt
+	@PNR_PART=$* PNR_RESULTS=$(call PNR_WORK,$*,results) PNR_REPORTS=$(call PNR_WORK,$*,reports) \
+	PNR_LOGS=$(call PNR_WORK,$*,logs) PNR_SDC=$(abspath syn/constraints.sdc) \
+	PNR_LIBS_WC="$(call PNR_VALUE,WC_LIB_FILES)" PNR_LIBS_BC="$(call PNR_VALUE,BC_LIB_FILES)" \
+	PNR_RCX_RULES="$(call PNR_VALUE,RCX_RULES)" PNR_TIME=$(PNR_DIR)/$*/time.txt \
+	PNR_REPORT=$(PNR_DIR)/$*/pnr.rpt PNR_PATHS=$(PNR_DIR)/$*/paths.rpt \
+	  timeout $(PNR_TIMEOUT) openroad -no_init -no_splash -threads $(PNR_THREADS) -exit syn/pnr.tcl \
+	  > $(PNR_DIR)/$*/check.log 2>&1 || \
+	  { tail -5 $(PNR_DIR)/$*/check.log; test -s $(PNR_DIR)/$*/pnr.rpt || \
+	    echo "$*  failed: check stopped, see $(PNR_DIR)/$*/check.log" > $(PNR_DIR)/$*/pnr.rpt; \
+	    echo "pnr: $* failed its check, see $(PNR_DIR)/$*/check.log"; exit 1; }
+	@cat $(PNR_DIR)/$*/pnr.rpt
+
+# ----------------------------------------------------------------------------
 # Formatting and cleanup
 # ----------------------------------------------------------------------------
 

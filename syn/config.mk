@@ -85,3 +85,25 @@ export SYNTH_OPT_HIER = 1
 # in omq_hsh, so that it and u_buf.buf_data_q (16 x 327) stay flops, because
 # both are too shallow and wide to fill a macro.
 export SYNTH_MEMORY_MAX_BITS = 6489
+
+# ----------------------------------------------------------------------------
+# Layout
+# ----------------------------------------------------------------------------
+
+# make pnr continues the flow from the netlist of each part (SYNTH_NETLIST_FILES)
+# and lays the part out alone, with the same SDC as its synthesis run.
+
+# Half the core is left to the clock tree, the hold buffers of CTS and the
+# routing of the wide unit interfaces
+export CORE_UTILIZATION  = 50
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY    ?= 0.60
+
+# Platform advice for asap7, so that the placer may pack the RAM macros
+export MACRO_PLACE_HALO = 2 2
+
+# The hold cells on the macro inputs are placed by hand in the RTL. They are
+# marked dont_touch before the floorplan's buffer removal, which would strip
+# them as redundant buffers.
+export PRE_FLOORPLAN_TCL = $(SYNTH_ROOT)/syn/pnr.tcl
