@@ -313,7 +313,8 @@ pnr-report:
 $(PNR_DIR)/glue/glue.v: $(call PNR_NETLIST,glue) $(foreach unit,$(SYNTH_UNITS),$(call PNR_NETLIST,$(unit)))
 	@mkdir -p $(dir $@)
 	for unit in $(SYNTH_UNITS); do \
-	  awk -v top=omq_$$unit '$$1 == "module" { keep = ($$2 ~ "^" top "\\("); if (keep) print; next } \
+	  awk -v top=omq_$$unit '$$1 == "module" { keep = ($$2 ~ "^" top "\\("); header = keep } \
+	    header { print; header = ($$0 !~ /\);$$/); next } \
 	    keep && ($$1 == "input" || $$1 == "output" || $$1 == "inout") { print; next } \
 	    keep && $$1 == "endmodule" { print; exit }' \
 	    $(SYNTH_DIR)/$$unit/results/asap7/omq_$$unit/base/1_2_yosys.v; \
@@ -321,14 +322,14 @@ $(PNR_DIR)/glue/glue.v: $(call PNR_NETLIST,glue) $(foreach unit,$(SYNTH_UNITS),$
 	awk '/^  omq_[a-z0-9_]+ #\($$/ { name = $$1; skip = 1; next } \
 	  skip && /^  \) u_[a-z0-9_]+ \($$/ { print "  " name " " $$2 " ("; skip = 0; next } \
 	  !skip { print }' $(call PNR_NETLIST,glue) > $(PNR_DIR)/glue/glue_units.v
-	yosys -q -l $(PNR_DIR)/glue/glue.log -p ' \
+	yosys -q -l $(PNR_DIR)/glue/glue.log -p " \
 	  read_liberty -lib $(call PNR_VALUE,WC_LIB_FILES); \
 	  read_verilog -lib $(PNR_DIR)/glue/units.v; \
 	  read_verilog $(PNR_DIR)/glue/glue_units.v; \
 	  hierarchy -check -top omq_top; \
-	  expose -evert -sep __ omq_top; \
+	  expose -evert -sep __ omq_top/t:omq_*; \
 	  select -assert-none t:omq_*; \
-	  write_verilog -noattr $@'
+	  write_verilog -noattr $@"
 
 # Each part runs the flow to the end from a copy of its netlist, and then
 # the check of pnr.tcl on the routed result

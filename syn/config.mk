@@ -100,6 +100,14 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.60
 
+# The glue alone has a port for every unit pin (29,778 bits), so its die is
+# set by its pins instead, at two tracks of M4 or M5 (96 nm) per pin
+ifeq ($(SYNTH_TOP),omq_top)
+undefine CORE_UTILIZATION
+export DIE_AREA  = 0 0 800 800
+export CORE_AREA = 2 2 798 798
+endif
+
 # Platform advice for asap7, so that the placer may pack the RAM macros
 export MACRO_PLACE_HALO = 2 2
 

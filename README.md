@@ -610,3 +610,98 @@ The larger items below were not cut.
   the context registers.
 * The probe context rows and build rows (2 x 32 x 32 bits) are read by the
   two lanes of the match stream stage in every cycle.
+
+## Layout
+
+`make pnr` lays the block out unit by unit at full size. Every unit and the
+glue is laid out alone by the stock OpenROAD flow (floorplan, placement,
+clock-tree synthesis, routing and finish), starting from its netlist of the
+last `make synth` run (SYNTH_NETLIST_FILES) and using the flow settings of
+syn/config.mk and the SDC of synthesis, syn/constraints.sdc. The block's
+1.87 million cells are too many for one run. The glue reads every unit as a
+black box, which the flow cannot place, so its layout netlist drops the
+unit instances and makes their pins ports of the glue (Yosys `expose
+-evert`), with the port directions of the unit netlists. These ports take
+the block's port delays. The flow repairs hold after clock-tree synthesis
+with its own margins. Parts run `PNR_JOBS` at a time (1), smallest first,
+each in `build/pnr/<part>`, and `PNR_PARTS`, `PNR_THREADS` (4) and
+`PNR_TIMEOUT` (24 h for the flow and again for the check) select and pace
+a run.
+
+The layout settings are listed below.
+
+| Setting | Value | Reason |
+|---|---|---|
+| Core utilization | 50%, aspect ratio 1, 2 um margin | Room for the clock tree, the hold buffers and the routing of the wide unit interfaces |
+| Placement density | 0.60 | Platform default for ASAP7 |
+| Macro halo | 2 um x 2 um | Platform advice for ASAP7 |
+| Pins, routing layers | M4 and M5, M2 to M7 | Platform defaults |
+| Hold cells | dont_touch before the floorplan | The HB cells on the macro inputs would otherwise be removed with the synthesis buffers |
+
+After the flow, syn/pnr.tcl checks the routed result of each part in
+OpenROAD. A part passes only if every check below holds. A missing report
+or database, a line that cannot be parsed, a crash or a time-out fails the
+part.
+
+| Check | Source | Requirement |
+|---|---|---|
+| Routing | Routed database | No signal or clock net with two or more pins and no wire |
+| Global route | Last congestion report of the global route | Zero overflow |
+| DRC | Last iteration of the detailed router, and its DRC report | Zero violations, and as many markers in the report as the router counts |
+| Setup and hold | OpenRCX extraction of the routed database, OpenSTA at WC and BC with the propagated clock and syn/constraints.sdc | Worst slack of 0 ps or more at both corners |
+
+The target writes one line per part to build/pnr/pnr.rpt, with the
+worst paths of each corner in `build/pnr/<part>/paths.rpt`, and fails if
+any part failed or was not laid out. `make pnr-check-<part>` repeats the
+check on the last layout of a part.
+
+The parts laid out so far are listed below, from netlists of commit c90b6d7
+(omq_pwr and omq_cmd from `make synth SYNTH_TOP` runs of it, which give the
+same cell counts as the block run, and the others from the block run). Cells
+count every instance but fill, tap and decap cells. Wall time and peak
+memory are those of the whole flow run of the part (GNU time, largest
+single process) with 4 threads, on a machine shared with other jobs.
+
+| Part | Cells after layout | Core area | Wall time | Peak memory | WC setup | WC hold | BC setup | BC hold | DRC | Result |
+|---|---|---|---|---|---|---|---|---|---|---|
+| omq_pwr | 636 | 107 um² | 5.8 min | 1,416 MB | +20 ps | +10 ps | +76 ps | +19 ps | 0 | Passed |
+| omq_cmd | not reached | 10,104 um² | 11.3 min | 707 MB | -241 ps before repair | -228 ps before repair | -53 ps before repair | -144 ps before repair | not reached | Stopped in CTS (RSZ-0060) |
+| omq_part | not reached | 12,579 um² | 19.3 min | 906 MB | +927 ps before repair | -325 ps before repair | +1,488 ps before repair | -211 ps before repair | not reached | Stopped in CTS (RSZ-0060) |
+| omq_like | not reached | 14,017 um² | not finished | not finished | not finished | not finished | not finished | not finished | not finished | Past CTS, route not finished |
+| Glue | not reached | 633,294 um² | not finished | not finished | not finished | not finished | not finished | not finished | not finished | Past pin placement, not finished |
+
+The slacks before repair were timed after the flow's clock-tree synthesis
+on its placed database, with placement parasitics. The units over 60,000
+cells (omq_tbl, omq_flt, omq_wr, omq_hsh, omq_join, omq_rd, omq_agg and
+omq_srt) were not laid out, and neither was omq_like to the end, so the
+block does not pass `make pnr`.
+
+omq_cmd and omq_part stop in clock-tree synthesis, when the hold repair
+reaches the flow's limit on inserted buffers (RSZ-0060) with 3,684 and
+8,393 hold buffers in place and hold still failing. The cause is the port
+model of a unit laid out alone, not the RTL. The port delays of
+syn/constraints.sdc are counted from the ideal clock edge at the port,
+while every flop of the unit is clocked through its own tree, which delays
+it by 176 ps to 281 ps in omq_cmd and up to 370 ps in omq_part. A path
+from an input port to a flop through one or two cells therefore misses hold
+by about that delay, and a path from a flop to a port with a short budget
+misses setup by it. The worst paths are listed below.
+
+| Part | Check | Corner | Slack | Start point | End point |
+|---|---|---|---|---|---|
+| omq_cmd | Setup | WC | -241 ps | u_seq.u_prog.cmd_phase_mode_o[2] (flop, clocked at 264 ps) | cmd_phase_mode_o[2] (budget of 200 ps) |
+| omq_cmd | Hold | BC | -144 ps | s_axil_bready | u_regs.s_axil_bvalid |
+| omq_cmd | Hold | BC | -140 ps | rd_ctl_data_i[254] | u_fetch.val_data_o[254] |
+| omq_part | Hold | BC | -211 ps | cmd_phase_part_i[3] | sel_part_q[3] |
+
+omq_like has the same kind of hold failures (1,069 endpoints), which the
+repair meets with 8,209 buffers, below its limit because omq_like has more
+cells. Whether a unit passes therefore depends on its ratio of port paths
+to cells, and each unit alone will only meet hold and the short budgets of
+the Microarchitecture, section 10, once the port delays take the clock
+tree's insertion delay into account. The flow settings above leave this
+unchanged.
+
+The glue has 29,778 ports, most of them wires from one unit pin to
+another, so its die is set by the pin slots (33,272 at 800 um x 800 um)
+and its cells take a small part of it.
