@@ -705,3 +705,25 @@ unchanged.
 The glue has 29,778 ports, most of them wires from one unit pin to
 another, so its die is set by the pin slots (33,272 at 800 um x 800 um)
 and its cells take a small part of it.
+
+The table below estimates the units that were not laid out, for a run with
+4 threads that gets past clock-tree synthesis. Time through clock-tree
+synthesis is scaled by cells from omq_like (17.7 minutes for 49,867
+cells), and routing from a run of omq_cmd without timing repair, whose
+global route took 4.7 minutes and whose detailed route reached 5.5 GB in
+its first iteration, 0.9 GB of it before the first iteration. That 0.9 GB
+is scaled by cells and the rest is taken as the memory of the 4 router
+threads. Detailed routing sets the peak memory of every one of them, so
+omq_rd and omq_agg need about the whole of a 23 GB machine, and omq_srt
+more than that.
+
+| Unit | Cells | Wall time | Peak memory |
+|---|---|---|---|
+| omq_tbl | 92,225 | about 3 h | about 10 GB |
+| omq_flt | 138,015 | about 4.5 h | about 12 GB |
+| omq_wr | 172,619 | about 6 h | about 14 GB |
+| omq_hsh | 174,076 | about 6 h | about 14 GB |
+| omq_join | 184,617 | about 6 h | about 15 GB |
+| omq_rd | 282,480 | about 9.5 h | about 21 GB |
+| omq_agg | 301,700 | about 10 h | about 22 GB |
+| omq_srt | 410,275 | about 14 h | about 28 GB |
