@@ -655,20 +655,21 @@ worst paths of each corner in `build/pnr/<part>/paths.rpt`, and fails if
 any part failed or was not laid out. `make pnr-check-<part>` repeats the
 check on the last layout of a part.
 
-The parts laid out so far are listed below, from netlists of commit c90b6d7
-(omq_pwr and omq_cmd from `make synth SYNTH_TOP` runs of it, which give the
-same cell counts as the block run, and the others from the block run). Cells
+The table below lists the parts that were run, from netlists of commit
+c90b6d7. omq_pwr, omq_cmd and omq_part come from synthesis runs of the unit
+alone, which give the same cell counts as the block run, and omq_like and
+the glue from the block run. Cells
 count every instance but fill, tap and decap cells. Wall time and peak
 memory are those of the whole flow run of the part (GNU time, largest
 single process) with 4 threads, on a machine shared with other jobs.
 
 | Part | Cells after layout | Core area | Wall time | Peak memory | WC setup | WC hold | BC setup | BC hold | DRC | Result |
 |---|---|---|---|---|---|---|---|---|---|---|
-| omq_pwr | 636 | 107 um² | 5.8 min | 1,416 MB | +20 ps | +10 ps | +76 ps | +19 ps | 0 | Passed |
-| omq_cmd | not reached | 10,104 um² | 11.3 min | 707 MB | -241 ps before repair | -228 ps before repair | -53 ps before repair | -144 ps before repair | not reached | Stopped in CTS (RSZ-0060) |
-| omq_part | not reached | 12,579 um² | 19.3 min | 906 MB | +927 ps before repair | -325 ps before repair | +1,488 ps before repair | -211 ps before repair | not reached | Stopped in CTS (RSZ-0060) |
-| omq_like | not reached | 14,017 um² | not finished | not finished | not finished | not finished | not finished | not finished | not finished | Past CTS, route not finished |
-| Glue | not reached | 633,294 um² | not finished | not finished | not finished | not finished | not finished | not finished | not finished | Past pin placement, not finished |
+| omq_pwr | 636 | 107 um2 | 5.8 min | 1,416 MB | +20 ps | +10 ps | +76 ps | +19 ps | 0 | Passed |
+| omq_cmd | not reached | 10,104 um2 | 11.3 min | 707 MB | -241 ps before repair | -228 ps before repair | -53 ps before repair | -144 ps before repair | not reached | Stopped in CTS (RSZ-0060) |
+| omq_part | not reached | 12,579 um2 | 19.3 min | 906 MB | +927 ps before repair | -325 ps before repair | +1,488 ps before repair | -211 ps before repair | not reached | Stopped in CTS (RSZ-0060) |
+| omq_like | not reached | 14,017 um2 | 34 min to global route | 1,553 MB to global route | met with global route parasitics | met | met | met | not reached | Global route with zero overflow, detailed route not finished |
+| Glue | not reached | 633,294 um2 | 31 min to global placement | 4,154 MB to global placement | not reached | not reached | not reached | not reached | not reached | Placement not finished |
 
 The slacks before repair were timed after the flow's clock-tree synthesis
 on its placed database, with placement parasitics. The units over 60,000
@@ -704,7 +705,10 @@ unchanged.
 
 The glue has 29,778 ports, most of them wires from one unit pin to
 another, so its die is set by the pin slots (33,272 at 800 um x 800 um)
-and its cells take a small part of it.
+and its 2,933 cells take a small part of it. Global placement buffers the
+long port-to-port wires with 8,735 cells and the ports with 2,540 more, so
+the glue alone is a poor model of the block's top level, whose unit pins
+lie at the unit edges and not at the die edge.
 
 The table below estimates the units that were not laid out, for a run with
 4 threads that gets past clock-tree synthesis. Time through clock-tree
