@@ -94,7 +94,7 @@ export SYNTH_MEMORY_MAX_BITS = 6489
 # and lays the part out alone, with the same SDC as its synthesis run.
 
 # Half the core is left to the clock tree, the hold buffers of CTS and the
-# routing of the wide unit interfaces
+# routing of the wide unit interfaces. The density is the platform's.
 export CORE_UTILIZATION  = 50
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2

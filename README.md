@@ -683,10 +683,10 @@ reaches the flow's limit on inserted buffers (RSZ-0060) with 3,684 and
 model of a unit laid out alone, not the RTL. The port delays of
 syn/constraints.sdc are counted from the ideal clock edge at the port,
 while every flop of the unit is clocked through its own tree, which delays
-it by 176 ps to 281 ps in omq_cmd and up to 370 ps in omq_part. A path
-from an input port to a flop through one or two cells therefore misses hold
-by about that delay, and a path from a flop to a port with a short budget
-misses setup by it. The worst paths are listed below.
+it by 176 ps to 281 ps in omq_cmd and up to 370 ps in omq_part, by flop
+and corner. A path from an input port to a flop through one or two cells
+therefore misses hold by about that delay, and a path from a flop to a port
+with a short budget misses setup by it. The worst paths are listed below.
 
 | Part | Check | Corner | Slack | Start point | End point |
 |---|---|---|---|---|---|
