@@ -344,7 +344,8 @@ pnr-part-%:
 	  $(call PNR_FLOW,$*,$(abspath $(PNR_DIR)/$*/netlist.v)) finish > $(PNR_DIR)/$*/flow.log 2>&1 || \
 	  { tail -20 $(PNR_DIR)/$*/flow.log; echo "pnr: $* failed, see $(PNR_DIR)/$*/flow.log"; \
 	    echo "$*  failed: flow stopped after $$(sed -n 's/.*wall clock.*: //p' $(PNR_DIR)/$*/time.txt)," \
-	      "$$(grep -h '^\[ERROR' $(PNR_DIR)/$*/flow.log | tail -1)" > $(PNR_DIR)/$*/pnr.rpt; exit 1; }
+	      "$$(grep -h '^\[ERROR' $(PNR_DIR)/$*/flow.log | tail -1 | grep . || echo 'no error in the log, stopped from outside')" \
+	      > $(PNR_DIR)/$*/pnr.rpt; exit 1; }
 	@$(MAKE) --no-print-directory pnr-check-$*
 	@echo "pnr: $* finished at $$(date -u +%T)"
 

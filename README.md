@@ -668,8 +668,8 @@ single process) with 4 threads, on a machine shared with other jobs.
 | omq_pwr | 636 | 107 um2 | 5.8 min | 1,416 MB | +20 ps | +10 ps | +76 ps | +19 ps | 0 | Passed |
 | omq_cmd | not reached | 10,104 um2 | 11.3 min | 707 MB | -241 ps before repair | -228 ps before repair | -53 ps before repair | -144 ps before repair | not reached | Stopped in CTS (RSZ-0060) |
 | omq_part | not reached | 12,579 um2 | 19.3 min | 906 MB | +927 ps before repair | -325 ps before repair | +1,488 ps before repair | -211 ps before repair | not reached | Stopped in CTS (RSZ-0060) |
-| omq_like | not reached | 14,017 um2 | 34 min to global route | 1,553 MB to global route | met with global route parasitics | met | met | met | not reached | Global route with zero overflow, detailed route not finished |
-| Glue | not reached | 633,294 um2 | 31 min to global placement | 4,154 MB to global placement | not reached | not reached | not reached | not reached | not reached | Placement not finished |
+| omq_like | not reached | 14,017 um2 | 34 min to global route | 1,553 MB to global route | met with global route parasitics | met | met | met | not reached | Global route with zero overflow, stopped in detailed route after 48 min at 6.5 GB |
+| Glue | not reached | 633,294 um2 | 31 min to global placement | 4,154 MB to global placement | not reached | not reached | not reached | not reached | not reached | Stopped in placement after 45 min |
 
 The slacks before repair were timed after the flow's clock-tree synthesis
 on its placed database, with placement parasitics. The units over 60,000
@@ -717,7 +717,10 @@ cells), and routing from a run of omq_cmd without timing repair, whose
 global route took 4.7 minutes and whose detailed route reached 5.5 GB in
 its first iteration, 0.9 GB of it before the first iteration. That 0.9 GB
 is scaled by cells and the rest is taken as the memory of the 4 router
-threads. Detailed routing sets the peak memory of every one of them, so
+threads. omq_like held 1.8 GB before the first iteration of its detailed
+route and 6.5 GB two minutes into it, below this model's 7.4 GB, so the
+figures are on the high side. Detailed routing sets the peak memory of
+every one of them, so
 omq_rd and omq_agg need about the whole of a 23 GB machine, and omq_srt
 more than that.
 
