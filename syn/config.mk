@@ -93,6 +93,28 @@ export SYNTH_MEMORY_MAX_BITS = 6489
 # Layout
 # ----------------------------------------------------------------------------
 
-# The hold buffers of omq_dly get dont_touch before the floorplan step, whose
-# buffer removal and setup repair would otherwise take them out
+# make pnr continues the flow from the netlist of each part (SYNTH_NETLIST_FILES)
+# and lays the part out alone, with the same SDC as its synthesis run.
+
+# Half the core is left to the clock tree, the hold buffers of CTS and the
+# routing of the wide unit interfaces. The density is the platform's.
+export CORE_UTILIZATION  = 50
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY    ?= 0.60
+
+# The glue alone has a port for every unit pin (29,778 bits), so its die is
+# set by its pins instead, at two tracks of M4 or M5 (96 nm) per pin
+ifeq ($(SYNTH_TOP),omq_top)
+undefine CORE_UTILIZATION
+export DIE_AREA  = 0 0 800 800
+export CORE_AREA = 2 2 798 798
+endif
+
+# Platform advice for asap7, so that the placer may pack the RAM macros
+export MACRO_PLACE_HALO = 2 2
+
+# The hold buffers of omq_dly and the buffers of omq_buf get dont_touch
+# before the floorplan step, whose buffer removal and setup repair would
+# otherwise take them out
 export PRE_FLOORPLAN_TCL = $(SYNTH_ROOT)/syn/floorplan_pre.tcl
