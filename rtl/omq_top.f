@@ -7,6 +7,7 @@
 // Shared leaf modules
 rtl/common/omq_cg.v
 rtl/common/omq_dly.v
+rtl/common/omq_buf.v
 rtl/common/omq_fifo.v
 rtl/common/omq_fifo_rf.v
 rtl/common/omq_plan.v

@@ -29,12 +29,14 @@ SYNTH_RTL ?= $(SYNTH_ROOT)/rtl
 # clock-gate map ties SE low and the model would become a latch and an AND
 # that clock-tree synthesis does not treat as a clock gate. The pass-through
 # model of omq_dly is replaced by hold buffer cells, which are on the
-# platform's dont-use list and so are only placed by hand.
+# platform's dont-use list and so are only placed by hand. omq_buf becomes
+# one buffer cell a bit, which synthesis keeps as it is.
 export VERILOG_FILES        = $(addprefix $(SYNTH_RTL)/, \
-                                $(filter-out common/omq_cg.v common/omq_dly.v, \
+                                $(filter-out common/omq_cg.v common/omq_dly.v common/omq_buf.v, \
                                   $(shell sed -n 's/^rtl\/\(.*\.v\)$$/\1/p' $(SYNTH_RTL)/omq_top.f))) \
                               $(SYNTH_ROOT)/syn/omq_cg.v \
-                              $(SYNTH_ROOT)/syn/omq_dly.v
+                              $(SYNTH_ROOT)/syn/omq_dly.v \
+                              $(SYNTH_ROOT)/syn/omq_buf.v
 export VERILOG_INCLUDE_DIRS = $(SYNTH_RTL)/include
 export SYNTH_HDL_FRONTEND   = slang
 export SDC_FILE             = $(SYNTH_ROOT)/syn/constraints.sdc

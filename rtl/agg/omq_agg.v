@@ -128,6 +128,7 @@ module omq_agg (
   input wire snk_rec_ready_i;
 
   // Configuration and phase
+  wire                      agg_flush;
   wire [        KEYS_W-1:0] cfg_keys;
   wire [   AGGS*FUNC_W-1:0] cfg_func;
   wire [          AGGS-1:0] cfg_used;
@@ -211,6 +212,13 @@ module omq_agg (
     end
   end
 
+  // The update engine takes the flush from the port for its allocator take,
+  // and every other load a kept copy, so that the port net stays short
+  omq_buf u_flush_keep (
+    .data_i(cmd_phase_flush_i),
+    .data_o(agg_flush)
+  );
+
   assign agg_upd_start = cmd_phase_start_i && agg_sel_upd_q;
   assign agg_out_start = cmd_phase_start_i && agg_sel_out_q;
 
@@ -218,7 +226,7 @@ module omq_agg (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       agg_aggregate_q <= 1'b0;
-    end else if (cmd_phase_flush_i || upd_done) begin
+    end else if (agg_flush || upd_done) begin
       agg_aggregate_q <= 1'b0;
     end else if (agg_upd_start) begin
       agg_aggregate_q <= 1'b1;
@@ -234,7 +242,7 @@ module omq_agg (
       agg_ack_q         <= 1'b0;
     end else begin
       agg_ack_q <= 1'b0;
-      if (cmd_phase_flush_i) begin
+      if (agg_flush) begin
         agg_drain_q       <= 1'b1;
         agg_drain_count_q <= DRAIN_START;
       end else if (agg_drain_q) begin
@@ -267,7 +275,7 @@ module omq_agg (
     .cfg_func_i        (cfg_func),
     .cfg_used_i        (cfg_used),
     .cache_start_i     (agg_upd_start),
-    .cache_flush_i     (cmd_phase_flush_i),
+    .cache_flush_i     (agg_flush),
     .hsh_key_valid_i   (cache_key_valid),
     .hsh_key_lanes_i   (hsh_key_lanes_i),
     .hsh_key_hash_i    (hsh_key_hash_i),
@@ -343,7 +351,7 @@ module omq_agg (
     .cfg_func_i      (cfg_func),
     .cfg_used_i      (cfg_used),
     .out_start_i     (agg_out_start),
-    .out_stop_i      (cmd_phase_flush_i),
+    .out_stop_i      (agg_flush),
     .out_groups_i    (upd_groups),
     .out_done_o      (out_done),
     .out_idle_o      (out_idle),

@@ -291,7 +291,15 @@ module omq_agg_upd (
   // Phase control
   // ==========================================================================
 
-  assign upd_stop = upd_stop_i;
+  // The allocator take leaves the unit early, so the stop reaches its gate
+  // straight from the port, and every other load takes a kept buffer.
+  // Synthesis would otherwise put the take at the end of the stop's buffer
+  // tree.
+  omq_buf u_stop_keep (
+    .data_i(upd_stop_i),
+    .data_o(upd_stop)
+  );
+
   assign upd_go   = upd_run_q && !upd_err_q && !upd_stop;
   assign upd_busy = !(&ctx_idle) || (|rq_valid_q);
 
@@ -605,7 +613,7 @@ module omq_agg_upd (
   // behind the buffer tree of the take inside the unit. The copy is held
   // inverted, because synthesis merges two flops with the same input.
   assign upd_alloc_take_o = {
-    {(LANES - 1) {1'b0}}, !upd_alloc_shut_q && !upd_stop && tbl_alloc_valid_i[0]
+    {(LANES - 1) {1'b0}}, !upd_alloc_shut_q && !upd_stop_i && tbl_alloc_valid_i[0]
   };
   assign alloc_slot = {tbl_alloc_entry_i[IDX_W-1:3], tbl_alloc_entry_i[1:0]};
 

@@ -117,6 +117,7 @@ module omq_join (
   input wire snk_rec_ready_i;
 
   // Configuration and phase
+  wire                    join_flush;
   reg                     join_op_q;
   reg  [     JTYPE_W-1:0] join_jtype_q;
   reg                     join_sel_bld_q;
@@ -217,6 +218,13 @@ module omq_join (
   // Engines
   // ==========================================================================
 
+  // The build engine takes the flush from the port for its allocator take,
+  // and the probe engine a kept copy, so that the port net stays short
+  omq_buf u_flush_keep (
+    .data_i(cmd_phase_flush_i),
+    .data_o(join_flush)
+  );
+
   omq_join_bld u_bld (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -258,7 +266,7 @@ module omq_join (
     .rst_n          (rst_n),
     .prb_jtype_i    (join_jtype_q),
     .prb_start_i    (join_prb_start),
-    .prb_flush_i    (cmd_phase_flush_i),
+    .prb_flush_i    (join_flush),
     .prb_done_o     (prb_done),
     .prb_ack_o      (prb_ack),
     .prb_busy_o     (join_prb_busy),

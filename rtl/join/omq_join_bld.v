@@ -211,11 +211,31 @@ module omq_join_bld (
 
   integer                       bit_idx;
 
+  // Kept copies of the flush and the offer
+  wire                          bld_flush;
+  wire    [          LANES-1:0] bld_offer;
+
   // ==========================================================================
   // Phase control
   // ==========================================================================
 
-  assign bld_stop = bld_flush_i || bld_drain_q;
+  // The allocator take leaves the unit early, so the flush and the offer
+  // reach its gate straight from the ports, and every other load takes a
+  // kept buffer. Synthesis would otherwise put the take at the end of the
+  // buffer tree of these nets.
+  omq_buf u_flush_keep (
+    .data_i(bld_flush_i),
+    .data_o(bld_flush)
+  );
+
+  omq_buf #(
+    .WIDTH(LANES)
+  ) u_offer_keep (
+    .data_i(tbl_alloc_valid_i),
+    .data_o(bld_offer)
+  );
+
+  assign bld_stop = bld_flush || bld_drain_q;
   assign bld_busy = !(&ctx_idle) || (|rq_valid_q) || (|wq_valid_q) || rsp_busy;
 
   always @(*) begin
@@ -274,7 +294,7 @@ module omq_join_bld (
         end
       end
 
-      if (bld_flush_i) begin
+      if (bld_flush) begin
         bld_run_a_q  <= 1'b0;
         bld_run_b_q  <= 1'b0;
         bld_last_q   <= 1'b0;
@@ -461,9 +481,9 @@ module omq_join_bld (
   assign alloc_open = alloc_any && !bld_stop;
   assign alloc_early_any = |ctx_alloc_early;
   assign alloc_early_two = |(ctx_alloc_early & (ctx_alloc_early - CTX_ONE));
-  assign alloc_take[0] = alloc_early_any && !bld_stop && tbl_alloc_valid_i[0];
-  assign alloc_take[1]    = alloc_early_two && !bld_stop && tbl_alloc_valid_i[0] &&
-                            tbl_alloc_valid_i[1];
+  assign alloc_take[0] = alloc_early_any && !bld_flush_i && !bld_drain_q && tbl_alloc_valid_i[0];
+  assign alloc_take[1] = alloc_early_two && !bld_flush_i && !bld_drain_q &&
+                         tbl_alloc_valid_i[0] && tbl_alloc_valid_i[1];
   assign bld_alloc_take_o = alloc_take;
 
   // ==========================================================================
@@ -511,8 +531,8 @@ module omq_join_bld (
                                          tbl_alloc_entry_i[0+:IDX_W];
       assign alloc_low_open = alloc_open && alloc_low == ID;
       assign alloc_high_open = alloc_open && alloc_lane1;
-      assign ctx_alloc_grant[ctx] = tbl_alloc_valid_i[0] &&
-                                    (alloc_low_open || (alloc_high_open && tbl_alloc_valid_i[1]));
+      assign ctx_alloc_grant[ctx] = bld_offer[0] &&
+                                    (alloc_low_open || (alloc_high_open && bld_offer[1]));
 
       // One read in flight per context, so at most one response port matches
       assign rsp_port1 = rsp_valid[1] && rsp_ctx[CTX_W+:CTX_W] == ID;
