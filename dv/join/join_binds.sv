@@ -33,5 +33,7 @@ bind tb_join omq_tbl_chk #(
   .tbl_alloc_entry_o(u_tbl.tbl_alloc_entry_o),
   .tbl_alloc_take_i (u_tbl.tbl_alloc_take_i),
   .lock_valid_i     (u_tbl.tbl_lock_valid),
-  .lock_entry_i     (u_tbl.tbl_lock_entry)
+  .lock_entry_i     (u_tbl.tbl_lock_entry),
+  .bmp_room_i       (u_tbl.u_bmp.bmp_room_o),
+  .bmp_level_i      (u_tbl.u_bmp.bmp_q_level_q)
 );
