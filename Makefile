@@ -252,6 +252,46 @@ synth-unit-sta:
 	@cat $(SYNTH_DIR)/synth.rpt
 
 # ----------------------------------------------------------------------------
+# Gate level
+# ----------------------------------------------------------------------------
+
+# Icarus runs on the netlists of a block run (SYNTH_DIR), part by part. The
+# whole block does not fit, because Icarus needs about 13 kB a cell to build
+# it. In each run the glue netlist and one part's netlist replace their RTL,
+# every register starts unknown and the ASAP7 cell models are read from
+# FLOW_HOME. gate-reset checks that the block leaves reset with every control
+# output known, and gate-test runs one filter job whose expected image comes
+# from the reference model. GATE_PARTS selects the parts.
+GATE_DIR     ?= $(BUILD)/gate
+GATE_PARTS   ?= $(SYNTH_UNITS) glue
+GATE_SEED    ?= 7
+GATE_MEM_KB  ?= 8000000
+GATE_TIMEOUT ?= 3600
+GATE_RUN      = SYNTH_DIR=$(SYNTH_DIR) GATE_DIR=$(GATE_DIR) GATE_JOB=$(GATE_DIR)/job \
+                GATE_MEM_KB=$(GATE_MEM_KB) GATE_TIMEOUT=$(GATE_TIMEOUT) dv/gate/run_gate.sh
+
+.PHONY: gate-reset gate-test gate-job
+
+gate-reset:
+	$(GATE_RUN) reset $(GATE_PARTS)
+
+gate-test: gate-job
+	$(GATE_RUN) job $(GATE_PARTS)
+
+# The job and its expected image, from the reference model alone
+gate-job:
+	@command -v verilator >/dev/null || { echo "gate: verilator not found"; exit 1; }
+	rm -rf $(GATE_DIR)/job
+	mkdir -p $(GATE_DIR)/gen $(GATE_DIR)/job
+	verilator --cc --exe --main --timing -Wno-fatal -Irtl/include --top-module tb_gate_gen \
+	  --Mdir $(GATE_DIR)/gen --build -j 2 -o tb_gate_gen \
+	  dv/model/omq_ref_pkg.sv dv/model/omq_gen_pkg.sv dv/gate/tb_gate_gen.sv > $(GATE_DIR)/gen/build.log 2>&1 || \
+	  { tail -20 $(GATE_DIR)/gen/build.log; echo "gate: job generator failed to build"; exit 1; }
+	$(GATE_DIR)/gen/tb_gate_gen +SEED=$(GATE_SEED) +OUT=$(GATE_DIR)/job | tee $(GATE_DIR)/job/gen.log
+	@grep -v '^- ' $(GATE_DIR)/job/gen.log | tail -n 1 | grep -q 'TEST PASSED' || \
+	  { echo "gate: job generator failed"; exit 1; }
+
+# ----------------------------------------------------------------------------
 # Formatting and cleanup
 # ----------------------------------------------------------------------------
 

@@ -1354,3 +1354,91 @@ m58   The write-flush reasons of omq_wr were first added to the row's line
       and later moved to a line of their own, so the line is again as
       drawn.
 ===== =====================================================================
+
+6. Gate-level tests
+===================
+
+The netlists of a block synthesis run are simulated in Icarus Verilog with
+the ASAP7 cell models of the PDK and the macro models of rtl/macros. The
+whole block does not fit in one Icarus build, which takes about 13 kB of
+memory a cell, so the block is simulated once for each part (a unit or the
+glue). In each run the glue netlist and the netlist of that part replace
+their RTL, and every other unit stays RTL. Every register of every netlist
+starts unknown, because the cell models have no initial values. Each build
+and run is limited to 8 GB of memory.
+
+The two targets below share the bench (dv/gate/tb_gate.v) and its build.
+A missing netlist or cell model fails the target.
+
+============== ===============================================================
+Target         Test
+============== ===============================================================
+gate-reset     The block leaves reset with every control output known
+gate-test      gate-reset followed by one FILTER job through the AXI4 ports
+============== ===============================================================
+
+6.1 Reset
+---------
+
+Every input is held at its idle value from time 0: AXI4-Lite valids and
+RREADY and BREADY low, ``qreqn`` high, and AXI4 ready and valid inputs low.
+``rst_n`` starts unknown and falls at 1 ns, so that the falling edge reaches
+every asynchronous reset. It is held low for 10 cycles and released, and the
+run goes on for 8 cycles after the release. The checks below apply, and
+each unknown output is printed once with its time.
+
+===================================== ======================================
+Check                                 Window
+===================================== ======================================
+Every AXI4 valid, RREADY, BREADY,     From the third cycle of reset to the
+every AXI4-Lite ready and valid,      end of the run
+``irq``, ``qacceptn``, ``qdeny`` and
+``qactive`` known
+Every control output of the part's    From the third cycle of reset to the
+netlist known                         end of the run
+The outputs above at their reset      The last cycle of reset
+values (Interface Specification,
+section 9.1)
+``qacceptn`` high                     8 cycles after the release
+===================================== ======================================
+
+A unit output counts as control when its name, without the ``_o`` suffix,
+ends in valid or ready, or ends in one of the words done, ack, err, busy,
+work, job, run, fetch, open, phase, record, start, drain, flush, pop, take
+and en. The other outputs, and ``m_axi_wlast``, belong to a payload that a
+valid qualifies. They are printed as notes when unknown and do not fail the
+run.
+
+6.2 Filter job
+--------------
+
+The job and its expected image come from the reference model. make gate-job
+builds dv/gate/tb_gate_gen.sv in Verilator from omq_ref_pkg and omq_gen_pkg
+alone, and it writes the input image, the expected bytes and the don't-care
+regions to files. The job is a FILTER of 100 rows over two nullable INT32
+columns, both projected, with the predicate steered to select half of the
+rows (49 on the default seed, 7). The generator fails when the job does not
+end OK with rows selected.
+
+After the reset of section 6.1, the bench sets up ring 0 with 32 entries,
+enables the interrupts, sets CTRL.RUN and posts the job. Its memory model
+serves one read burst at a time and takes write beats once their AW has been
+taken. The run passes when the checks below hold, and when the control
+outputs stay known throughout.
+
+================================== ==========================================
+Check                              Expected
+================================== ==========================================
+``irq`` high                       Within 20,000 cycles of the post
+INT_STATUS                         0x00000001
+Ring 0 HEAD                        1
+Every expected byte                Written, with the model's value
+Every other written byte           Inside a don't-care region
+================================== ==========================================
+
+6.3 Verdict
+-----------
+
+A part passes when its simulation exits with code 0 within one hour, no
+line of its log holds ERROR, and the bench prints TEST PASSED as its last
+line. The target fails when any part fails.
