@@ -256,7 +256,7 @@ synth-unit-sta:
 # ----------------------------------------------------------------------------
 
 # Icarus runs on the netlists of a block run (SYNTH_DIR), part by part. The
-# whole block does not fit, because Icarus needs about 13 kB a cell to build
+# whole block does not fit, because Icarus needs about 10 kB a cell to build
 # it. In each run the glue netlist and one part's netlist replace their RTL,
 # every register starts unknown and the ASAP7 cell models are read from
 # FLOW_HOME. gate-reset checks that the block leaves reset with every control

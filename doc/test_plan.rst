@@ -1360,12 +1360,16 @@ m58   The write-flush reasons of omq_wr were first added to the row's line
 
 The netlists of a block synthesis run are simulated in Icarus Verilog with
 the ASAP7 cell models of the PDK and the macro models of rtl/macros. The
-whole block does not fit in one Icarus build, which takes about 13 kB of
-memory a cell, so the block is simulated once for each part (a unit or the
-glue). In each run the glue netlist and the netlist of that part replace
-their RTL, and every other unit stays RTL. Every register of every netlist
-starts unknown, because the cell models have no initial values. Each build
-and run is limited to 8 GB of memory.
+whole block does not fit in one Icarus build, which takes about 10 kB of
+memory a cell (about 19 GB for the 1.87 million cells of the block), so the
+block is simulated once for each part (a unit or the glue). In each run the
+glue netlist and the netlist of that part replace their RTL, and every other
+unit stays RTL. The glue netlist is read without the parameter lists of its
+unit instances, which name localparams that neither the RTL nor the unit
+netlists accept. omq_top overrides no unit parameter, so the lists hold only
+defaults. Every register of every netlist starts unknown, because the cell
+models have no initial values. Each build and run is limited to 8 GB of
+memory.
 
 The two targets below share the bench (dv/gate/tb_gate.v) and its build.
 A missing netlist or cell model fails the target.
@@ -1380,12 +1384,13 @@ gate-test      gate-reset followed by one FILTER job through the AXI4 ports
 6.1 Reset
 ---------
 
-Every input is held at its idle value from time 0: AXI4-Lite valids and
-RREADY and BREADY low, ``qreqn`` high, and AXI4 ready and valid inputs low.
-``rst_n`` starts unknown and falls at 1 ns, so that the falling edge reaches
-every asynchronous reset. It is held low for 10 cycles and released, and the
-run goes on for 8 cycles after the release. The checks below apply, and
-each unknown output is printed once with its time.
+Every input is held at an idle value from time 0: AXI4-Lite valids, RREADY
+and BREADY low, ``qreqn`` high, and the AXI4 ready and valid inputs low. The
+memory model raises ARREADY and AWREADY after the release. ``rst_n`` starts
+unknown and falls at 1 ns, so that the falling edge reaches every
+asynchronous reset. It is held low for 10 cycles and released, and the run
+goes on for 8 cycles after the release. The checks below apply, and each
+unknown output is printed once with its time.
 
 ===================================== ======================================
 Check                                 Window

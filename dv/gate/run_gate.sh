@@ -28,6 +28,7 @@ cells=${FLOW_HOME:-}/platforms/asap7/verilog/stdcell
 [[ ${#parts[@]} -gt 0 ]] || { echo "gate: no parts given"; exit 1; }
 command -v iverilog >/dev/null || { echo "gate: iverilog not found"; exit 1; }
 command -v vvp >/dev/null || { echo "gate: vvp not found"; exit 1; }
+[[ -x /usr/bin/time ]] || { echo "gate: /usr/bin/time not found"; exit 1; }
 [[ -n ${FLOW_HOME:-} && -d $cells ]] || { echo "gate: no ASAP7 cell models, FLOW_HOME not set"; exit 1; }
 cell_models=("$cells"/*RVT*.v "$cells/empty.v")
 for model in "${cell_models[@]}"; do
@@ -78,16 +79,45 @@ unit_checks() {
     END { if (!inside || count == 0) exit 1 }' "$file"
 }
 
+# The glue netlist passes every parameter of the blackboxed units, their
+# localparams among them, and neither the RTL nor the unit netlists accept
+# that. A copy without the parameter lists is read instead. omq_top sets no
+# unit parameter, so the lists hold the defaults.
+glue_copy() {
+  awk '
+    /^  omq_[a-z0-9_]+ #\($/ { name = $1; skip = 1; next }
+    skip && /^  \) u_[a-z0-9_]+ \($/ { print "  " name " " $2 " ("; skip = 0; dropped++; next }
+    skip { next }
+    { print }
+    END { if (skip || dropped == 0) exit 1 }' "$1"
+}
+
 status=0
+glue_netlist=$(netlist glue)
+glue=$gate/omq_top_glue.v
+mkdir -p "$gate"
+if [[ ! -f $glue_netlist ]]; then
+  echo "gate: no netlist $glue_netlist"
+  exit 1
+fi
+glue_copy "$glue_netlist" >"$glue.new" ||
+  { echo "gate: no unit instances found in $glue_netlist"; exit 1; }
+if cmp -s "$glue.new" "$glue"; then
+  rm "$glue.new"
+else
+  mv "$glue.new" "$glue"
+fi
+
 for part in "${parts[@]}"; do
   dir=$gate/$part
   mkdir -p "$dir"
   rm -f "$dir/$test_name.log"
-  glue=$(netlist glue)
   sources=()
-  for file in "$glue" "$(netlist "$part")"; do
-    [[ -f $file ]] || { echo "gate: $part: no netlist $file"; status=1; continue 2; }
-  done
+  if [[ ! -f $(netlist "$part") ]]; then
+    echo "gate: $part: no netlist $(netlist "$part")"
+    status=1
+    continue
+  fi
 
   # Every RTL file but those of the part and omq_top
   while read -r file; do
@@ -117,17 +147,18 @@ for part in "${parts[@]}"; do
   # Build
   # ------------------------------------------------------------------------
 
-  # One build serves both tests, and is remade when a source is newer
+  # One build serves both tests. It is remade when the name, size or time of
+  # any of its files has changed.
+  inputs=(dv/gate/tb_gate.v "$dir/gate_unit.vh" rtl/include/*.vh rtl/macros/*.v "${sources[@]}"
+    "${cell_models[@]}")
+  stat -c '%n %s %Y' "${inputs[@]}" >"$dir/inputs.new"
   build=1
-  if [[ -f $dir/tb_gate.vvp ]]; then
+  if [[ -f $dir/tb_gate.vvp ]] && cmp -s "$dir/inputs.new" "$dir/inputs.txt"; then
     build=0
-    for file in dv/gate/tb_gate.v "$dir/gate_unit.vh" "${sources[@]}"; do
-      [[ $file -nt $dir/tb_gate.vvp ]] && build=1
-    done
+    rm "$dir/inputs.new"
   fi
   if [[ $build -eq 1 ]]; then
     rm -f "$dir/tb_gate.vvp"
-    start=$SECONDS
     (
       ulimit -v "$mem_kb"
       exec /usr/bin/time -f 'build: %e s, %M kB' iverilog -g2012 -o "$dir/tb_gate.vvp" -s tb_gate \
@@ -140,6 +171,7 @@ for part in "${parts[@]}"; do
       status=1
       continue
     fi
+    mv "$dir/inputs.new" "$dir/inputs.txt"
     echo "gate: $part: $(tail -n 1 "$dir/build.log")"
   fi
 
