@@ -292,10 +292,15 @@ pnr:
 	@test -n "$(PNR_PARTS)" || { echo "pnr: no parts"; exit 1; }
 	@mkdir -p $(PNR_DIR)
 	-@$(MAKE) --no-print-directory -k -j $(PNR_JOBS) $(addprefix pnr-part-,$(PNR_ORDER))
+	@rm -f $(PNR_DIR)/gate.status
+	-@$(MAKE) --no-print-directory gate-reset gate-test > $(PNR_DIR)/gate.log 2>&1 && \
+	  echo "gate-reset and gate-test  passed" > $(PNR_DIR)/gate.status || \
+	  echo "gate-reset and gate-test  failed, see $(PNR_DIR)/gate.log" > $(PNR_DIR)/gate.status
 	@$(MAKE) --no-print-directory pnr-report
 
-# One line for every part of the block, from its last layout. A part that
-# was not laid out fails the report, as does a failed one.
+# One line for every part of the block, from its last layout, and one for
+# the gate-level checks. A part that was not laid out fails the report, as
+# does a failed one or a missing gate-level result.
 pnr-report:
 	@mkdir -p $(PNR_DIR)
 	@{ echo $(PNR_HEADING); \
@@ -303,7 +308,9 @@ pnr-report:
 	    if [ -s $(PNR_DIR)/$$part/pnr.rpt ]; then cat $(PNR_DIR)/$$part/pnr.rpt; \
 	    elif [ -d $(PNR_DIR)/$$part ]; then echo "$$part  failed: no result, see $(PNR_DIR)/$$part"; \
 	    else echo "$$part  failed: not laid out"; fi; \
-	  done; } > $(PNR_DIR)/pnr.rpt
+	  done; \
+	  cat $(PNR_DIR)/gate.status 2>/dev/null || echo "gate-reset and gate-test  failed: not run"; \
+	  } > $(PNR_DIR)/pnr.rpt
 	@cat $(PNR_DIR)/pnr.rpt
 	@! grep -q "failed" $(PNR_DIR)/pnr.rpt
 
@@ -363,6 +370,46 @@ pnr-check-%:
 	    echo "$*  failed: check stopped, see $(PNR_DIR)/$*/check.log" > $(PNR_DIR)/$*/pnr.rpt; \
 	    echo "pnr: $* failed its check, see $(PNR_DIR)/$*/check.log"; exit 1; }
 	@cat $(PNR_DIR)/$*/pnr.rpt
+
+# ----------------------------------------------------------------------------
+# Gate level
+# ----------------------------------------------------------------------------
+
+# Icarus runs on the netlists of a block run (SYNTH_DIR), part by part. The
+# whole block does not fit, because Icarus needs about 10 kB a cell to build
+# it. In each run the glue netlist and one part's netlist replace their RTL,
+# every register starts unknown and the ASAP7 cell models are read from
+# FLOW_HOME. gate-reset checks that the block leaves reset with every control
+# output known, and gate-test runs one filter job whose expected image comes
+# from the reference model. GATE_PARTS selects the parts.
+GATE_DIR     ?= $(BUILD)/gate
+GATE_PARTS   ?= $(SYNTH_UNITS) glue
+GATE_SEED    ?= 7
+GATE_MEM_KB  ?= 8000000
+GATE_TIMEOUT ?= 3600
+GATE_RUN      = SYNTH_DIR=$(SYNTH_DIR) GATE_DIR=$(GATE_DIR) GATE_JOB=$(GATE_DIR)/job \
+                GATE_MEM_KB=$(GATE_MEM_KB) GATE_TIMEOUT=$(GATE_TIMEOUT) dv/gate/run_gate.sh
+
+.PHONY: gate-reset gate-test gate-job
+
+gate-reset:
+	$(GATE_RUN) reset $(GATE_PARTS)
+
+gate-test: gate-job
+	$(GATE_RUN) job $(GATE_PARTS)
+
+# The job and its expected image, from the reference model alone
+gate-job:
+	@command -v verilator >/dev/null || { echo "gate: verilator not found"; exit 1; }
+	rm -rf $(GATE_DIR)/job
+	mkdir -p $(GATE_DIR)/gen $(GATE_DIR)/job
+	verilator --cc --exe --main --timing -Wno-fatal -Irtl/include --top-module tb_gate_gen \
+	  --Mdir $(GATE_DIR)/gen --build -j 2 -o tb_gate_gen \
+	  dv/model/omq_ref_pkg.sv dv/model/omq_gen_pkg.sv dv/gate/tb_gate_gen.sv > $(GATE_DIR)/gen/build.log 2>&1 || \
+	  { tail -20 $(GATE_DIR)/gen/build.log; echo "gate: job generator failed to build"; exit 1; }
+	$(GATE_DIR)/gen/tb_gate_gen +SEED=$(GATE_SEED) +OUT=$(GATE_DIR)/job | tee $(GATE_DIR)/job/gen.log
+	@grep -v '^- ' $(GATE_DIR)/job/gen.log | tail -n 1 | grep -q 'TEST PASSED' || \
+	  { echo "gate: job generator failed"; exit 1; }
 
 # ----------------------------------------------------------------------------
 # Formatting and cleanup
