@@ -3009,8 +3009,16 @@ and the done, ack and error outputs of the units depend on no unit input
 within the cycle.
 
 omq_join works out the next state of its probe read requests for each of
-the 16 patterns of tbl_req_ready before the ready arrives, and the ready
-only selects among them. Its allocator take is gated from tbl_alloc_valid
-and a second flop per build context that copies its ALLOC state, and it
-drives nothing but the port. The contexts decode their grants from their
-state registers.
+the 16 patterns of tbl_req_ready before the ready arrives, and the loads of
+its two build read requests for each of the four patterns of ports 0 and 1,
+and the ready only selects among them. Its allocator take is gated from
+tbl_alloc_valid and two flags registered from the next ALLOC states of the
+build contexts (one or more, two or more), and it drives nothing but the
+port. The contexts decode their grants from their state registers.
+
+The allocator takes of omq_join and omq_agg, and in omq_agg a second copy
+of its take flag, see the flush and the offer straight from the unit ports.
+Every other load of these nets is driven through a kept buffer cell
+(omq_buf), because synthesis buffers a high-fanout net for its loads inside
+the unit without knowing the take's budget and would place the take at the
+end of that tree.

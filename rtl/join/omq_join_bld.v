@@ -125,7 +125,7 @@ module omq_join_bld (
   wire    [           CTXS-1:0] ctx_rd_lock;
   wire    [     CTXS*IDX_W-1:0] ctx_rd_entry;
   wire    [           CTXS-1:0] ctx_alloc_req;
-  wire    [           CTXS-1:0] ctx_alloc_early;
+  wire    [           CTXS-1:0] ctx_alloc_next;
   wire    [           CTXS-1:0] ctx_wr_req;
   wire    [     CTXS*IDX_W-1:0] ctx_wr_entry;
   wire    [     CTXS*ENT_W-1:0] ctx_wr_data;
@@ -162,7 +162,11 @@ module omq_join_bld (
   reg     [ RD_PORTS*IDX_W-1:0] rq_entry_q;
   reg     [ RD_PORTS*CTX_W-1:0] rq_ctx_q;
   wire    [       RD_PORTS-1:0] rq_grant;
-  wire    [       RD_PORTS-1:0] rq_free;
+  wire                          rq_same;
+  wire                          rq_load0_ready;
+  wire                          rq_load0_wait;
+  wire    [                3:0] rq_load1_plan;
+  wire    [       RD_PORTS-1:0] rq_clear;
   wire    [           CTXS-1:0] rq_lock_b;
   wire    [           CTXS-1:0] rq_cand0;
   wire    [           CTXS-1:0] rq_cand1;
@@ -198,8 +202,11 @@ module omq_join_bld (
   wire                          alloc_any;
   wire                          alloc_two;
   wire                          alloc_open;
-  wire                          alloc_early_any;
-  wire                          alloc_early_two;
+  reg                           alloc_next_any;
+  reg                           alloc_next_two;
+  reg                           alloc_early_any_q;
+  reg                           alloc_early_two_q;
+  integer                       alloc_idx;
   wire    [          LANES-1:0] alloc_take;
 
   // Responses
@@ -429,11 +436,22 @@ module omq_join_bld (
     .idx_o(rq_pick1)
   );
 
-  assign rq_any1    = |rq_cand1;
-  assign rq_grant   = rq_valid_q & tbl_req_ready_i[RD_PORTS-1:0];
-  assign rq_free    = ~rq_valid_q | tbl_req_ready_i[RD_PORTS-1:0];
-  assign rq_load[0] = rq_free[0] && rq_any0 && !bld_stop;
-  assign rq_load[1] = rq_free[1] && rq_any1 && !bld_stop && !(rq_load[0] && rq_pick0 == rq_pick1);
+  assign rq_any1          = |rq_cand1;
+  assign rq_grant         = rq_valid_q & tbl_req_ready_i[RD_PORTS-1:0];
+
+  // The ready of omq_tbl arrives late in the cycle, so the loads are worked
+  // out for each ready pattern and the ready bits only select among them.
+  // Plan bit {ready1, ready0} of rq_load1_plan is the port 1 load.
+  assign rq_same          = rq_pick0 == rq_pick1;
+  assign rq_load0_ready   = rq_any0 && !bld_stop;
+  assign rq_load0_wait    = !rq_valid_q[0] && rq_load0_ready;
+  assign rq_load1_plan[0] = !rq_valid_q[1] && rq_any1 && !bld_stop && !(rq_load0_wait && rq_same);
+  assign rq_load1_plan[1] = !rq_valid_q[1] && rq_any1 && !bld_stop && !(rq_load0_ready && rq_same);
+  assign rq_load1_plan[2] = rq_any1 && !bld_stop && !(rq_load0_wait && rq_same);
+  assign rq_load1_plan[3] = rq_any1 && !bld_stop && !(rq_load0_ready && rq_same);
+  assign rq_load[0]       = tbl_req_ready_i[0] ? rq_load0_ready : rq_load0_wait;
+  assign rq_load[1]       = rq_load1_plan[tbl_req_ready_i[RD_PORTS-1:0]];
+  assign rq_clear         = rq_grant | {RD_PORTS{bld_stop}};
 
   omq_prio_enc #(
     .N    (CTXS),
@@ -475,14 +493,32 @@ module omq_join_bld (
   );
 
   // The take must leave early for omq_tbl. It is gated straight from the
-  // offer and from each context's own copy of its ALLOC state, and drives
-  // only the port, while the contexts decode their grants from the state.
-  assign alloc_two = |(ctx_alloc_req & (ctx_alloc_req - CTX_ONE));
+  // offer and from two flags registered from the contexts' next ALLOC
+  // states, one or more and two or more, and drives only the port, while
+  // the contexts decode their grants from their state.
+  assign alloc_two  = |(ctx_alloc_req & (ctx_alloc_req - CTX_ONE));
   assign alloc_open = alloc_any && !bld_stop;
-  assign alloc_early_any = |ctx_alloc_early;
-  assign alloc_early_two = |(ctx_alloc_early & (ctx_alloc_early - CTX_ONE));
-  assign alloc_take[0] = alloc_early_any && !bld_flush_i && !bld_drain_q && tbl_alloc_valid_i[0];
-  assign alloc_take[1] = alloc_early_two && !bld_flush_i && !bld_drain_q &&
+  always @(*) begin
+    alloc_next_any = 1'b0;
+    alloc_next_two = 1'b0;
+    for (alloc_idx = 0; alloc_idx < CTXS; alloc_idx = alloc_idx + 1) begin
+      alloc_next_two = alloc_next_two || (alloc_next_any && ctx_alloc_next[alloc_idx]);
+      alloc_next_any = alloc_next_any || ctx_alloc_next[alloc_idx];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_early_any_q <= 1'b0;
+      alloc_early_two_q <= 1'b0;
+    end else begin
+      alloc_early_any_q <= alloc_next_any;
+      alloc_early_two_q <= alloc_next_two;
+    end
+  end
+
+  assign alloc_take[0] = alloc_early_any_q && !bld_flush_i && !bld_drain_q && tbl_alloc_valid_i[0];
+  assign alloc_take[1] = alloc_early_two_q && !bld_flush_i && !bld_drain_q &&
                          tbl_alloc_valid_i[0] && tbl_alloc_valid_i[1];
   assign bld_alloc_take_o = alloc_take;
 
@@ -569,7 +605,7 @@ module omq_join_bld (
         .rsp_eq_i     (rsp_eq[rsp_port1]),
         .keep_o       (ctx_keep[ctx]),
         .alloc_req_o  (ctx_alloc_req[ctx]),
-        .alloc_early_o(ctx_alloc_early[ctx]),
+        .alloc_next_o (ctx_alloc_next[ctx]),
         .alloc_grant_i(ctx_alloc_grant[ctx]),
         .alloc_entry_i(alloc_entry),
         .wr_req_o     (ctx_wr_req[ctx]),
@@ -609,7 +645,7 @@ module omq_join_bld (
         rq_lock_q[0]         <= ctx_rd_lock[rq_pick0];
         rq_entry_q[0+:IDX_W] <= ctx_rd_entry[rq_pick0*IDX_W+:IDX_W];
         rq_ctx_q[0+:CTX_W]   <= rq_pick0;
-      end else if (rq_grant[0] || bld_stop) begin
+      end else if (rq_clear[0]) begin
         rq_valid_q[0]        <= 1'b0;
         rq_lock_q[0]         <= 1'b0;
         rq_entry_q[0+:IDX_W] <= {IDX_W{1'b0}};
@@ -621,7 +657,7 @@ module omq_join_bld (
         rq_lock_q[1]             <= ctx_rd_lock[rq_pick1];
         rq_entry_q[IDX_W+:IDX_W] <= ctx_rd_entry[rq_pick1*IDX_W+:IDX_W];
         rq_ctx_q[CTX_W+:CTX_W]   <= rq_pick1;
-      end else if (rq_grant[1] || bld_stop) begin
+      end else if (rq_clear[1]) begin
         rq_valid_q[1]            <= 1'b0;
         rq_lock_q[1]             <= 1'b0;
         rq_entry_q[IDX_W+:IDX_W] <= {IDX_W{1'b0}};

@@ -32,7 +32,7 @@ module omq_join_bld_ctx (
   rsp_eq_i,
   keep_o,
   alloc_req_o,
-  alloc_early_o,
+  alloc_next_o,
   alloc_grant_i,
   alloc_entry_i,
   wr_req_o,
@@ -160,7 +160,7 @@ module omq_join_bld_ctx (
   input wire rsp_eq_i;
   output wire keep_o;
   output wire alloc_req_o;
-  output wire alloc_early_o;
+  output wire alloc_next_o;
   input wire alloc_grant_i;
   input wire [IDX_W-1:0] alloc_entry_i;
   output wire wr_req_o;
@@ -178,7 +178,7 @@ module omq_join_bld_ctx (
   reg  [       1:0] ctx_step_q;
   reg               ctx_parked_q;
   reg               ctx_fresh_q;
-  reg               ctx_alloc_q;
+  wire              ctx_alloc_d;
   reg  [ KEY_W-1:0] ctx_key_q;
   reg  [ ROW_W-1:0] ctx_row_q;
   reg  [ IDX_W-1:0] ctx_home_q;
@@ -497,18 +497,10 @@ module omq_join_bld_ctx (
     end
   end
 
-  // A second copy of the ALLOC state feeds only the allocator take port, so
-  // that synthesis cannot share the take with the grant decode
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctx_alloc_q <= 1'b0;
-    end else if (ctx_state_q == ST_ALLOC) begin
-      ctx_alloc_q <= !alloc_grant_i && !stop_i;
-    end else begin
-      ctx_alloc_q <= ctx_state_q == ST_RD_RSP && rsp_valid_i && !stop_i &&
-                     ctx_read_q == RD_HOME_A && rsp_rec;
-    end
-  end
+  // Next ALLOC state, registered outside for the allocator take
+  assign ctx_alloc_d = (ctx_state_q == ST_ALLOC) ? !alloc_grant_i && !stop_i :
+                       ctx_state_q == ST_RD_RSP && rsp_valid_i && !stop_i &&
+                       ctx_read_q == RD_HOME_A && rsp_rec;
 
   // ==========================================================================
   // Row and entry data
@@ -597,7 +589,7 @@ module omq_join_bld_ctx (
   assign rd_lock_o = read_home;
   assign rd_entry_o = ctx_rd_entry_q;
   assign alloc_req_o = (ctx_state_q == ST_ALLOC);
-  assign alloc_early_o = ctx_alloc_q;
+  assign alloc_next_o = ctx_alloc_d;
   assign wr_req_o = (ctx_state_q == ST_WR_REQ);
   assign wr_entry_o = wr_entry_d;
   assign wr_data_o = wr_data_d;
