@@ -987,3 +987,131 @@ findings below concern the checks and one description.
      - Microarchitecture, section 7.2, gives the cycle in which the gate
        opens and the earliest cycle of the write flush.
      - Worked through cycle by cycle. Not a directed test.
+
+12. Timing repairs of the table clients
+=======================================
+
+Four changes were made so that the ports of omq_tbl, omq_join and omq_agg
+meet the cross-unit budgets of the Microarchitecture, section 10, and each
+was meant to leave every unit port unchanged cycle for cycle. omq_tbl
+registers the room flag of the bitmap update queue and the ready flags of
+the allocator lanes from next-state values. omq_agg registers its allocator
+flag from the next state of the update engine and drives the take port from
+an inverted copy of it. omq_join plans the next state of its probe request
+slots for every pattern of tbl_req_ready, decodes the follow-up take in
+omq_join_prb and gates the allocator take from a copy of the ALLOC state in
+every build context. Kept buffers (omq_buf) split the flush and the offer
+nets in front of the allocator takes, and hold buffers (omq_dly) were put in
+front of every macro input in the RAM wrappers (Microarchitecture, sections
+8.3.1, 8.4.3 and 9).
+
+The changed RTL and checkers were read against the old logic, and the cases
+below were worked through both side by side. The cases were a flush in the
+cycle of an offer and a take, a phase start in the cycle after a take, a job
+start while the prefetch buffer refills, a sweep that ends in the cycle an
+offer would appear, the update queue at its room limit and one below it with
+two grants in one cycle, reset released in mid-phase and an asynchronous
+reset in the middle of a take, the group count reaching 8,192 in the cycle of
+a take, two build contexts entering ALLOC in one cycle while a third leaves,
+a context entering ALLOC in the cycle of the flush, and a full probe request
+queue under every ready pattern. In each case the port values of the new
+logic equal those of the old logic in every cycle. Each new register holds
+in every cycle the value of the register or decode it replaces, because it
+is loaded one cycle earlier from the same next-state terms, and reset and
+the job start clear it to a value under which the old logic offered or took
+nothing. The lane 1 entry
+of omq_join_bld now goes to the highest asking context whenever two ask. A
+context loads the entry only with its grant, so this changes no state.
+
+The old and new versions of omq_join_prb_req, omq_tbl, omq_agg and omq_join
+were also simulated side by side in Verilator on random inputs, with every
+output compared in every cycle. These benches are not kept in the
+repository. The probe request queue ran 400,000 cycles, 114,309 of them with
+the home queue full and each of the 16 ready patterns in at least 856 of
+those. omq_tbl ran three seeds of 300,000 cycles, each with about 90 job
+starts, 11 to 13 sweeps, 2,300 to 2,500 takes and 335 to 486 cycles in which
+the update queue was short of room. omq_agg ran two seeds of 1,500,000
+cycles with about 102,000 takes each, 28 offers in the cycle of a flush with
+a context in ALLOC and 73 phase starts in the cycle after a take. omq_join
+ran two seeds of 1,500,000 cycles with 6,359 lane 0 and 59 lane 1 takes. No
+output differed. A changed availability test in the probe queue and a lane
+ready flag that ignores the grants were each seen to make the comparison
+fail. The random omq_agg runs never reached the group limit, and the
+omq_join runs never held all four probe slots with a full queue, so those
+two cases rest on the hand analysis, on a_alloc_open in agg overflow and
+overflow_walk, and on the run of omq_join_prb_req alone.
+
+The tbl, agg, join and checkers unit tests (84) pass on the changed design,
+with the one expected failure. bmp_room fails in both of its violating
+sequences in checkers tbl_chk, and the other three rules were seen to fail
+on copies of the tree with the faults below, so none of them is
+tautological. a_alloc_open and a_alloc_shut state exactly the condition
+under which the new take of omq_agg equals the old one, and a_alloc_take the
+same for omq_join whenever an entry is offered. make synth was not run, so
+whether the kept buffers and the second flops survive synthesis and meet
+the budgets is not shown here.
+
+The table below lists the faults on the copies.
+
+============================ ================ ===========================
+Fault on the copy            Test             Result
+============================ ================ ===========================
+A context of omq_agg_upd     agg distinct     a_alloc_open fails
+stays in the next-ALLOC
+term after its grant
+The port copy of the         agg distinct     a_alloc_shut fails
+omq_agg allocator flag is
+loaded uninverted
+The ALLOC copy of a build    join rand_inner  a_alloc_take fails
+context ignores the grant
+============================ ================ ===========================
+
+No fault of the ports was found. The findings below concern the checks and
+the documents.
+
+.. list-table:: Timing repairs of the table clients
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 73
+     - The Test Plan does not describe the new rules. bmp_room is missing
+       from the list of omq_tbl_chk rules and their violating sequences,
+       although the checkers bench runs two for it. The paragraph on
+       omq_agg_upd_chk names neither a_alloc_open nor a_alloc_shut, and no
+       fault on a copy is recorded for them.
+     - low
+     - Open.
+     - checkers tbl_chk (bmp_room). The faults on the copies above for
+       a_alloc_open, a_alloc_shut and a_alloc_take.
+   * - 74
+     - bmp_room takes the queue level from omq_tbl_bmp itself, so it checks
+       the room decode and the count of granted writes and takes but not
+       the level, and a fault in the level passes it. The QUEUE parameter
+       of omq_tbl_chk (16) is passed by no bind and repeats the depth of
+       omq_tbl_bmp, so a new depth would leave the rule checking the old
+       limit.
+     - low
+     - Open.
+     - Read only. No fault of the level was tried.
+   * - 75
+     - The Microarchitecture does not describe the kept buffers (omq_buf)
+       in front of the allocator takes of omq_join and omq_agg, and section
+       8.4.3 does not mention that agg_alloc_take is gated from a second,
+       inverted copy of the allocator flag. A later change that drops
+       either one would find nothing in the documents that explains it.
+     - low
+     - Open.
+     - Read only.
+   * - 76
+     - The slot registers of omq_join_prb_req now load every cycle from the
+       planned next state, where they loaded only with a slot fill. The
+       values are the same, but the load enable that synthesis could use
+       for these 76 flops is gone.
+     - low
+     - Open.
+     - Read only. make synth was not run.
