@@ -2145,7 +2145,9 @@ so it is the AND of tbl_alloc_valid, the inverted flush and one flag. The
 flag is a register loaded from the next state of the engine, and it is set
 when the phase runs without an error, the count will be below 8,192 and at
 least one context will be in ALLOC. The context states and the count
-therefore stay off the path from the offer to the take.
+therefore stay off the path from the offer to the take. The port is driven
+from a second copy of the flag, held inverted so that synthesis does not
+merge it with the first, and the copy inside the unit grants the contexts.
 
 The walk needs no home lock, because the fields it reads (KEY, NULL and
 NEXT) never change once written, and a new group is written before the home

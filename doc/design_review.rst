@@ -1051,6 +1051,13 @@ same for omq_join whenever an entry is offered. make synth was not run, so
 whether the kept buffers and the second flops survive synthesis and meet
 the budgets is not shown here.
 
+After this review the allocator take of omq_join was changed again. It is
+now gated from two flags registered from the next ALLOC states of the build
+contexts (one or more, two or more) in place of the per-context copies, and
+the loads of the two build read requests are worked out for each pattern of
+tbl_req_ready on ports 0 and 1. That change was not reviewed. The join unit
+tests pass on it.
+
 The table below lists the faults on the copies.
 
 ============================ ================ ===========================
@@ -1085,7 +1092,8 @@ the documents.
        omq_agg_upd_chk names neither a_alloc_open nor a_alloc_shut, and no
        fault on a copy is recorded for them.
      - low
-     - Open.
+     - The rules and their faults on the copies are in the Test Plan,
+       section 2.
      - checkers tbl_chk (bmp_room). The faults on the copies above for
        a_alloc_open, a_alloc_shut and a_alloc_take.
    * - 74
@@ -1096,7 +1104,7 @@ the documents.
        omq_tbl_bmp, so a new depth would leave the rule checking the old
        limit.
      - low
-     - Open.
+     - Left. Listed in the known issues.
      - Read only. No fault of the level was tried.
    * - 75
      - The Microarchitecture does not describe the kept buffers (omq_buf)
@@ -1105,7 +1113,8 @@ the documents.
        inverted copy of the allocator flag. A later change that drops
        either one would find nothing in the documents that explains it.
      - low
-     - Open.
+     - The kept buffers and the inverted copy are described in the
+       Microarchitecture, section 10.
      - Read only.
    * - 76
      - The slot registers of omq_join_prb_req now load every cycle from the
@@ -1113,5 +1122,7 @@ the documents.
        values are the same, but the load enable that synthesis could use
        for these 76 flops is gone.
      - low
-     - Open.
+     - Left. The slots hold their value when no fill is planned, so the
+       flops toggle only on a fill. No flop of the flow has a load enable
+       of its own apart from the mux, so only the mux form changes.
      - Read only. make synth was not run.

@@ -256,7 +256,14 @@ offer_free        An entry offered again after its take, and one offered
 offer_slot        A group slot offered at an upper half, and one whose
                   upper half holds a written entry
 lock_free_entry   A second locking read of a locked entry
+bmp_room          The room flag low for a cycle with the queue one below its
+                  limit, and high with the queue at its limit after a take
 ================= ==========================================================
+
+bmp_room compares the registered room flag of the bitmap update queue with
+the queue level and the granted plain writes and takes of the last cycle,
+which the checker counts from the port traffic. The level itself is read
+from omq_tbl_bmp.
 
 The mutant proofs of m21, m42, m44, m45 and m54 assume the configuration
 protocol of the Microarchitecture, sections 3.1 and 3.2. The configuration
@@ -336,6 +343,14 @@ The create copy is read      agg distinct,    a_create_data fails in each
 only in the cycle that       bank_pair, rate, test
 loads port register 2        random
 ============================ ================ ===========================
+
+The same checker holds the allocator flag of omq_agg_upd to the phase and
+context state it is registered ahead of. a_alloc_open requires the flag to
+equal a running phase without an error, a group count below 8,192 and a
+context in ALLOC in every cycle, and a_alloc_shut requires the inverted port
+copy of the flag to differ from it in every cycle. Each was seen to fail on
+a copy of the tree (a context kept in the next-ALLOC term after its grant,
+and the port copy loaded uninverted, both in agg distinct).
 
 The same checker follows the turn order of table port 3 (Microarchitecture,
 section 8.4.3). A context that asks for port 3 with a home write or an
