@@ -1486,8 +1486,9 @@ stops at one edge. irq is a held level and qactive comes from omq_pwr.
 -------------------
 
 The quiescent instance must draw at most 3 percent of the dynamic power of
-the busy instance. The make pnr step quiescent_ratio measures the ratio with
-OpenSTA report_power on the make pnr netlist at the slow corner. It takes the
+the busy instance. The ratio is defined for OpenSTA report_power on the make
+pnr netlist at the slow corner, in a step of make pnr (quiescent_ratio) that
+is not built yet. It takes the
 whole instance, or, where the block is laid out unit by unit, every unit and
 the omq_top glue with their powers summed. Both sides of the ratio are
 dynamic power (internal plus switching). Leakage is reported beside the

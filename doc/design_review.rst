@@ -630,7 +630,7 @@ named by the review are not built yet.
        plus glue with their powers summed, with gate-level VCD of the
        10,000 STOPPED cycles against the busy window of the filter test,
        read with read_vcd -scope (Microarchitecture, section 7.8).
-     - make pnr step quiescent_ratio: not built.
+     - make pnr has no quiescent_ratio step yet.
    * - 52
      - Wording: "section 65" meant descriptor half 65, the F_VWAIT sentence
        left open whether a cycle is added, and the enable path budget
@@ -640,7 +640,8 @@ named by the review are not built yet.
        registered at val_done with no extra cycle, and the enable path has
        the cycle less the latency difference between pwr_en_q and the
        gate's clock pin (Microarchitecture, sections 7.1 and 7.2).
-     - Wording. The enable path is timed by make pnr, which is not built.
+     - Wording. The enable path is timed after layout only in the units
+       that make pnr has laid out to the end (README, Layout).
    * - 53
      - Four clocked edges before the start hold only if the phase enables
        use the live cmd_phase_mode. The choice latched in S_MODE is one
@@ -682,8 +683,9 @@ named by the review are not built yet.
      - Synthesis reads an omq_cg that instantiates ICGx1_ASAP7_75t_R, with
        SE on test_en_i. The flow's clock-gate map is not used because it
        ties SE low (Microarchitecture, section 7.1).
-     - syn/omq_cg.v replaces the model in syn/config.mk. make synth has
-       not been run with it, and make pnr is not built.
+     - syn/omq_cg.v replaces the model in syn/config.mk, and make synth
+       maps every gate to ICGx1. The clock tree through the gates is
+       built only in the units that make pnr has laid out (README, Layout).
    * - 58
      - Found in test after the RTL, not by the review. A spilled JOIN whose
        second-pass BUILD_A is aborted, or ends with a scratch read error,
