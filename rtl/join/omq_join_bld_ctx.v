@@ -176,6 +176,15 @@ module omq_join_bld_ctx (
   reg  [       2:0] ctx_read_q;
   reg  [       3:0] ctx_plan_q;
   reg  [       1:0] ctx_step_q;
+  reg  [       2:0] ctx_state_d;
+  reg  [       2:0] ctx_read_d;
+  reg  [       3:0] ctx_plan_d;
+  reg  [       1:0] ctx_step_d;
+  reg               ctx_parked_d;
+  wire              ctx_rd_granted;
+  wire              ctx_rd_loaded;
+  wire              ctx_wr_loaded;
+  wire              ctx_wr_granted;
   reg               ctx_parked_q;
   reg               ctx_fresh_q;
   wire              ctx_alloc_d;
@@ -341,6 +350,145 @@ module omq_join_bld_ctx (
   // Control
   // ==========================================================================
 
+  // The read and write grants and loads come from the ready of omq_tbl late
+  // in the cycle, so the state machine below runs without them and they
+  // select its result last
+  always @(*) begin
+    ctx_state_d  = ctx_state_q;
+    ctx_read_d   = ctx_read_q;
+    ctx_plan_d   = ctx_plan_q;
+    ctx_step_d   = ctx_step_q;
+    ctx_parked_d = 1'b0;
+    case (ctx_state_q)
+      ST_IDLE: begin
+        if (assign_row_i) begin
+          ctx_state_d = ST_RD_REQ;
+          ctx_read_d  = RD_HOME_A;
+        end else if (assign_park_i) begin
+          ctx_state_d = ST_RD_REQ;
+          ctx_read_d  = RD_PARK;
+        end
+      end
+
+      ST_RD_REQ, ST_RD_PORT: begin
+        if (stop_i) begin
+          // A dropped read holds no lock unless the home is already locked
+          if (read_holds_home) begin
+            ctx_state_d = ST_WR_PREP;
+            ctx_plan_d  = PL_RELEASE;
+            ctx_step_d  = STEP_HOME;
+          end else begin
+            ctx_state_d = ST_IDLE;
+          end
+        end
+      end
+
+      ST_RD_RSP: begin
+        if (rsp_valid_i) begin
+          if (stop_i) begin
+            if (ctx_read_q == RD_PARK) begin
+              ctx_state_d = ST_IDLE;
+            end else begin
+              ctx_state_d = ST_WR_PREP;
+              ctx_plan_d  = PL_RELEASE;
+              ctx_step_d  = STEP_HOME;
+            end
+          end else begin
+            case (ctx_read_q)
+              RD_HOME_A: begin
+                if (!rsp_rec) begin
+                  ctx_state_d = ST_WR_PREP;
+                  ctx_plan_d  = PL_NEW;
+                  ctx_step_d  = STEP_HOME;
+                end else begin
+                  ctx_state_d = ST_ALLOC;
+                  ctx_step_d  = STEP_REC;
+                  if (rsp_parked) begin
+                    ctx_plan_d = PL_MOVE;
+                  end else if (rsp_match) begin
+                    ctx_plan_d = PL_DUP_HOME;
+                  end else begin
+                    ctx_plan_d   = PL_PARK;
+                    ctx_parked_d = 1'b1;
+                  end
+                end
+              end
+
+              RD_PARK: begin
+                ctx_state_d = ST_RD_REQ;
+                ctx_read_d  = RD_HOME_B;
+              end
+
+              RD_HOME_B: begin
+                ctx_step_d = STEP_REC;
+                if (rsp_match) begin
+                  ctx_state_d = ST_WR_PREP;
+                  ctx_plan_d  = PL_DUP_HOME;
+                end else if (rsp_dir0_hit) begin
+                  ctx_state_d = ST_RD_REQ;
+                  ctx_read_d  = RD_DIR0;
+                end else if (rsp_dir1_valid) begin
+                  ctx_state_d = ST_RD_REQ;
+                  ctx_read_d  = RD_DIR1;
+                end else begin
+                  ctx_state_d = ST_WR_PREP;
+                  ctx_plan_d  = rsp_dir0_valid ? PL_DIR1 : PL_DIR0;
+                end
+              end
+
+              RD_DIR0: begin
+                ctx_step_d = STEP_REC;
+                if (rsp_match) begin
+                  ctx_state_d = ST_WR_PREP;
+                  ctx_plan_d  = PL_DUP_KEY;
+                end else if (ctx_dir1_valid_q) begin
+                  ctx_state_d = ST_RD_REQ;
+                  ctx_read_d  = RD_DIR1;
+                end else begin
+                  ctx_state_d = ST_WR_PREP;
+                  ctx_plan_d  = PL_DIR1;
+                end
+              end
+
+              default: begin
+                ctx_step_d = STEP_REC;
+                if (rsp_match) begin
+                  ctx_state_d = ST_WR_PREP;
+                  ctx_plan_d  = PL_DUP_KEY;
+                end else if (rsp_next_valid) begin
+                  ctx_state_d = ST_RD_REQ;
+                  ctx_read_d  = RD_CHAIN;
+                end else begin
+                  ctx_state_d = ST_WR_PREP;
+                  ctx_plan_d  = PL_CHAIN;
+                end
+              end
+            endcase
+          end
+        end
+      end
+
+      ST_ALLOC: begin
+        if (alloc_grant_i) begin
+          ctx_state_d = ST_WR_REQ;
+        end else if (stop_i) begin
+          ctx_state_d = ST_WR_PREP;
+          ctx_plan_d  = PL_RELEASE;
+          ctx_step_d  = STEP_HOME;
+        end
+      end
+
+      ST_WR_PREP: ctx_state_d = ST_WR_REQ;
+
+      default: ;
+    endcase
+  end
+
+  assign ctx_rd_granted = ctx_state_q == ST_RD_PORT && rd_grant_i;
+  assign ctx_rd_loaded  = ctx_state_q == ST_RD_REQ && rd_load_i && !stop_i;
+  assign ctx_wr_loaded  = ctx_state_q == ST_WR_REQ && wr_load_i;
+  assign ctx_wr_granted = ctx_state_q == ST_WR_PORT && wr_grant_i;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctx_state_q  <= ST_IDLE;
@@ -350,150 +498,31 @@ module omq_join_bld_ctx (
       ctx_parked_q <= 1'b0;
       ctx_fresh_q  <= 1'b1;
     end else begin
-      ctx_parked_q <= 1'b0;
       ctx_fresh_q  <= ctx_state_q != ST_RD_REQ;
-      case (ctx_state_q)
-        ST_IDLE: begin
-          if (assign_row_i) begin
-            ctx_state_q <= ST_RD_REQ;
-            ctx_read_q  <= RD_HOME_A;
-          end else if (assign_park_i) begin
-            ctx_state_q <= ST_RD_REQ;
-            ctx_read_q  <= RD_PARK;
-          end
-        end
+      ctx_read_q   <= ctx_read_d;
+      ctx_parked_q <= ctx_parked_d;
 
-        ST_RD_REQ, ST_RD_PORT: begin
-          if (ctx_state_q == ST_RD_PORT && rd_grant_i) begin
-            ctx_state_q <= ST_RD_RSP;
-          end else if (stop_i) begin
-            // A dropped read holds no lock unless the home is already locked
-            if (read_holds_home) begin
-              ctx_state_q <= ST_WR_PREP;
-              ctx_plan_q  <= PL_RELEASE;
-              ctx_step_q  <= STEP_HOME;
-            end else begin
-              ctx_state_q <= ST_IDLE;
-            end
-          end else if (ctx_state_q == ST_RD_REQ && rd_load_i) begin
-            ctx_state_q <= ST_RD_PORT;
-          end
-        end
+      if (ctx_rd_granted) begin
+        ctx_state_q <= ST_RD_RSP;
+      end else if (ctx_rd_loaded) begin
+        ctx_state_q <= ST_RD_PORT;
+      end else if (ctx_wr_loaded) begin
+        ctx_state_q <= ST_WR_PORT;
+      end else if (ctx_wr_granted) begin
+        ctx_state_q <= (ctx_step_q == STEP_HOME) ? ST_IDLE : ST_WR_REQ;
+      end else begin
+        ctx_state_q <= ctx_state_d;
+      end
 
-        ST_RD_RSP: begin
-          if (rsp_valid_i) begin
-            if (stop_i) begin
-              if (ctx_read_q == RD_PARK) begin
-                ctx_state_q <= ST_IDLE;
-              end else begin
-                ctx_state_q <= ST_WR_PREP;
-                ctx_plan_q  <= PL_RELEASE;
-                ctx_step_q  <= STEP_HOME;
-              end
-            end else begin
-              case (ctx_read_q)
-                RD_HOME_A: begin
-                  if (!rsp_rec) begin
-                    ctx_state_q <= ST_WR_PREP;
-                    ctx_plan_q  <= PL_NEW;
-                    ctx_step_q  <= STEP_HOME;
-                  end else begin
-                    ctx_state_q <= ST_ALLOC;
-                    ctx_step_q  <= STEP_REC;
-                    if (rsp_parked) begin
-                      ctx_plan_q <= PL_MOVE;
-                    end else if (rsp_match) begin
-                      ctx_plan_q <= PL_DUP_HOME;
-                    end else begin
-                      ctx_plan_q   <= PL_PARK;
-                      ctx_parked_q <= 1'b1;
-                    end
-                  end
-                end
+      if (!ctx_rd_granted) begin
+        ctx_plan_q <= ctx_plan_d;
+      end
 
-                RD_PARK: begin
-                  ctx_state_q <= ST_RD_REQ;
-                  ctx_read_q  <= RD_HOME_B;
-                end
-
-                RD_HOME_B: begin
-                  ctx_step_q <= STEP_REC;
-                  if (rsp_match) begin
-                    ctx_state_q <= ST_WR_PREP;
-                    ctx_plan_q  <= PL_DUP_HOME;
-                  end else if (rsp_dir0_hit) begin
-                    ctx_state_q <= ST_RD_REQ;
-                    ctx_read_q  <= RD_DIR0;
-                  end else if (rsp_dir1_valid) begin
-                    ctx_state_q <= ST_RD_REQ;
-                    ctx_read_q  <= RD_DIR1;
-                  end else begin
-                    ctx_state_q <= ST_WR_PREP;
-                    ctx_plan_q  <= rsp_dir0_valid ? PL_DIR1 : PL_DIR0;
-                  end
-                end
-
-                RD_DIR0: begin
-                  ctx_step_q <= STEP_REC;
-                  if (rsp_match) begin
-                    ctx_state_q <= ST_WR_PREP;
-                    ctx_plan_q  <= PL_DUP_KEY;
-                  end else if (ctx_dir1_valid_q) begin
-                    ctx_state_q <= ST_RD_REQ;
-                    ctx_read_q  <= RD_DIR1;
-                  end else begin
-                    ctx_state_q <= ST_WR_PREP;
-                    ctx_plan_q  <= PL_DIR1;
-                  end
-                end
-
-                default: begin
-                  ctx_step_q <= STEP_REC;
-                  if (rsp_match) begin
-                    ctx_state_q <= ST_WR_PREP;
-                    ctx_plan_q  <= PL_DUP_KEY;
-                  end else if (rsp_next_valid) begin
-                    ctx_state_q <= ST_RD_REQ;
-                    ctx_read_q  <= RD_CHAIN;
-                  end else begin
-                    ctx_state_q <= ST_WR_PREP;
-                    ctx_plan_q  <= PL_CHAIN;
-                  end
-                end
-              endcase
-            end
-          end
-        end
-
-        ST_ALLOC: begin
-          if (alloc_grant_i) begin
-            ctx_state_q <= ST_WR_REQ;
-          end else if (stop_i) begin
-            ctx_state_q <= ST_WR_PREP;
-            ctx_plan_q  <= PL_RELEASE;
-            ctx_step_q  <= STEP_HOME;
-          end
-        end
-
-        ST_WR_PREP: ctx_state_q <= ST_WR_REQ;
-
-        ST_WR_REQ: begin
-          if (wr_load_i) begin
-            ctx_state_q <= ST_WR_PORT;
-          end
-        end
-
-        default: begin
-          if (wr_grant_i) begin
-            if (ctx_step_q == STEP_HOME) begin
-              ctx_state_q <= ST_IDLE;
-            end else begin
-              ctx_state_q <= ST_WR_REQ;
-              ctx_step_q  <= next_step;
-            end
-          end
-        end
-      endcase
+      if (ctx_wr_granted && ctx_step_q != STEP_HOME) begin
+        ctx_step_q <= next_step;
+      end else if (!ctx_rd_granted) begin
+        ctx_step_q <= ctx_step_d;
+      end
     end
   end
 
