@@ -104,7 +104,7 @@ target, with its reason.
        leaves of omq_flt, the build key compare of omq_join and the group
        cache of omq_agg hold no operands, and the toggle saving of the
        isolation is not measured. The 3 percent quiescent target is
-       not measured, because make pnr and its quiescent_ratio step are not
+       not measured, because the quiescent_ratio step of make pnr is not
        built. make synth maps the eleven clock gates to ICGx1 cells. The
        accept, enable, quiet, close and mode-edge, and gated-transfer
        checkers (omq_qch_chk, omq_pwr_chk, omq_quiet_chk, omq_pwr_phase_chk,
@@ -263,6 +263,46 @@ target, with its reason.
        the checker rule a_status_opcode therefore accept zero until the
        opcode is first shown, and the tests require it only within 40 cycles
        of that beat.
+   * - Layout of the units
+     - make pnr lays out every unit and the glue alone at full size
+       (README, Layout) and fails, because only omq_pwr passes it. The
+       eight units over 60,000 cells (omq_tbl, omq_flt, omq_wr, omq_hsh,
+       omq_join, omq_rd, omq_agg and omq_srt) were not laid out. From the
+       runs of the smaller parts each is estimated at 3 to 14 hours and 10
+       to 28 GB with 4 threads, and omq_srt needs more memory than the
+       24 GB of this machine. omq_like was stopped in detailed routing at
+       6.5 GB after 48 minutes, with hold repaired and the global route free
+       of overflow, and the glue was stopped in placement after 45 minutes.
+       The glue alone has a port for every unit pin (29,778 bits), so its
+       die is set by its pins and it is a poor model of the top level.
+   * - Port timing of a unit laid out alone
+     - omq_cmd and omq_part stop in clock-tree synthesis, when the flow's
+       hold repair reaches its limit on inserted buffers (RSZ-0060). The
+       port delays of syn/constraints.sdc and the budgets of the
+       Microarchitecture, section 10, are counted from the ideal clock edge
+       at the port, while each flop of a unit laid out alone is clocked
+       through the unit's own tree, 176 to 281 ps later in omq_cmd and up
+       to 370 ps in omq_part. A port-to-flop path through one or two cells
+       then misses hold by about that delay (-144 ps from s_axil_bready and
+       -211 ps from cmd_phase_part_i at BC), and a flop-to-port path with a
+       short budget misses setup (cmd_phase_mode_o at -241 ps at WC against
+       its 200 ps budget). In the block the neighbouring flops sit on the
+       same tree. The constraints were left as they are, and a unit laid
+       out alone will meet hold and its short budgets only once its port
+       delays count the clock tree's insertion delay.
+   * - Gate-level tests part by part
+     - make gate-reset and make gate-test (run by make pnr) simulate the
+       synthesized netlists in Icarus from unknown values. The whole block
+       does not fit, because Icarus needs about 10 kB a cell and stopped at
+       its 8 GB limit. Each run therefore takes the glue netlist and one
+       unit's netlist, with the other units as RTL, so an unknown value from
+       a netlist can be hidden by the RTL around it. Each run also checks
+       the netlist unit's own control outputs.
+   * - Room rule of the table checker
+     - bmp_room of omq_tbl_chk takes the level of the bitmap update queue
+       from omq_tbl_bmp, so a fault in the level itself passes it, and its
+       queue depth (16) repeats the RTL as a parameter that no bind passes
+       (Design Review, section 12).
    * - CI time
      - CI aims at ten minutes. The last clean-clone run of .ci/run on eight
        cores took 2,933 s, with lint, elab, test and mutants side by side
@@ -274,7 +314,7 @@ target, with its reason.
        long top-level tests and the mutant rows on the top-level bench. The test time limit is on CPU
        seconds, because on a loaded machine long top-level tests ran into a
        wall-clock limit.
-   * - make coverage, make formal, make pnr
+   * - make coverage, make formal
      - Not yet set up. make mutants runs the mutant proofs, which make
        formal-mutants also runs alone. They prove mutants m12 and m46
        equivalent from reset with eqy, and mutants m21, m42, m44, m45 and

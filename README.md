@@ -91,6 +91,7 @@ make lint test elab mutants
 | `make synth` | Outside CI: synthesis of every unit and the glue in the OpenROAD flow scripts for ASAP7, then OpenSTA setup and hold at the slow and fast corners before placement, on each netlist alone and on the stitched block (syn/) |
 | `make synth-sta` | Outside CI: the timing steps of `make synth` again, on the netlists of its last run |
 | `make pnr` | Outside CI: layout of every unit and the glue alone in the OpenROAD flow scripts, from the netlists of the last `make synth` run, each checked for routing, DRC and setup and hold at both corners (build/pnr/pnr.rpt) |
+| `make gate-reset`, `make gate-test` | Outside CI, also run by `make pnr`: Icarus simulations of the synthesized netlists from unknown values, part by part with the glue netlist, that check every control output after reset and run one filter job against the reference model's memory image (dv/gate/) |
 | `make formal-mutants` | The proofs of the rows marked proved on their own (eqy from reset, or sby under the configuration protocol), each with a control fault that must fail |
 | `make join-sweep` | Outside CI: the join bench's random tests on `SWEEP_SEEDS` seeds (200) from `SWEEP_FIRST` (1,000), with key-stream gaps and record-port stalls in every job |
 
