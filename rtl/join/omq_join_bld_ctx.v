@@ -172,9 +172,15 @@ module omq_join_bld_ctx (
   input wire wr_load_i;
   input wire wr_grant_i;
 
+  // Synthesis keeps these encodings, because its state machine recoding
+  // would fold the late grant and load selects back into the transitions
+  (* fsm_encoding = "none" *)
   reg  [       2:0] ctx_state_q;
+  (* fsm_encoding = "none" *)
   reg  [       2:0] ctx_read_q;
+  (* fsm_encoding = "none" *)
   reg  [       3:0] ctx_plan_q;
+  (* fsm_encoding = "none" *)
   reg  [       1:0] ctx_step_q;
   reg  [       2:0] ctx_state_d;
   reg  [       2:0] ctx_read_d;
