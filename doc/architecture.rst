@@ -2940,10 +2940,11 @@ place of macro pins of 5 fF, so part of the added delay is won back at the
 slow corner.
 
 The HB cells are on the platform's dont-use list, so synthesis never maps
-logic to them and the only HB cells are those of omq_dly. The floorplan step
-of the flow either removes every buffer or repairs setup by unbuffering and
-resizing, so syn/config.mk names a hook (PRE_FLOORPLAN_TCL) that sets
-dont_touch on every HB cell before that step.
+logic to them and the only HB cells are those of omq_dly. In layout they
+are not marked dont_touch, because the placer's timing repair stops with an
+error at a dont_touch load pin. The floorplan step keeps synthesis buffers
+in its default setting, its setup repair may unbuffer or resize an HB cell
+on a failing path, and hold is repaired after clock-tree synthesis.
 
 10. Budgets
 ===========

@@ -165,65 +165,44 @@ target, with its reason.
      - dv/header/check_header.py compares the numeric defines of
        sw/omq_regs.h with the include files, but not OMQ_CAPS_VALUE, which
        is an expression of other defines. Its value was corrected by hand.
-   * - Block setup at 2.5 ns
-     - make synth-stitch times the unit netlists and the glue of one make
-       synth run (RTL of commit 50c0bc3) as one block before placement. It
-       misses 2.5 ns at the slow corner on four endpoints, the probe request
-       queue of omq_join (u_join/u_prb/u_req.home_count_q[5], [3], [4] and
-       [2] at -110, -76, -59 and -31 ps). Every one of these paths starts at
-       ph_flush_q in omq_cmd, gates the table request valid of omq_agg and
-       passes the top-level OR of the requests and the ready logic of
-       omq_tbl, 44 cells in all. Each unit was synthesized with 4 fF on its
-       ports, so in the stitched netlist one INVx1 of omq_cmd drives the
-       flush to 96 pins in the units, at 407 ps with an 868 ps slew. No run
-       buffers a net between units before placement.
-   * - Unit budgets of paths across units
-     - Timed alone against the budgets of the Microarchitecture, section 10
-       (make synth-sta), three units miss them. tbl_alloc_valid leaves
-       omq_tbl at 470 ps against 350 ps (-120 ps), because the room flag of
-       the bitmap update queue is still a select of registers ahead of the
-       offer. agg_alloc_take leaves omq_agg at 651 ps against 450 ps
-       (-201 ps), from the state of its update contexts, and
-       join_alloc_take leaves omq_join at 557 ps (-107 ps), from
-       tbl_alloc_valid. omq_join needs tbl_req_ready by 1,661 ps at its
-       probe request queue (-239 ps against 1,900 ps), and omq_tbl gives it
-       by 1,635 ps. In the block run (make synth-stitch) every endpoint in
-       omq_tbl meets the clock by 28 ps or more, so the offer and take loops
-       meet 2.5 ns whole, and these misses are of the split between the
-       units, except the probe request queue of omq_join in the item above.
-       A port stage of two requests per table port with a registered ready
-       and grant, and the bank access a cycle after the grant, was designed
-       and reviewed and put omq_tbl at +325 ps (make synth SYNTH_TOP=omq_tbl,
-       500 ps port delays) and omq_join at +57 ps. It is not in this
-       release, because each table access held a group-by update context
-       one cycle longer and agg rate with 8,000 groups fell from 0.986 to
-       0.973 rows a cycle.
-   * - Hold before placement
-     - make synth-stitch finds 4,257 endpoints with negative hold slack at
-       the fast corner, worst -12 ps, and make synth-sta finds 4,284 over
-       the units timed alone, worst -30 ps at a macro input fed straight
-       from a unit port. Every one is a macro input fed from a flop or a
-       port with no logic between, because the hold time of the fakeram7
-       and fakeregfile models (50 ps) is above the clock to output of a
-       flop at the fast corner (about 31 ps). Flops meet hold among
-       themselves at both corners. Delay cells from the flow's hold repair
-       after clock-tree synthesis would close these, and make pnr, which
-       would run it, is not built.
-   * - Timing not checked before layout
-     - No layout exists, so the synthesis figures hold no wire delay, the
-       clock is ideal with an uncertainty of 80 ps for setup and 10 ps for
-       hold in place of the skew of a real tree, reset recovery and removal
-       are not checked, and rst_n and qreqn are false paths into their
+   * - Unit budget of the build read requests of omq_join
+     - make synth fails, because omq_join timed alone misses the
+       tbl_req_ready budget of the Microarchitecture, section 10, by
+       19 ps on 10 endpoints, the build read request slots of
+       omq_join_bld (README, Synthesis). The ready arrives at 1,900 ps, and
+       the flow's abc maps the unit as if every input arrived at the clock
+       edge, so it places the ready deep in the cone of the slot registers.
+       The loads of both slots are worked out for every ready pattern and
+       the build context state machine takes the grants and loads last
+       (Microarchitecture, section 10), which moved the miss from -239 ps
+       to -63 ps, -46 ps and -19 ps, and the probe request queue
+       and the allocator take meet their budgets. In the block run (make
+       synth-stitch) these paths meet the clock, and the block meets setup
+       by +354 ps and hold by +10 ps before placement.
+   * - Table grant slack
+     - The Microarchitecture, section 10, asks for at least 300 ps of slack
+       in omq_tbl before placement. tbl_req_ready leaves omq_tbl with
+       +355 ps, but the lock lane flags of omq_tbl_lock have +259 ps and
+       +290 ps, and the parked walk entry +7 ps against its 550 ps budget
+       (make synth, README, Synthesis). make synth checks only that the
+       slack is not negative.
+   * - Timing after layout
+     - Only omq_pwr is laid out to the end (README, Layout), so the
+       synthesis figures of every other unit hold no wire delay, the clock
+       is ideal with an uncertainty of 80 ps for setup and 10 ps for hold
+       in place of the skew of a real tree, reset recovery and removal are
+       not checked, and rst_n and qreqn are false paths into their
        synchronizers. The block is synthesized unit by unit, because one
        run of the whole block takes over 100 minutes, and its units add up
-       to 1.87 million cells and 222,000 flops. omq_srt is the largest at
-       410,000 cells, of which run generation takes 256,000 cells and
-       36,000 flops, and omq_agg follows at 302,000 cells and omq_rd at
+       to 1.90 million cells and 222,500 flops. omq_srt is the largest at
+       415,000 cells, and omq_agg follows at 303,000 cells and omq_rd at
        286,000.
    * - Block area
      - The aim is below 1.4 million cells. The rows of the README unit
-       table add up to about 1.87 million cells and 222,000 flops (make
+       table add up to about 1.90 million cells and 222,500 flops (make
        synth, unit by unit), which sets the leakage of an idle instance.
+       28,575 of the cells are the hold buffers in front of the macro
+       inputs.
        omq_agg went from 501,000 cells, 42,600 flops and 58,300 um2 to
        303,000 cells, 35,600 flops, 21 register-file macros and 44,100 um2
        (make synth SYNTH_TOP=omq_agg), with the partial aggregates, key and

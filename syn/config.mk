@@ -116,7 +116,7 @@ endif
 # Platform advice for asap7, so that the placer may pack the RAM macros
 export MACRO_PLACE_HALO = 2 2
 
-# The hold buffers of omq_dly and the buffers of omq_buf get dont_touch
-# before the floorplan step, whose buffer removal and setup repair would
-# otherwise take them out
-export PRE_FLOORPLAN_TCL = $(SYNTH_ROOT)/syn/floorplan_pre.tcl
+# The hold buffers of omq_dly and the buffers of omq_buf are not marked
+# dont_touch, because the placer's timing repair then stops with an error
+# at their input pins (RSZ-3006). The floorplan does not remove synthesis
+# buffers (REMOVE_ABC_BUFFERS is off), and hold is repaired after CTS.

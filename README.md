@@ -216,25 +216,27 @@ listed in the Microarchitecture, section 10. Recovery and removal of the
 reset flops are not checked, because the reset network is unbuffered before
 placement.
 
-The table below gives the unit figures of `make synth-sta` on the netlists
-of a `make synth` run of the RTL of commit 50c0bc3. Setup and hold are the
+The table below gives the unit figures of `make synth` on the RTL of commit
+303720e, with the row of omq_join from `make synth SYNTH_TOP=omq_join` on
+commit e1f315a, which adds only synthesis attributes to omq_join, and its
+timing from `make synth-sta` on those netlists. Setup and hold are the
 worst slack of each unit at either corner. Where a budget of the
 Microarchitecture, section 10, sets the worst setup path, the row names it.
 
 | Unit | Cells | Flops | Macros | Setup slack | Hold slack |
 |---|---|---|---|---|---|
-| omq_pwr | 389 | 67 | 0 | +80 ps (pwr_done, pwr_ack, pwr_err by 600 ps) | +7 ps |
-| omq_cmd | 16,214 | 2,852 | 1 | +24 ps (phase signals by 200 ps) | -12 ps (256 macro inputs) |
-| omq_rd | 285,853 | 38,042 | 8 | +573 ps | -9 ps (512 macro inputs) |
-| omq_flt | 139,204 | 11,437 | 11 | +89 ps (lk_ready by 1,700 ps) | -30 ps (648 macro inputs) |
+| omq_pwr | 389 | 67 | 0 | +80 ps (pwr_ack by 600 ps) | +7 ps |
+| omq_cmd | 16,209 | 2,857 | 1 | +19 ps (phase signals by 200 ps) | +18 ps |
+| omq_rd | 285,808 | 38,041 | 8 | +456 ps | +7 ps |
+| omq_flt | 138,787 | 11,505 | 11 | +68 ps (lk_ready by 1,700 ps) | +7 ps |
 | omq_like | 49,867 | 6,751 | 0 | +463 ps (lk_ready read at 1,700 ps) | +7 ps |
-| omq_hsh | 174,076 | 17,041 | 12 | +814 ps (hsh_sel_ready by 1,300 ps) | -12 ps (465 macro inputs) |
-| omq_tbl | 92,225 | 9,004 | 68 | -120 ps (tbl_alloc_valid by 350 ps) | -2 ps (28 macro inputs) |
-| omq_join | 184,617 | 17,002 | 16 | -239 ps (tbl_req_ready read at 1,900 ps) | -9 ps (1,024 macro inputs) |
-| omq_agg | 301,700 | 35,606 | 21 | -201 ps (agg_alloc_take by 450 ps) | +6 ps |
-| omq_srt | 410,275 | 54,288 | 24 | +395 ps (srt_sel_ready by 1,300 ps) | -30 ps (536 macro inputs) |
-| omq_wr | 173,542 | 23,121 | 12 | +448 ps | -6 ps (768 macro inputs) |
-| omq_part | 40,105 | 7,266 | 2 | +1,475 ps | -12 ps (47 macro inputs) |
+| omq_hsh | 174,936 | 17,041 | 12 | +805 ps (hsh_sel_ready by 1,300 ps) | +21 ps |
+| omq_tbl | 107,006 | 8,995 | 68 | +7 ps (tbl_park_entry by 550 ps) | +10 ps |
+| omq_join | 185,967 | 16,876 | 16 | -19 ps (tbl_req_ready read at 1,900 ps) | +22 ps |
+| omq_agg | 302,586 | 35,608 | 21 | +39 ps (agg_alloc_take by 450 ps) | +10 ps |
+| omq_srt | 414,782 | 54,288 | 24 | +395 ps (srt_sel_ready by 1,300 ps) | +7 ps |
+| omq_wr | 174,541 | 23,121 | 12 | +569 ps | +19 ps |
+| omq_part | 42,456 | 7,266 | 2 | +1,436 ps | +7 ps |
 | Top-level glue | 2,933 | 2 | 0 | +2,291 ps | +21 ps |
 
 The block run (`make synth-stitch`, the same netlists) gives the figures
@@ -242,35 +244,42 @@ below.
 
 | Figure | Slow corner (WC) | Fast corner (BC) |
 |---|---|---|
-| Worst setup slack | -110 ps, 4 failing endpoints | +1,233 ps |
-| Worst hold slack | +10 ps | -12 ps, 4,257 failing endpoints, all macro inputs |
+| Worst setup slack | +354 ps | +1,420 ps |
+| Worst hold slack | +10 ps | +16 ps |
 
-Every failing setup endpoint is in the probe request queue of omq_join, at
-the end of the flush path listed in the known issues. Every other endpoint
-meets 2.5 ns, those in omq_tbl by 28 ps or more, so the offer and take
-loops between omq_tbl and its clients meet the clock whole. The table below
-gives the worst path for some of the orders of units that paths pass, from
-the Paths across units section of the block report.
+The worst block paths start in the request logic of omq_join and omq_agg,
+pass the top-level OR of the table requests and end in the lock lanes of
+omq_tbl. The table below gives the worst path for some of the orders of
+units that paths pass, from the Paths across units section of the block
+report.
 
 | Units passed | Slack | Start point | End point |
 |---|---|---|---|
-| omq_cmd, omq_agg, glue, omq_tbl, omq_join | -110 ps | ph_flush_q (omq_cmd) | Probe request queue (omq_join) |
-| omq_cmd, omq_agg, glue, omq_tbl | +28 ps | ph_flush_q | Lock lanes (omq_tbl) |
-| omq_cmd, omq_agg, glue, omq_tbl, omq_agg | +254 ps | ph_flush_q | Home write register (omq_agg) |
-| omq_wr, omq_srt | +610 ps | wr_state_q (omq_wr) | Leaf FIFO of run generation (omq_srt) |
-| omq_cmd, omq_srt, glue, omq_flt, omq_like | +923 ps | ph_flush_q | Output FIFO read pointer (omq_like) |
-| omq_srt, glue, omq_flt | +993 ps | bank_drain_q (omq_srt_rec) | Batch buffer read pointer (omq_flt) |
-| omq_pwr, omq_cmd | +1,745 ps | pwr_take_q (omq_pwr) | job_status_q (omq_cmd) |
+| omq_join, glue, omq_tbl | +354 ps | Probe request valid (omq_join) | Lock lanes (omq_tbl) |
+| omq_agg, glue, omq_tbl | +425 ps | Request pair flag (omq_agg) | Lock lanes (omq_tbl) |
+| omq_cmd, omq_join, glue, omq_tbl | +469 ps | ph_flush_q (omq_cmd) | Lock lanes (omq_tbl) |
+| omq_wr, omq_srt | +738 ps | wr_state_q (omq_wr) | Leaf FIFO of run generation (omq_srt) |
+| omq_srt, glue, omq_flt, omq_like | +978 ps | bank_drain_q (omq_srt_rec) | Output FIFO level (omq_like) |
+| omq_pwr, omq_cmd | +1,759 ps | qch_state_q (omq_pwr) | Control read address (omq_cmd) |
 
-The hold figures before placement show the margin of each path with an
-ideal clock and the cells' own delays, including the paths from and to the
-block's ports against their minimum delays. They do not show clock skew, wire delay or the delay
-cells that the flow's hold repair inserts after clock-tree synthesis, so
-they neither prove hold after layout nor size that repair. Every failing
-hold endpoint is a macro input fed from a flop or a port with no logic
-between, because the hold time of the fakeram7 and fakeregfile models
-(50 ps) is above the clock to output of a flop at the fast corner (about
-31 ps). The flops meet hold among themselves at both corners.
+Every macro input has a hold buffer (HB3xp67) in front of it, placed by the
+RAM wrappers through omq_dly (Microarchitecture, section 9), because the
+hold time of the fakeram7 and fakeregfile models (50 ps) is above the clock
+to output of a flop at the fast corner (about 31 ps). The 28,575 buffers
+are about 1.5 percent of the cells. The hold figures before placement show
+the margin of each path with an ideal clock and the cells' own delays,
+including the paths from and to the block's ports against their minimum
+delays. They do not show clock skew, wire delay or the delay cells that the
+flow's hold repair inserts after clock-tree synthesis.
+
+The allocator takes of omq_join and omq_agg leave their units on the raw
+flush and offer nets, and every other load of these nets takes a kept
+buffer cell (omq_buf), because the synthesis buffers a high-fanout net for
+the loads inside the unit and does not know the take's budget. For the same
+reason the flow's abc maps every unit input as if it arrived at the clock
+edge, so logic behind a late input such as tbl_req_ready can be placed
+deep in the mapped cone. In omq_join the build read request slots miss the
+tbl_req_ready budget by 19 ps on 10 endpoints (known issues).
 
 The table below compares omq_srt before and after its area changes. The
 figures after come from `make synth SYNTH_TOP=omq_srt`, and those before
@@ -637,7 +646,7 @@ The layout settings are listed below.
 | Placement density | 0.60 | Platform default for ASAP7 |
 | Macro halo | 2 um x 2 um | Platform advice for ASAP7 |
 | Pins, routing layers | M4 and M5, M2 to M7 | Platform defaults |
-| Hold cells | dont_touch before the floorplan | The HB cells on the macro inputs would otherwise be removed with the synthesis buffers |
+| Hand-placed buffers | Not dont_touch | The HB cells of omq_dly and the cells of omq_buf stay as buffers that the flow may resize, because a dont_touch load pin stops the placer's timing repair (RSZ-3006) |
 
 After the flow, syn/pnr.tcl checks the routed result of each part in
 OpenROAD. A part passes only if every check below holds. A missing report
