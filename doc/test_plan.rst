@@ -1471,3 +1471,8 @@ Every other written byte           Inside a don't-care region
 A part passes when its simulation exits with code 0 within one hour, no
 line of its log holds ERROR, and the bench prints TEST PASSED as its last
 line. The target fails when any part fails.
+
+Both targets passed on all 13 parts with the netlists of commit c90b6d7,
+and again, run by make pnr, with the netlists of the Synthesis section of
+the README, which hold the hold buffers and kept buffers of omq_dly and
+omq_buf. The largest build, of omq_srt, took 127 s and 5.0 GB.

@@ -665,19 +665,22 @@ worst paths of each corner in `build/pnr/<part>/paths.rpt`, and fails if
 any part failed or was not laid out. `make pnr-check-<part>` repeats the
 check on the last layout of a part.
 
-The table below lists the parts that were run, from netlists of commit
-c90b6d7. omq_pwr, omq_cmd and omq_part come from synthesis runs of the unit
-alone, which give the same cell counts as the block run, and omq_like and
-the glue from the block run. Cells
-count every instance but fill, tap and decap cells. Wall time and peak
-memory are those of the whole flow run of the part (GNU time, largest
-single process) with 4 threads, on a machine shared with other jobs.
+The table below lists the parts that were run. omq_pwr, omq_cmd and
+omq_part were laid out from the netlists of the make synth run of the
+Synthesis section, with the hold buffers in place, and omq_part again after
+the hand-placed buffers lost their dont_touch (see the settings above). The
+rows of omq_like and the glue come from netlists of commit c90b6d7, before
+the hold buffers and the timing repairs, and those parts were not laid out
+again. Cells count every instance but fill, tap and decap cells. Wall time
+and peak memory are those of the whole flow run of the part (GNU time,
+largest single process), with 2 to 4 threads on a machine shared with
+other jobs.
 
 | Part | Cells after layout | Core area | Wall time | Peak memory | WC setup | WC hold | BC setup | BC hold | DRC | Result |
 |---|---|---|---|---|---|---|---|---|---|---|
-| omq_pwr | 636 | 107 um2 | 5.8 min | 1,416 MB | +20 ps | +10 ps | +76 ps | +19 ps | 0 | Passed |
-| omq_cmd | not reached | 10,104 um2 | 11.3 min | 707 MB | -241 ps before repair | -228 ps before repair | -53 ps before repair | -144 ps before repair | not reached | Stopped in CTS (RSZ-0060) |
-| omq_part | not reached | 12,579 um2 | 19.3 min | 906 MB | +927 ps before repair | -325 ps before repair | +1,488 ps before repair | -211 ps before repair | not reached | Stopped in CTS (RSZ-0060) |
+| omq_pwr | 636 | 107 um2 | 4.3 min | 1,150 MB | +20 ps | +10 ps | +76 ps | +19 ps | 0 | Passed |
+| omq_cmd | not reached | 10,110 um2 | 5.5 min | 620 MB | -241 ps before repair | -228 ps before repair | -53 ps before repair | -144 ps before repair | not reached | Stopped in CTS (RSZ-0060). Slacks before repair from the run on c90b6d7 |
+| omq_part | not reached | 12,995 um2 | 9.7 min | 970 MB | +927 ps before repair | -325 ps before repair | +1,488 ps before repair | -211 ps before repair | not reached | Stopped in CTS (RSZ-0060) after 8,815 hold buffers. Slacks before repair from the run on c90b6d7 |
 | omq_like | not reached | 14,017 um2 | 34 min to global route | 1,553 MB to global route | met with global route parasitics | met | met | met | not reached | Global route with zero overflow, stopped in detailed route after 48 min at 6.5 GB |
 | Glue | not reached | 633,294 um2 | 31 min to global placement | 4,154 MB to global placement | not reached | not reached | not reached | not reached | not reached | Stopped in placement after 45 min |
 
@@ -688,8 +691,9 @@ omq_srt) were not laid out, and neither was omq_like to the end, so the
 block does not pass `make pnr`.
 
 omq_cmd and omq_part stop in clock-tree synthesis, when the hold repair
-reaches the flow's limit on inserted buffers (RSZ-0060) with 3,684 and
-8,393 hold buffers in place and hold still failing. The cause is the port
+reaches the flow's limit on inserted buffers (RSZ-0060) with hold still
+failing (3,684 and 8,393 hold buffers on the netlists of c90b6d7, 8,815 in
+omq_part on the final netlist). The cause is the port
 model of a unit laid out alone, not the RTL. The port delays of
 syn/constraints.sdc are counted from the ideal clock edge at the port,
 while every flop of the unit is clocked through its own tree, which delays
