@@ -284,11 +284,11 @@ target, with its reason.
        (Design Review, section 12).
    * - CI time
      - CI aims at ten minutes. The last clean-clone run of .ci/run on eight
-       cores took 2,933 s, with lint, elab, test and mutants side by side
-       (108 s, 120 s, 2,207 s and 1,847 s), and about 11,840 CPU seconds in
-       all (test 6,805, mutants 4,868), which comes to about 99 minutes on
-       two cores. The test stage ran 478 tests, and the mutant stage 58
-       rows, 7 of them as proofs. Most of the rest is C++ compilation of the
+       cores, on a machine also running synthesis, took 5,166 s, with lint,
+       elab, test and mutants side by side (227 s, 175 s, 3,579 s and
+       3,003 s), and about 16,300 CPU seconds in all (test 9,344, mutants
+       6,814), which comes to over two hours on two cores. The test stage
+       ran 492 tests, and the mutant stage 58 rows, 7 of them as proofs. Most of the rest is C++ compilation of the
        top-level bench, whose tests are inlined into one initial block, the
        long top-level tests and the mutant rows on the top-level bench. The test time limit is on CPU
        seconds, because on a loaded machine long top-level tests ran into a
