@@ -135,7 +135,8 @@ SYNTH_FLOW      = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
                     WORK_HOME=$(abspath $(SYNTH_DIR)) \
                     SYNTH_TOP=$(SYNTH_TOP) \
                     $(if $(SYNTH_MEMORY_MAX_BITS),SYNTH_MEMORY_MAX_BITS=$(SYNTH_MEMORY_MAX_BITS))
-SYNTH_LIBS      = $$($(SYNTH_FLOW) print-$(1)_LIB_FILES | sed -n 's/^$(1)_LIB_FILES: //p')
+FLOW_VALUE      = $$($(SYNTH_FLOW) print-$(1) | sed -n 's/^$(1): //p')
+SYNTH_LIBS      = $(call FLOW_VALUE,$(1)_LIB_FILES)
 SYNTH_STA       = SYNTH_LIBS_WC="$(call SYNTH_LIBS,WC)" SYNTH_LIBS_BC="$(call SYNTH_LIBS,BC)" \
                   SYNTH_SDC=syn/constraints.sdc sta -no_init -no_splash -exit syn/sta.tcl
 
@@ -270,7 +271,6 @@ PNR_ORDER     = $(shell for part in $(PNR_PARTS); do \
                   cells=$$(sed -n 's/^  Cells  *//p' $(SYNTH_DIR)/$$part/synth.rpt 2>/dev/null); \
                   echo "$${cells:-0} $$part"; \
                 done | sort -n | cut -d' ' -f2)
-PNR_VALUE     = $$($(SYNTH_FLOW) print-$(1) | sed -n 's/^$(1): //p')
 PNR_FLOW      = env -u MAKEFLAGS -u MFLAGS TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
                   DESIGN_CONFIG=$(abspath syn/config.mk) \
                   WORK_HOME=$(abspath $(PNR_DIR)/$(1)) \
@@ -330,7 +330,7 @@ $(PNR_DIR)/glue/glue.v: $(call PNR_NETLIST,glue) $(foreach unit,$(SYNTH_UNITS),$
 	  skip && /^  \) u_[a-z0-9_]+ \($$/ { print "  " name " " $$2 " ("; skip = 0; next } \
 	  !skip { print }' $(call PNR_NETLIST,glue) > $(PNR_DIR)/glue/glue_units.v
 	yosys -q -l $(PNR_DIR)/glue/glue.log -p " \
-	  read_liberty -lib $(call PNR_VALUE,WC_LIB_FILES); \
+	  read_liberty -lib $(call FLOW_VALUE,WC_LIB_FILES); \
 	  read_verilog -lib $(PNR_DIR)/glue/units.v; \
 	  read_verilog $(PNR_DIR)/glue/glue_units.v; \
 	  hierarchy -check -top omq_top; \
@@ -361,8 +361,8 @@ pnr-check-%:
 	@rm -f $(PNR_DIR)/$*/pnr.rpt $(PNR_DIR)/$*/paths.rpt
 	@PNR_PART=$* PNR_RESULTS=$(call PNR_WORK,$*,results) PNR_REPORTS=$(call PNR_WORK,$*,reports) \
 	PNR_LOGS=$(call PNR_WORK,$*,logs) PNR_SDC=$(abspath syn/constraints.sdc) \
-	PNR_LIBS_WC="$(call PNR_VALUE,WC_LIB_FILES)" PNR_LIBS_BC="$(call PNR_VALUE,BC_LIB_FILES)" \
-	PNR_RCX_RULES="$(call PNR_VALUE,RCX_RULES)" PNR_TIME=$(PNR_DIR)/$*/time.txt \
+	PNR_LIBS_WC="$(call FLOW_VALUE,WC_LIB_FILES)" PNR_LIBS_BC="$(call FLOW_VALUE,BC_LIB_FILES)" \
+	PNR_RCX_RULES="$(call FLOW_VALUE,RCX_RULES)" PNR_TIME=$(PNR_DIR)/$*/time.txt \
 	PNR_REPORT=$(PNR_DIR)/$*/pnr.rpt PNR_PATHS=$(PNR_DIR)/$*/paths.rpt \
 	  timeout $(PNR_TIMEOUT) openroad -no_init -no_splash -threads $(PNR_THREADS) -exit syn/pnr.tcl \
 	  > $(PNR_DIR)/$*/check.log 2>&1 || \
